@@ -1,0 +1,34 @@
+# grums-ldpc build and test entry points
+
+SHELL := /bin/bash
+BUILD := build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+VERILATOR ?= verilator
+VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+	--x-assign unique --x-initial unique -O2 \
+	-CFLAGS "-O1 -std=c++17" -Irtl/common
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
+
+TESTS :=
+
+include $(sort $(wildcard dv/unit/*/unit.mk))
+include $(wildcard dv/tb/top.mk)
+
+.PHONY: all lint test elab model-check clean $(TESTS)
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh
+
+elab:
+	scripts/elab.sh
+
+test:
+	scripts/run_tests.sh $(TESTS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,634 @@
+Interface specification
+=======================
+
+grums-ldpc is one synchronous block on ``clk``. Firmware talks to it through an APB4 register port and through two rings in host memory, which the block reaches with its AXI4 master. NAND page data arrives on one channel stream (client build) or two (enterprise build). This document specifies everything visible at those ports, fully enough to verify the block from. Codes, bit orders and field layouts are given once, here.
+
+Build parameter
+---------------
+
+``grl_top`` has one parameter, ``ENTERPRISE``. The client build (``ENTERPRISE = 0``) has one NAND channel stream and at most 3 senses per soft read. The enterprise build (``ENTERPRISE = 1``) has two streams, 7 senses and per-wordline LLR tables. Port arrays marked *S* have one element per stream.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 400 MHz target
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset, released synchronously inside the block
+   * - ``apb_*``
+     - 
+     - 
+     - APB4 completer: ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]`` in; ``prdata[31:0]``, ``pready``, ``pslverr`` out
+   * - ``m_axi_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - 
+     - 
+     - AXI4 manager, 4-bit IDs, 64-bit addresses, 256-bit data, full signal set (``len``, ``size``, ``burst``, ``lock``, ``cache``, ``prot``, ``qos``)
+   * - ``nand_req_valid``, ``nand_req_ready``
+     - out, in
+     - S
+     - sense request handshake
+   * - ``nand_req``
+     - out
+     - S x 80
+     - sense request, ``nand_req_t``
+   * - ``nand_data_valid``, ``nand_data_ready``
+     - in, out
+     - S
+     - page data handshake
+   * - ``nand_data``
+     - in
+     - S x 264
+     - page data beat, ``nand_data_t``
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``INT_STATUS & INT_ENABLE`` not zero
+
+Every valid/ready pair follows the AXI rule: a transfer happens in a cycle where both are high, and a source that raises valid keeps valid and its payload stable until the transfer.
+
+Reset
+-----
+
+There is one reset domain. While ``rst_n`` is low, and for three clock cycles after it rises, no port offers or accepts a transfer: ``apb_pready``, every AXI valid and ready, ``nand_req_valid`` and ``nand_data_ready`` are low. Reset clears every register and all control state, including the job table, the tag map, the ring pointers, the active bank, the pending flip and the fatal status. It does not clear the code-table banks, the retry tables or any data buffer, whose contents are undefined after power-up and must be written before use. Register fields in the map below give their reset values. The first APB access after the synchronizer releases completes normally.
+
+The host fabric and the NAND channel interface must be reset together with ``rst_n``, and they discard every request outstanding at reset. This is an integration rule. The block keeps no record of requests issued before reset, so a beat or response that arrived afterwards for an old request would be taken as data of a new job that reused the tag. The testbench resets its host memory and NAND die models with ``rst_n``.
+
+Code conventions
+----------------
+
+A code has a base matrix of M rows (4 to 8) by N_b block columns (up to 80) with circulant size Z of 256 or 512. The codeword has N = N_b Z bits and K = (N_b - M) Z information bits. Codeword bit n is lane n mod Z of block column n div Z.
+
+A nonzero base entry at row r and column c with shift s connects check j of row r (0 <= j < Z) to variable lane (j + s) mod Z of column c. The syndrome of row r is therefore the XOR over the row's entries of ``rot(x_c, s)``, where ``rot(v, s)[j] = v[(j + s) mod Z]``.
+
+The last M block columns are the parity part. The first parity column has shift a at rows 0 and M - 1 and shift 0 at one middle row (0 < mid < M - 1). Parity column j (1 <= j < M) has shift 0 at rows j - 1 and j.
+
+Shortening removes the first S information bits, where S is a multiple of 256 and S < K - 32. They are zero, and are neither stored in the NAND page nor written to host memory. The last 32 information bits hold the CRC-32C (Castagnoli polynomial 0x1EDC6F41, reflected, initial value and final XOR 0xFFFFFFFF) of information bits S to K - 33, taken as bytes with bit 0 of a byte first. Bit i of the CRC value is information bit K - 32 + i.
+
+A page or a host buffer holds codeword or information bits from bit S up, 256 bits to a beat: bit p of the sequence is bit p mod 256 of beat p div 256, and byte b of a host buffer holds bits 8b to 8b + 7 with the lowest bit in bit 0.
+
+Descriptor
+----------
+
+A descriptor is 32 bytes, one AXI beat. Fields not listed are reserved and must be zero (they are not checked).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 7:0
+     - opcode
+     - 0x01 read; 0x02 encode; any other value is invalid
+   * - 0
+     - 13:8
+     - tag
+     - job tag, unique among jobs in flight
+   * - 0
+     - 18:16
+     - code
+     - code index in the bank that is active for this descriptor
+   * - 0
+     - 20
+     - stream
+     - NAND channel stream (must be 0 in the client build)
+   * - 0
+     - 25:24
+     - page type
+     - selects the retry table, soft settings and LLR table
+   * - 0
+     - 27:26
+     - wordline group
+     - selects the LLR table in the enterprise build, ignored by the client build
+   * - 0
+     - 28
+     - stop after default
+     - complete after the default read, whatever its outcome
+   * - 0
+     - 29
+     - start at soft
+     - skip the hard steps and start at the soft read
+   * - 0
+     - 30
+     - soft wide
+     - with start at soft: request the 7-sense soft read
+   * - 1
+     - 31:0
+     - page address
+     - passed unchanged to the NAND channel interface
+   * - 2
+     - 3:0
+     - retries R
+     - number of read-retry steps, 0 to 8
+   * - 2
+     - 8:4
+     - sense budget
+     - senses the job may use, 1 to 31
+   * - 2
+     - 23:16
+     - soft center
+     - with start at soft: signed center reference offset
+   * - 3
+     - 31:0
+     - cookie
+     - returned unchanged in the completion entry
+   * - 4, 5
+     - 63:0
+     - buffer address
+     - host buffer of the payload (read) or codeword (encode), 32-byte aligned
+
+Completion entry
+----------------
+
+A completion entry is 32 bytes, one AXI beat. Reserved fields are written as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 56
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 0
+     - phase
+     - 1 on the first pass through the ring, inverted on each wrap
+   * - 0
+     - 13:8
+     - tag
+     - tag of the descriptor
+   * - 0
+     - 23:16
+     - status
+     - see the status table
+   * - 0
+     - 27:24
+     - step
+     - step that succeeded or ran last: 0 default read, k for retry k, 9 soft read, 15 none
+   * - 1
+     - 7:0
+     - iterations
+     - iterations of the last decode (0 when the initial syndrome was zero)
+   * - 1
+     - 15:8
+     - senses
+     - senses used by the job
+   * - 1
+     - 31:16
+     - corrected
+     - decisions that differ from the channel hard bits in the written payload's codeword, on success
+   * - 2
+     - 15:0
+     - initial weight
+     - initial syndrome weight of the job's first hard decode
+   * - 2
+     - 31:16
+     - final weight
+     - syndrome weight at the end of the last decode: the checker's when the decode was checked, the decoder's otherwise
+   * - 3
+     - 7:0
+     - best offset
+     - reference offset of the read with the lowest initial syndrome weight (ties to the earlier read)
+   * - 4
+     - 31:0
+     - cookie
+     - copied from the descriptor
+
+Fields that do not apply to a status (an invalid descriptor has no iterations) are zero.
+
+Status codes
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - code
+     - name
+     - meaning
+   * - 0x00
+     - OK
+     - a step passed the checker (zero recomputed syndrome and matching CRC); the payload has been written
+   * - 0x01
+     - UNCORRECTABLE
+     - no step passed, and the last decode did not converge
+   * - 0x02
+     - CHECK_MISMATCH
+     - no step passed, and the last decode reported convergence that the checker refused (a wrong codeword caught by CRC or syndrome)
+   * - 0x03
+     - ABORTED
+     - stopped by an abort
+   * - 0x04
+     - NAND_ERROR
+     - a sense returned with the error flag
+   * - 0x05
+     - HOST_READ_ERROR
+     - an AXI read of job data returned SLVERR or DECERR
+   * - 0x06
+     - HOST_WRITE_ERROR
+     - an AXI write of job data returned SLVERR or DECERR
+   * - 0x07
+     - INVALID_DESC
+     - bad opcode, stream, retry count, budget or buffer alignment
+   * - 0x08
+     - BAD_CODE
+     - the code record is not marked valid in the job's bank
+   * - 0x09
+     - TAG_IN_USE
+     - the tag belongs to a job in flight, which is left alone
+
+Descriptors are checked in this order: tag in use, then invalid, then bad code. A descriptor that fails a check completes at once and holds no job slot. In this release the encoder is not built, so an encode descriptor completes as INVALID_DESC.
+
+Job flow
+--------
+
+A read job runs these steps on its stream, each step after the one before ends.
+
+1. Default read: one sense at the page type's default offset (retry table entry 0) and a hard decode.
+2. Retries: for k = 1 to R, one sense at retry table entry k of the page type and a hard decode. Before retry k the block checks the remaining budget. A retry runs only when, after it, the budget left is at least the soft read's need: 7 senses in the enterprise build when the best initial syndrome weight so far is above the page type's wide threshold, and 3 otherwise.
+3. Soft read: not built in this release. A job that reaches it completes as UNCORRECTABLE or CHECK_MISMATCH, after the rule above has limited its retries.
+
+A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3.
+
+A job whose default read cannot run within its budget cannot occur, since the budget is at least 1.
+
+Host memory rings
+-----------------
+
+The submission ring (SQ) and completion ring (CQ) each hold 2^n entries of 32 bytes, 1 <= n <= 12, at a 32-byte aligned base. Both use head and tail indices. The producer advances the tail and the consumer the head, and a ring holds at most 2^n - 1 entries, so equal indices mean empty.
+
+Firmware writes descriptors into the SQ and then writes the new tail to ``SQ_TAIL``. While ``CTRL.ENABLE`` is set, no fatal error is set and job slots are free, the block reads descriptors from ``SQ_HEAD`` on in bursts of up to 16 beats that stop at the ring's end and never cross a 4 KiB boundary, and advances ``SQ_HEAD`` as each descriptor is admitted. A slot of the SQ may be rewritten by firmware once ``SQ_HEAD`` has passed it. There are 64 job slots, one per tag.
+
+The block writes completion entries at ``CQ_TAIL`` in the order jobs finish, one entry per write burst, and advances ``CQ_TAIL`` after the entry's write response. Firmware consumes entries by their phase bit and writes the new head to ``CQ_HEAD``. While the CQ is full, completions wait in the block, and fetches stop as job slots run out. No completion is dropped.
+
+Tags
+----
+
+A tag is in flight from the admission of its descriptor until its completion entry's write response. The block admits a job only into a free tag. A job's tag, its bank and its buffers are not released until it holds no decoder bank, output buffer or outstanding sense, so data of a finished job can never reach a later job with the same tag.
+
+Abort
+-----
+
+Firmware aborts a job by writing its tag to ``ABORT``. When the tag is in flight and its completion has not yet been queued, the job stops at its next safe point and completes once, as ABORTED. Otherwise the write changes nothing and increments ``ABORT_IGNORED``. When the abort write and the queueing of the job's completion fall in the same cycle, the completion is queued and the abort is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - job state when aborted
+     - outcome
+   * - waiting to sense
+     - no further sense is issued, the job completes ABORTED
+   * - senses outstanding
+     - the data is taken and discarded, a decoder bank being filled fills to the end of its page and is freed without decoding, then ABORTED
+   * - decoding
+     - the decoder stops at the next slot boundary and frees its bank once nothing can still write it, then ABORTED
+   * - checked, before the payload write
+     - the output buffer is freed without a write, then ABORTED
+   * - writing the payload
+     - the write finishes, then ABORTED
+   * - completion queued
+     - abort ignored and counted
+
+AXI4 manager
+------------
+
+Every burst is INCR with ``size`` 5 (32 bytes), ``len`` at most 15, all byte strobes set except where a rule below says otherwise, ``lock``, ``prot`` and ``qos`` zero and ``cache`` 0b0010. No burst crosses a 4 KiB boundary. At most 8 reads and 8 writes are outstanding. Each client uses its own fixed ID, and responses of one ID return in order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - ID
+     - client
+     - use
+   * - 0
+     - descriptor fetch
+     - reads of the SQ
+   * - 1
+     - encode payload
+     - reads of an encode job's payload (not built in this release)
+   * - 2
+     - decoded payload
+     - writes of a read job's payload
+   * - 3
+     - encoded codeword
+     - writes of CRC and parity (not built in this release)
+   * - 4
+     - completion
+     - writes of completion entries
+
+A response of SLVERR or DECERR on a job's data write completes that job as HOST_WRITE_ERROR, after all its write responses have returned. An error on a descriptor fetch or a completion write is fatal: the block sets ``STATUS.FATAL`` and ``INT_STATUS.FATAL``, issues no further descriptor fetch or completion write, lets jobs in flight finish their data, and waits for reset. Descriptors returned by an erroring fetch burst are discarded.
+
+NAND channel streams
+--------------------
+
+A stream's request channel carries ``nand_req_t`` (most significant field first):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - field
+     - bits
+     - meaning
+   * - tag
+     - 6
+     - job tag, echoed on the data
+   * - page_addr
+     - 32
+     - page address from the descriptor
+   * - page_type
+     - 2
+     - page type from the descriptor
+   * - wl_group
+     - 2
+     - wordline group from the descriptor
+   * - voffset
+     - 8
+     - signed reference-voltage offset
+   * - position
+     - 3
+     - position of this sense in its group: 0 the center, then +1, -1, +2, -2, +3, -3 soft steps
+   * - group_size
+     - 3
+     - senses in the group: 1 for a hard read, 3 or 7 for a soft read
+   * - beats
+     - 9
+     - beats the page returns, (N - S) / 256
+
+The data channel carries ``nand_data_t``: the echoed ``tag`` (6), ``last`` (1), ``error`` (1) and ``data`` (256), most significant first. Data returns in request order, ``beats`` beats per request with ``last`` on the final one. A data beat's bit p is bit S + 256 t + p of the sensed page for beat t. The block may hold ``nand_data_ready`` low, which it does while no decoder bank is free. A request whose data carries ``error`` on any beat completes its job as NAND_ERROR once the rest of its group has been taken and the job holds nothing.
+
+Code table
+----------
+
+The code table has two banks, each with 8 code records and, for every code, its edge list in layer order and in column-major order. Firmware writes a bank through the ``CT_ADDR`` and ``CT_DATA`` window. Every job takes the bank that is active when its descriptor is admitted and uses it to the end.
+
+A write to ``CT_CTRL.FLIP`` requests a flip and records the current ``SQ_TAIL`` as the flip point. The flip takes effect when ``SQ_HEAD`` reaches the flip point, which is at once when the SQ is empty. Descriptors that firmware had submitted before the flip request therefore use the old bank, and later descriptors the new bank, whatever the fetch timing. A second flip request while one is pending is refused.
+
+A ``CT_DATA`` write is refused when its bank is the active bank, when a flip is pending, or when any job in flight uses the bank. An accepted write invalidates every decoder's local copy of that bank's codes. Reads of either bank are always allowed.
+
+Image word index (``CT_ADDR.INDEX``, 13 bits):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - index
+     - content
+   * - 0x0000 to 0x003F
+     - code records, word w of code c at 8c + w
+   * - 0x1000 to 0x17FF
+     - layer-order edge list, edge e of code c at 0x1000 + 256c + e
+   * - 0x1800 to 0x1FFF
+     - column-major edge list, edge e of code c at 0x1800 + 256c + e
+
+Other indices are unmapped. An edge word holds the shift in bits 8:0, the block column in 15:9, the row in 18:16, and a last flag in bit 19, set on the last edge of a row (layer order) or of a column (column-major order). Bits 31:20 read as zero. The layer-order list holds rows 0 to M - 1 in turn, each row's edges in the order the soft core processes them. The column-major list holds columns 0 to N_b - 1 in turn, each column's edges in ascending row order.
+
+Code record words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 24 52
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 0
+     - valid
+     - record in use; a job naming a record without it completes as BAD_CODE
+   * - 0
+     - 1
+     - z512
+     - Z is 512 when set, 256 when clear
+   * - 0
+     - 7:4
+     - M
+     - base rows, 4 to 8
+   * - 0
+     - 14:8
+     - N_b
+     - base columns, up to 80
+   * - 0
+     - 23:16
+     - shorten
+     - S / 256
+   * - 0
+     - 26:24
+     - mid
+     - middle row of the first parity column
+   * - 1
+     - 8:0
+     - edges
+     - nonzero circulants, 1 to 256, the length of each list
+   * - 1
+     - 24:16
+     - a
+     - shift of the first parity column at rows 0 and M - 1
+   * - 2
+     - 7:0
+     - soft limit
+     - soft decoder iteration limit
+   * - 2
+     - 15:8
+     - hard limit
+     - hard decoder iteration limit, 1 to 255
+   * - 2
+     - 17:16
+     - w
+     - hard decoder channel weight, 0 to 3
+   * - 3, 4
+     - 4i+2:4i
+     - offsets
+     - min-sum offset of iteration i (word 3 for i = 0 to 7, word 4 for i = 8 to 15)
+   * - 5
+     - 12:0, 28:16
+     - B1, B2
+     - hard decoder syndrome-weight band bounds
+   * - 6
+     - 12:0
+     - B3
+     - third band bound
+   * - 7
+     - 4b+3:4b
+     - T_b
+     - hard decoder flip threshold of band b, for b = 0 to 3
+
+Hard decoder
+------------
+
+The hard decoder's results are part of what verification compares, so its schedule is specified exactly. Let the column-major list have E edges and T = ceil(E / 2) slots, slot t holding edges 2t and 2t + 1. Let y be the received hard bits, x the decisions and s_r the syndrome rows. Positions below S are pinned and never flip.
+
+1. First pass: s = 0, then every edge (r, c, a) does s_r ^= rot(y_c, a). x = y. The initial weight W_0 is the number of ones in s. At W_0 = 0 the decode has converged with 0 iterations.
+2. Iteration i = 1 to L (the hard limit): the band b is the number of bounds B1, B2, B3 that W_{i-1} reaches or passes, and the threshold is T_b. Steps t = 0 to T + D - 1 run in order, with D = 12:
+
+   a. Read (t < T): each edge (r, c, a) of slot t adds ``rot(s_r, Z - a)`` to the unsatisfied count u_c of column c, lane by lane. When the edge is the last of its column, E = u_c + w (x_c XOR y_c), the flips are f_c = (E >= T_b) with pinned lanes cleared, x_c ^= f_c, and u_c is cleared.
+   b. Write (t >= D): each edge (r, c, a) of slot t - D does s_r ^= rot(f_c, a).
+
+   A step's reads see the writes of every earlier step and none of its own. W_i is the number of ones in s after the iteration. The decode stops as converged at W_i = 0, or as failed after iteration L.
+
+At Z = 256 every rotation is taken mod 256. The decoder reports W_0, the final weight, the iteration count and convergence.
+
+Registers
+---------
+
+All registers are 32 bits. Writes must set all four byte strobes. An access to an unmapped address, a write with partial strobes, a write to a read-only register or a write that a rule refuses returns PSLVERR and changes nothing. Reads of write-only registers return zero. Any register may add wait states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - build
+     - 31:16 0x4C44; 15:8 version 0x01; 0 enterprise; 3:1 soft cores built; 5:4 streams
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - 0 ENABLE: fetch descriptors
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - 0 FATAL; 1 FETCH_ERROR; 2 CPL_ERROR; 14:8 jobs in flight
+   * - 0x00C
+     - INT_STATUS
+     - W1C
+     - 0
+     - 0 CPL: a completion entry was written; 1 FATAL
+   * - 0x010
+     - INT_ENABLE
+     - RW
+     - 0
+     - 0 CPL; 1 FATAL
+   * - 0x020, 0x024
+     - SQ_BASE_LO, _HI
+     - RW
+     - 0
+     - SQ base address; bits 4:0 of LO must be zero
+   * - 0x028
+     - SQ_SIZE
+     - RW
+     - 0
+     - 3:0 n, entries 2^n, 1 to 12; a write clears SQ_HEAD and SQ_TAIL
+   * - 0x02C
+     - SQ_TAIL
+     - RW
+     - 0
+     - 11:0 tail index, below 2^n (doorbell)
+   * - 0x030
+     - SQ_HEAD
+     - RO
+     - 0
+     - 11:0 next descriptor to admit
+   * - 0x040, 0x044
+     - CQ_BASE_LO, _HI
+     - RW
+     - 0
+     - CQ base address; bits 4:0 of LO must be zero
+   * - 0x048
+     - CQ_SIZE
+     - RW
+     - 0
+     - 3:0 n; a write clears CQ_HEAD and CQ_TAIL and sets the phase to 1
+   * - 0x04C
+     - CQ_HEAD
+     - RW
+     - 0
+     - 11:0 next entry firmware will read, below 2^n (doorbell)
+   * - 0x050
+     - CQ_TAIL
+     - RO
+     - 0
+     - 11:0 next entry the block writes; 16 current phase
+   * - 0x060
+     - ABORT
+     - WO
+     - 
+     - 5:0 tag to abort
+   * - 0x064
+     - ABORT_IGNORED
+     - RO
+     - 0
+     - aborts that changed nothing, wrapping count
+   * - 0x080
+     - CT_CTRL
+     - RW
+     - 0
+     - write 0 FLIP: request a flip (refused while pending); read 0 flip pending, 1 active bank
+   * - 0x084
+     - CT_COUNT
+     - RO
+     - 0
+     - 6:0 jobs in flight on bank 0; 22:16 on bank 1
+   * - 0x088
+     - CT_ADDR
+     - RW
+     - 0
+     - 12:0 INDEX; 16 BANK
+   * - 0x08C
+     - CT_DATA
+     - RW
+     - 
+     - image word at CT_ADDR; an accepted access advances INDEX by one
+   * - 0x100 + 0x40p + 4k
+     - RETRY[p][k]
+     - RW
+     - 
+     - 7:0 signed offset of page type p: k = 0 default read, k = 1 to 8 retry k
+   * - 0x124 + 0x40p
+     - SOFT_CFG[p]
+     - RW
+     - 
+     - 7:0 soft step; 28:16 wide threshold
+
+Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or any job is in flight. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - requests
+     - outcome
+   * - SQ_TAIL write and descriptor fetch
+     - a fetch uses the tail of the cycle it is issued; a descriptor submitted later is fetched by a later burst
+   * - CT flip and descriptor admission
+     - the flip point decides, not timing: descriptors before the tail recorded at the flip use the old bank
+   * - CT_DATA write and code load
+     - cannot meet: a write is refused while a job in flight uses the bank, and loads are made only for jobs in flight
+   * - abort and completion of the same job
+     - the first to happen wins; in the same cycle the completion wins and the abort is counted
+   * - abort and tag reuse
+     - a tag is free only after the completion's write response, by which time the aborted job holds nothing
+   * - two streams wanting a hard decoder bank
+     - each column stream is granted a bank at its first column, streams in round-robin order; a stream waits with its data channel not ready
+   * - CQ full and finished jobs
+     - completions wait in order, job slots stay taken, fetch stops when no slot is free

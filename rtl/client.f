@@ -1,0 +1,2 @@
+-GENTERPRISE=0
+-f rtl/units.f

@@ -1,0 +1,2 @@
+-GENTERPRISE=1
+-f rtl/units.f

@@ -1,0 +1,438 @@
+module grl_top
+  import grl_pkg::*;
+#(
+  parameter bit ENTERPRISE = 1'b0,
+  localparam int unsigned STREAMS = ENTERPRISE ? 2 : 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // apb4 register port
+  input  logic                  apb_psel,
+  input  logic                  apb_penable,
+  input  logic                  apb_pwrite,
+  input  logic [APB_ADDR_W-1:0] apb_paddr,
+  input  logic [APB_DATA_W-1:0] apb_pwdata,
+  input  logic [           3:0] apb_pstrb,
+  input  logic [           2:0] apb_pprot,
+  output logic [APB_DATA_W-1:0] apb_prdata,
+  output logic                  apb_pready,
+  output logic                  apb_pslverr,
+
+  // axi4 master
+  output logic [  AXI_ID_W-1:0] m_axi_awid,
+  output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+  output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+  output logic [           2:0] m_axi_awsize,
+  output logic [           1:0] m_axi_awburst,
+  output logic                  m_axi_awlock,
+  output logic [           3:0] m_axi_awcache,
+  output logic [           2:0] m_axi_awprot,
+  output logic [           3:0] m_axi_awqos,
+  output logic                  m_axi_awvalid,
+  input  logic                  m_axi_awready,
+  output logic [AXI_DATA_W-1:0] m_axi_wdata,
+  output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+  output logic                  m_axi_wlast,
+  output logic                  m_axi_wvalid,
+  input  logic                  m_axi_wready,
+  input  logic [  AXI_ID_W-1:0] m_axi_bid,
+  input  logic [           1:0] m_axi_bresp,
+  input  logic                  m_axi_bvalid,
+  output logic                  m_axi_bready,
+  output logic [  AXI_ID_W-1:0] m_axi_arid,
+  output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+  output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+  output logic [           2:0] m_axi_arsize,
+  output logic [           1:0] m_axi_arburst,
+  output logic                  m_axi_arlock,
+  output logic [           3:0] m_axi_arcache,
+  output logic [           2:0] m_axi_arprot,
+  output logic [           3:0] m_axi_arqos,
+  output logic                  m_axi_arvalid,
+  input  logic                  m_axi_arready,
+  input  logic [  AXI_ID_W-1:0] m_axi_rid,
+  input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+  input  logic [           1:0] m_axi_rresp,
+  input  logic                  m_axi_rlast,
+  input  logic                  m_axi_rvalid,
+  output logic                  m_axi_rready,
+
+  // nand channel streams
+  output logic       [STREAMS-1:0] nand_req_valid,
+  input  logic       [STREAMS-1:0] nand_req_ready,
+  output nand_req_t  [STREAMS-1:0] nand_req,
+  input  logic       [STREAMS-1:0] nand_data_valid,
+  output logic       [STREAMS-1:0] nand_data_ready,
+  input  nand_data_t [STREAMS-1:0] nand_data,
+
+  output logic irq
+);
+
+  logic rst_sync_n;
+
+  // host interface to sequencer
+  logic hif_seq_job_valid;
+  seq_job_t hif_seq_job;
+  logic seq_hif_job_ready;
+  logic hif_seq_abort_valid;
+  logic [TAG_W-1:0] hif_seq_abort_tag;
+  logic seq_hif_cpl_valid;
+  cpl_req_t seq_hif_cpl;
+  logic hif_seq_cpl_ready;
+  page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg;
+
+  // payload writes
+  logic disp_hif_wr_cmd_valid;
+  wr_cmd_t disp_hif_wr_cmd;
+  logic hif_disp_wr_cmd_ready;
+  logic disp_hif_wr_beat_valid;
+  wr_beat_t disp_hif_wr_beat;
+  logic hif_disp_wr_beat_ready;
+  logic hif_wr_done_valid;
+  wr_done_t hif_wr_done;
+
+  // host interface to code table
+  logic hif_ct_reg_valid;
+  logic hif_ct_reg_write;
+  logic [APB_ADDR_W-1:0] hif_ct_reg_addr;
+  logic [APB_DATA_W-1:0] hif_ct_reg_wdata;
+  logic ct_hif_reg_ready;
+  logic [APB_DATA_W-1:0] ct_hif_reg_rdata;
+  logic ct_hif_reg_error;
+  logic [15:0] hif_ct_sq_head;
+  logic [15:0] hif_ct_sq_tail;
+  logic ct_hif_active_bank;
+  code_ref_t hif_ct_rec_ref;
+  code_rec_t ct_hif_rec;
+  logic hif_ct_job_start_valid;
+  logic hif_ct_job_start_bank;
+  logic hif_ct_job_end_valid;
+  logic hif_ct_job_end_bank;
+
+  // code loads
+  logic [CT_CLIENTS-1:0] client_ct_load_valid;
+  ct_load_req_t [CT_CLIENTS-1:0] client_ct_load_req;
+  logic [CT_CLIENTS-1:0] ct_client_load_ready;
+  logic ct_client_beat_valid;
+  ct_load_beat_t ct_client_beat;
+  code_rec_t ct_client_rec;
+  logic ct_client_inval_valid;
+  logic ct_client_inval_bank;
+
+  // sequencer and streams
+  logic [STREAMS-1:0] seq_comb_sense_valid;
+  sense_req_t [STREAMS-1:0] seq_comb_sense;
+  logic [STREAMS-1:0] comb_seq_sense_ready;
+  logic [STREAMS-1:0] comb_seq_done_valid;
+  sense_done_t [STREAMS-1:0] comb_seq_done;
+  logic [STREAMS-1:0] comb_disp_col_valid;
+  comb_col_t [STREAMS-1:0] comb_disp_col;
+  logic [STREAMS-1:0] disp_comb_col_ready;
+
+  // dispatcher and sequencer
+  logic disp_seq_decode_valid;
+  decode_res_t disp_seq_decode;
+  logic disp_seq_check_valid;
+  check_res_t disp_seq_check;
+  logic seq_disp_outbuf_valid;
+  outbuf_cmd_t seq_disp_outbuf;
+  logic disp_seq_outbuf_ready;
+  logic seq_disp_abort_valid;
+  logic [TAG_W-1:0] seq_disp_abort_tag;
+  logic [TAGS-1:0] disp_seq_tag_busy;
+
+  // hard decoder
+  logic disp_hdec_load_valid;
+  hdec_load_t disp_hdec_load;
+  logic hdec_disp_load_ready;
+  logic [HDEC_BANKS-1:0] hdec_disp_bank_free;
+  logic hdec_disp_done_valid;
+  hdec_done_t hdec_disp_done;
+  logic disp_hdec_done_ready;
+  logic disp_hdec_cmd_valid;
+  hdec_cmd_t disp_hdec_cmd;
+  logic hdec_disp_cmd_ready;
+  logic hdec_disp_drain_valid;
+  drain_col_t hdec_disp_drain;
+  logic disp_hdec_drain_ready;
+  logic hdec_iter_valid;
+  hdec_iter_t hdec_iter;
+
+  // checker
+  logic disp_chk_col_valid;
+  drain_col_t disp_chk_col;
+  logic chk_disp_col_ready;
+  logic chk_disp_verdict_valid;
+  chk_verdict_t chk_disp_verdict;
+
+  grl_reset_sync u_reset_sync (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rst_sync_n(rst_sync_n)
+  );
+
+  grl_hif #(
+    .ENTERPRISE(ENTERPRISE)
+  ) u_hif (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .apb_psel              (apb_psel),
+    .apb_penable           (apb_penable),
+    .apb_pwrite            (apb_pwrite),
+    .apb_paddr             (apb_paddr),
+    .apb_pwdata            (apb_pwdata),
+    .apb_pstrb             (apb_pstrb),
+    .apb_pprot             (apb_pprot),
+    .apb_prdata            (apb_prdata),
+    .apb_pready            (apb_pready),
+    .apb_pslverr           (apb_pslverr),
+    .m_axi_awid            (m_axi_awid),
+    .m_axi_awaddr          (m_axi_awaddr),
+    .m_axi_awlen           (m_axi_awlen),
+    .m_axi_awsize          (m_axi_awsize),
+    .m_axi_awburst         (m_axi_awburst),
+    .m_axi_awlock          (m_axi_awlock),
+    .m_axi_awcache         (m_axi_awcache),
+    .m_axi_awprot          (m_axi_awprot),
+    .m_axi_awqos           (m_axi_awqos),
+    .m_axi_awvalid         (m_axi_awvalid),
+    .m_axi_awready         (m_axi_awready),
+    .m_axi_wdata           (m_axi_wdata),
+    .m_axi_wstrb           (m_axi_wstrb),
+    .m_axi_wlast           (m_axi_wlast),
+    .m_axi_wvalid          (m_axi_wvalid),
+    .m_axi_wready          (m_axi_wready),
+    .m_axi_bid             (m_axi_bid),
+    .m_axi_bresp           (m_axi_bresp),
+    .m_axi_bvalid          (m_axi_bvalid),
+    .m_axi_bready          (m_axi_bready),
+    .m_axi_arid            (m_axi_arid),
+    .m_axi_araddr          (m_axi_araddr),
+    .m_axi_arlen           (m_axi_arlen),
+    .m_axi_arsize          (m_axi_arsize),
+    .m_axi_arburst         (m_axi_arburst),
+    .m_axi_arlock          (m_axi_arlock),
+    .m_axi_arcache         (m_axi_arcache),
+    .m_axi_arprot          (m_axi_arprot),
+    .m_axi_arqos           (m_axi_arqos),
+    .m_axi_arvalid         (m_axi_arvalid),
+    .m_axi_arready         (m_axi_arready),
+    .m_axi_rid             (m_axi_rid),
+    .m_axi_rdata           (m_axi_rdata),
+    .m_axi_rresp           (m_axi_rresp),
+    .m_axi_rlast           (m_axi_rlast),
+    .m_axi_rvalid          (m_axi_rvalid),
+    .m_axi_rready          (m_axi_rready),
+    .irq                   (irq),
+    .hif_seq_job_valid     (hif_seq_job_valid),
+    .hif_seq_job           (hif_seq_job),
+    .seq_hif_job_ready     (seq_hif_job_ready),
+    .hif_seq_abort_valid   (hif_seq_abort_valid),
+    .hif_seq_abort_tag     (hif_seq_abort_tag),
+    .seq_hif_cpl_valid     (seq_hif_cpl_valid),
+    .seq_hif_cpl           (seq_hif_cpl),
+    .hif_seq_cpl_ready     (hif_seq_cpl_ready),
+    .hif_seq_page_cfg      (hif_seq_page_cfg),
+    .disp_hif_wr_cmd_valid (disp_hif_wr_cmd_valid),
+    .disp_hif_wr_cmd       (disp_hif_wr_cmd),
+    .hif_disp_wr_cmd_ready (hif_disp_wr_cmd_ready),
+    .disp_hif_wr_beat_valid(disp_hif_wr_beat_valid),
+    .disp_hif_wr_beat      (disp_hif_wr_beat),
+    .hif_disp_wr_beat_ready(hif_disp_wr_beat_ready),
+    .hif_wr_done_valid     (hif_wr_done_valid),
+    .hif_wr_done           (hif_wr_done),
+    .hif_ct_reg_valid      (hif_ct_reg_valid),
+    .hif_ct_reg_write      (hif_ct_reg_write),
+    .hif_ct_reg_addr       (hif_ct_reg_addr),
+    .hif_ct_reg_wdata      (hif_ct_reg_wdata),
+    .ct_hif_reg_ready      (ct_hif_reg_ready),
+    .ct_hif_reg_rdata      (ct_hif_reg_rdata),
+    .ct_hif_reg_error      (ct_hif_reg_error),
+    .hif_ct_sq_head        (hif_ct_sq_head),
+    .hif_ct_sq_tail        (hif_ct_sq_tail),
+    .ct_hif_active_bank    (ct_hif_active_bank),
+    .hif_ct_rec_ref        (hif_ct_rec_ref),
+    .ct_hif_rec            (ct_hif_rec),
+    .hif_ct_job_start_valid(hif_ct_job_start_valid),
+    .hif_ct_job_start_bank (hif_ct_job_start_bank),
+    .hif_ct_job_end_valid  (hif_ct_job_end_valid),
+    .hif_ct_job_end_bank   (hif_ct_job_end_bank)
+  );
+
+  grl_code_table u_code_table (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .hif_ct_reg_valid      (hif_ct_reg_valid),
+    .hif_ct_reg_write      (hif_ct_reg_write),
+    .hif_ct_reg_addr       (hif_ct_reg_addr),
+    .hif_ct_reg_wdata      (hif_ct_reg_wdata),
+    .ct_hif_reg_ready      (ct_hif_reg_ready),
+    .ct_hif_reg_rdata      (ct_hif_reg_rdata),
+    .ct_hif_reg_error      (ct_hif_reg_error),
+    .hif_ct_sq_head        (hif_ct_sq_head),
+    .hif_ct_sq_tail        (hif_ct_sq_tail),
+    .ct_hif_active_bank    (ct_hif_active_bank),
+    .hif_ct_rec_ref        (hif_ct_rec_ref),
+    .ct_hif_rec            (ct_hif_rec),
+    .hif_ct_job_start_valid(hif_ct_job_start_valid),
+    .hif_ct_job_start_bank (hif_ct_job_start_bank),
+    .hif_ct_job_end_valid  (hif_ct_job_end_valid),
+    .hif_ct_job_end_bank   (hif_ct_job_end_bank),
+    .client_ct_load_valid  (client_ct_load_valid),
+    .client_ct_load_req    (client_ct_load_req),
+    .ct_client_load_ready  (ct_client_load_ready),
+    .ct_client_beat_valid  (ct_client_beat_valid),
+    .ct_client_beat        (ct_client_beat),
+    .ct_client_rec         (ct_client_rec),
+    .ct_client_inval_valid (ct_client_inval_valid),
+    .ct_client_inval_bank  (ct_client_inval_bank)
+  );
+
+  grl_seq #(
+    .STREAMS(STREAMS)
+  ) u_seq (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .hif_seq_job_valid    (hif_seq_job_valid),
+    .hif_seq_job          (hif_seq_job),
+    .seq_hif_job_ready    (seq_hif_job_ready),
+    .hif_seq_abort_valid  (hif_seq_abort_valid),
+    .hif_seq_abort_tag    (hif_seq_abort_tag),
+    .seq_hif_cpl_valid    (seq_hif_cpl_valid),
+    .seq_hif_cpl          (seq_hif_cpl),
+    .hif_seq_cpl_ready    (hif_seq_cpl_ready),
+    .hif_seq_page_cfg     (hif_seq_page_cfg),
+    .seq_comb_sense_valid (seq_comb_sense_valid),
+    .seq_comb_sense       (seq_comb_sense),
+    .comb_seq_sense_ready (comb_seq_sense_ready),
+    .comb_seq_done_valid  (comb_seq_done_valid),
+    .comb_seq_done        (comb_seq_done),
+    .disp_seq_decode_valid(disp_seq_decode_valid),
+    .disp_seq_decode      (disp_seq_decode),
+    .disp_seq_check_valid (disp_seq_check_valid),
+    .disp_seq_check       (disp_seq_check),
+    .seq_disp_outbuf_valid(seq_disp_outbuf_valid),
+    .seq_disp_outbuf      (seq_disp_outbuf),
+    .disp_seq_outbuf_ready(disp_seq_outbuf_ready),
+    .seq_disp_abort_valid (seq_disp_abort_valid),
+    .seq_disp_abort_tag   (seq_disp_abort_tag),
+    .disp_seq_tag_busy    (disp_seq_tag_busy),
+    .hif_wr_done_valid    (hif_wr_done_valid),
+    .hif_wr_done          (hif_wr_done)
+  );
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    grl_comb u_comb (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .seq_comb_sense_valid(seq_comb_sense_valid[stream]),
+      .seq_comb_sense      (seq_comb_sense[stream]),
+      .comb_seq_sense_ready(comb_seq_sense_ready[stream]),
+      .comb_seq_done_valid (comb_seq_done_valid[stream]),
+      .comb_seq_done       (comb_seq_done[stream]),
+      .nand_req_valid      (nand_req_valid[stream]),
+      .nand_req_ready      (nand_req_ready[stream]),
+      .nand_req            (nand_req[stream]),
+      .nand_data_valid     (nand_data_valid[stream]),
+      .nand_data_ready     (nand_data_ready[stream]),
+      .nand_data           (nand_data[stream]),
+      .comb_disp_col_valid (comb_disp_col_valid[stream]),
+      .comb_disp_col       (comb_disp_col[stream]),
+      .disp_comb_col_ready (disp_comb_col_ready[stream])
+    );
+  end
+
+  grl_disp #(
+    .STREAMS(STREAMS)
+  ) u_disp (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .comb_disp_col_valid   (comb_disp_col_valid),
+    .comb_disp_col         (comb_disp_col),
+    .disp_comb_col_ready   (disp_comb_col_ready),
+    .disp_hdec_load_valid  (disp_hdec_load_valid),
+    .disp_hdec_load        (disp_hdec_load),
+    .hdec_disp_load_ready  (hdec_disp_load_ready),
+    .hdec_disp_bank_free   (hdec_disp_bank_free),
+    .hdec_disp_done_valid  (hdec_disp_done_valid),
+    .hdec_disp_done        (hdec_disp_done),
+    .disp_hdec_done_ready  (disp_hdec_done_ready),
+    .disp_hdec_cmd_valid   (disp_hdec_cmd_valid),
+    .disp_hdec_cmd         (disp_hdec_cmd),
+    .hdec_disp_cmd_ready   (hdec_disp_cmd_ready),
+    .hdec_disp_drain_valid (hdec_disp_drain_valid),
+    .hdec_disp_drain       (hdec_disp_drain),
+    .disp_hdec_drain_ready (disp_hdec_drain_ready),
+    .disp_chk_col_valid    (disp_chk_col_valid),
+    .disp_chk_col          (disp_chk_col),
+    .chk_disp_col_ready    (chk_disp_col_ready),
+    .chk_disp_verdict_valid(chk_disp_verdict_valid),
+    .chk_disp_verdict      (chk_disp_verdict),
+    .disp_seq_decode_valid (disp_seq_decode_valid),
+    .disp_seq_decode       (disp_seq_decode),
+    .disp_seq_check_valid  (disp_seq_check_valid),
+    .disp_seq_check        (disp_seq_check),
+    .seq_disp_outbuf_valid (seq_disp_outbuf_valid),
+    .seq_disp_outbuf       (seq_disp_outbuf),
+    .disp_seq_outbuf_ready (disp_seq_outbuf_ready),
+    .seq_disp_abort_valid  (seq_disp_abort_valid),
+    .seq_disp_abort_tag    (seq_disp_abort_tag),
+    .disp_seq_tag_busy     (disp_seq_tag_busy),
+    .disp_hif_wr_cmd_valid (disp_hif_wr_cmd_valid),
+    .disp_hif_wr_cmd       (disp_hif_wr_cmd),
+    .hif_disp_wr_cmd_ready (hif_disp_wr_cmd_ready),
+    .disp_hif_wr_beat_valid(disp_hif_wr_beat_valid),
+    .disp_hif_wr_beat      (disp_hif_wr_beat),
+    .hif_disp_wr_beat_ready(hif_disp_wr_beat_ready),
+    .hif_wr_done_valid     (hif_wr_done_valid),
+    .hif_wr_done           (hif_wr_done)
+  );
+
+  grl_hdec u_hdec (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .disp_hdec_load_valid (disp_hdec_load_valid),
+    .disp_hdec_load       (disp_hdec_load),
+    .hdec_disp_load_ready (hdec_disp_load_ready),
+    .hdec_disp_bank_free  (hdec_disp_bank_free),
+    .hdec_disp_done_valid (hdec_disp_done_valid),
+    .hdec_disp_done       (hdec_disp_done),
+    .disp_hdec_done_ready (disp_hdec_done_ready),
+    .disp_hdec_cmd_valid  (disp_hdec_cmd_valid),
+    .disp_hdec_cmd        (disp_hdec_cmd),
+    .hdec_disp_cmd_ready  (hdec_disp_cmd_ready),
+    .hdec_disp_drain_valid(hdec_disp_drain_valid),
+    .hdec_disp_drain      (hdec_disp_drain),
+    .disp_hdec_drain_ready(disp_hdec_drain_ready),
+    .hdec_iter_valid      (hdec_iter_valid),
+    .hdec_iter            (hdec_iter),
+    .hdec_ct_load_valid   (client_ct_load_valid[CT_CLIENT_HDEC]),
+    .hdec_ct_load_req     (client_ct_load_req[CT_CLIENT_HDEC]),
+    .ct_hdec_load_ready   (ct_client_load_ready[CT_CLIENT_HDEC]),
+    .ct_hdec_beat_valid   (ct_client_beat_valid),
+    .ct_hdec_beat         (ct_client_beat),
+    .ct_hdec_rec          (ct_client_rec),
+    .ct_hdec_inval_valid  (ct_client_inval_valid),
+    .ct_hdec_inval_bank   (ct_client_inval_bank)
+  );
+
+  grl_chk u_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .disp_chk_col_valid    (disp_chk_col_valid),
+    .disp_chk_col          (disp_chk_col),
+    .chk_disp_col_ready    (chk_disp_col_ready),
+    .chk_disp_verdict_valid(chk_disp_verdict_valid),
+    .chk_disp_verdict      (chk_disp_verdict),
+    .chk_ct_load_valid     (client_ct_load_valid[CT_CLIENT_CHK]),
+    .chk_ct_load_req       (client_ct_load_req[CT_CLIENT_CHK]),
+    .ct_chk_load_ready     (ct_client_load_ready[CT_CLIENT_CHK]),
+    .ct_chk_beat_valid     (ct_client_beat_valid),
+    .ct_chk_beat           (ct_client_beat),
+    .ct_chk_rec            (ct_client_rec),
+    .ct_chk_inval_valid    (ct_client_inval_valid),
+    .ct_chk_inval_bank     (ct_client_inval_bank)
+  );
+
+endmodule
