@@ -1,9 +1,9 @@
 -f rtl/common.f
-rtl/ct/grl_code_table.sv
-rtl/hif/grl_hif.sv
-rtl/seq/grl_seq.sv
-rtl/comb/grl_comb.sv
-rtl/disp/grl_disp.sv
-rtl/hdec/grl_hdec.sv
-rtl/chk/grl_chk.sv
+-f rtl/ct/ct.f
+-f rtl/hif/hif.f
+-f rtl/seq/seq.f
+-f rtl/comb/comb.f
+-f rtl/disp/disp.f
+-f rtl/hdec/hdec.f
+-f rtl/chk/chk.f
 rtl/top/grl_top.sv
