@@ -262,9 +262,14 @@ A read job runs these steps on its stream, each step after the one before ends.
 
 1. Default read: one sense at the page type's default offset (retry table entry 0) and a hard decode.
 2. Retries: for k = 1 to R, one sense at retry table entry k of the page type and a hard decode. Before retry k the block checks the remaining budget. A retry runs only when, after it, the budget left is at least the soft read's need: 7 senses in the enterprise build when the best initial syndrome weight so far is above the page type's wide threshold, and 3 otherwise.
-3. Soft read: not built in this release. A job that reaches it completes as UNCORRECTABLE or CHECK_MISMATCH, after the rule above has limited its retries.
+3. Soft read: the center is the offset of the read with the lowest initial syndrome weight (ties to the earlier read), sensed again with 2 extra senses, or with 6 when the build allows 7 senses, the best weight is above the wide threshold and the budget has 7 left. The soft read is not built in this release. A job that reaches it completes as UNCORRECTABLE or CHECK_MISMATCH, after the rule above has limited its retries.
 
-A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3.
+A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3, with no hard read to choose from: the center is the descriptor's soft center offset, and the read uses 7 senses when the soft wide flag is set, the build allows 7 and the budget is at least 7, and 3 senses otherwise. A start-at-soft job whose budget is below 3 completes as UNCORRECTABLE without a sense.
+
+Encode jobs
+-----------
+
+The encoder is not built in this release. These rules bind it. An encode job works in place on one host buffer of N - S bits. It reads the first K - S bits (ignoring the last 32), and writes back the CRC (by byte strobes) and the parity beats. An encode job reserves one of the encoder's two accumulator sets before its payload is requested and frees it when its last parity beat has been accepted, so a stalled write can never be overwritten by a later job. An encode job keeps its tag until every payload read has returned, the encoder has discarded or written its codeword and no write of it remains, whether it ends normally, by abort or by a host read error.
 
 A job whose default read cannot run within its budget cannot occur, since the budget is at least 1.
 

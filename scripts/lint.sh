@@ -1,0 +1,30 @@
+#!/usr/bin/env bash
+# verilator -Wall and slang on each shipped build; any warning fails
+set -euo pipefail
+cd "$(dirname "$0")/.."
+mkdir -p build/lint
+status=0
+for build in client enterprise; do
+  log=build/lint/verilator_$build.log
+  if ! verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$build.f --top-module grl_top >"$log" 2>&1; then
+    status=1
+  fi
+  if grep -q '%Warning\|%Error' "$log"; then
+    status=1
+  fi
+  echo "verilator $build: $(grep -c '%Warning\|%Error' "$log" || true) findings"
+  log=build/lint/slang_$build.log
+  if ! slang -f rtl/$build.f -f rtl/sva.f --top grl_top >"$log" 2>&1; then
+    status=1
+  fi
+  if grep -q 'warning:\|error:' "$log"; then
+    status=1
+  fi
+  echo "slang $build: $(grep -c 'warning:\|error:' "$log" || true) findings"
+done
+if [ "$status" -ne 0 ]; then
+  cat build/lint/*.log | grep -A3 '%Warning\|%Error\|warning:\|error:' | head -60
+  echo "lint: FAIL"
+  exit 1
+fi
+echo "lint: PASS"

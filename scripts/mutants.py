@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+"""Draws and runs one-line RTL mutants.
+
+The table dv/mutants/mutants.tsv lists deliberate test bugs. Each is applied to a
+copy of the repository, never to the product, and the named test is run there.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    (" == ", " != "),
+    (" != ", " == "),
+    (" && ", " || "),
+    (" || ", " && "),
+    (" >= ", " > "),
+    (" <= ", " < "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("'1", "'0"),
+    ("'0", "'1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|busy|free|pending|count|enable|start|done|last|first|stop|grant|"
+    r"abort|error|fatal|full|empty|phase|head|tail|ptr|owner|active|flip|release|drain")
+
+SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|import|module|"
+                  r"endmodule|end\b|begin\b|assign\s+\w+\s*=\s*\w+;$|`)")
+
+UNITS = {
+    "common": ["rtl/common/grl_fifo.sv", "rtl/common/grl_cshift.sv",
+               "rtl/common/grl_reset_sync.sv"],
+    "ct": "rtl/ct",
+    "hif": "rtl/hif",
+    "seq": "rtl/seq",
+    "comb": "rtl/comb",
+    "disp": "rtl/disp",
+    "hdec": "rtl/hdec",
+    "chk": "rtl/chk",
+}
+
+
+def unit_files(unit):
+    spec = UNITS[unit]
+    if isinstance(spec, list):
+        return [ROOT / path for path in spec]
+    return sorted(path for path in (ROOT / spec).glob("*.sv") if not path.name.endswith("_sva.sv"))
+
+
+def first_operator(text):
+    for old, new in OPERATORS:
+        if old == "!" and re.search(r"!(?!=)", text):
+            return "!", ""
+        if old != "!" and old in text:
+            return old, new
+    return None
+
+
+def candidates(unit):
+    rows = []
+    for path in unit_files(unit):
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0].rstrip()
+            if not code or SKIP.match(code) or "assert" in code:
+                continue
+            if first_operator(code) is None:
+                continue
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((str(path.relative_to(ROOT)), number, kind, code))
+    return rows
+
+
+def shuf(lines, seed):
+    source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
+                             "-nosalt", "-pbkdf2"], input=b"\0" * 65536,
+                            capture_output=True, check=True).stdout
+    source_path = ROOT / "build" / "mutants" / f"random_{seed}"
+    source_path.parent.mkdir(parents=True, exist_ok=True)
+    source_path.write_bytes(source)
+    result = subprocess.run(["shuf", f"--random-source={source_path}"],
+                            input="\n".join(lines) + "\n", capture_output=True,
+                            text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    if any(row["unit"] == args.unit for row in rows):
+        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units")
+    pool = candidates(args.unit)
+    chosen = []
+    for kind, share in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
+        keyed = [f"{path}:{number}" for path, number, line_kind, _ in pool if line_kind == kind]
+        chosen += shuf(keyed, f"{args.unit}-{kind}")[:share]
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    lookup = {f"{path}:{number}": (path, number, kind, code) for path, number, kind, code in pool}
+    for key in chosen:
+        path, number, kind, code = lookup[key]
+        old, new = first_operator(code)
+        old_text = code.strip()
+        if old == "!":
+            new_text = re.sub(r"!(?!=)", "", old_text, count=1)
+        else:
+            new_text = old_text.replace(old, new, 1)
+        rows.append({"id": f"M{next_id:02d}", "unit": args.unit, "file": path, "line": number,
+                     "kind": kind, "old": old_text, "new": new_text, "test": args.test})
+        next_id += 1
+    write_table(rows)
+    print(f"drew {len(chosen)} rows for {args.unit}")
+
+
+def apply_in_copy(row, workdir):
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    ignore = shutil.ignore_patterns("build", ".git")
+    shutil.copytree(ROOT, workdir, ignore=ignore)
+    target = workdir / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return False
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return True
+
+
+def run_one(row):
+    workdir = ROOT / "build" / "mutants" / row["id"]
+    if not apply_in_copy(row, workdir):
+        return row["id"], "line gone"
+    log = workdir / "mutant.log"
+    with log.open("w") as handle:
+        result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=workdir,
+                                stdout=handle, stderr=subprocess.STDOUT)
+    text = log.read_text()
+    if result.returncode == 0 and text.rstrip().endswith(f"PASS {row['test']}"):
+        return row["id"], "survived"
+    if re.search(r"%Error: Exiting due to \d+ error", text):
+        return row["id"], "build error"
+    return row["id"], "killed"
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    if not rows:
+        sys.exit("no mutant rows for the requested units")
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(pool.map(run_one, rows))
+    killed = 0
+    for row in rows:
+        outcome = results[row["id"]]
+        killed += outcome == "killed"
+        print(f"{row['id']} {row['unit']:6} {row['kind']:7} {outcome:11} {row['file']}:{row['line']}")
+    survivors = [row["id"] for row in rows if results[row["id"]] != "killed"]
+    print(f"mutants: {killed} killed of {len(rows)}")
+    if survivors:
+        print("not killed: " + " ".join(survivors))
+        sys.exit(1)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("unit", choices=sorted(UNITS))
+    draw_parser.add_argument("count", type=int)
+    draw_parser.add_argument("test")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("units", nargs="+")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    main()

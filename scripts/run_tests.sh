@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# runs the test targets side by side and counts the results
+# targets listed in dv/known_failing.txt are expected to fail and are reported apart
+set -uo pipefail
+cd "$(dirname "$0")/.."
+mkdir -p build/logs
+known=dv/known_failing.txt
+parallel=${TEST_PARALLEL:-4}
+
+run_one() {
+  local target=$1
+  local log=build/logs/$target.log
+  local start
+  start=$(date +%s)
+  make --no-print-directory "$target" >"$log" 2>&1
+  local rc=$?
+  echo "$rc $(($(date +%s) - start))" >"build/logs/$target.rc"
+}
+
+running=0
+for target in "$@"; do
+  rm -f "build/logs/$target.rc"
+  run_one "$target" &
+  running=$((running + 1))
+  if [ $running -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+expected=0
+for target in "$@"; do
+  log=build/logs/$target.log
+  read -r rc seconds <"build/logs/$target.rc" || { rc=1; seconds=0; }
+  if [ "$rc" -eq 0 ] && [ "$(tail -n 1 "$log")" = "PASS $target" ]; then
+    result=pass
+  else
+    result=fail
+  fi
+  if grep -q "^$target " "$known" 2>/dev/null; then
+    if [ $result = fail ]; then
+      expected=$((expected + 1))
+      echo "XFAIL $target (${seconds}s, known issue)"
+    else
+      passed=$((passed + 1))
+      echo "XPASS $target (${seconds}s, listed as known failing)"
+    fi
+  elif [ $result = pass ]; then
+    passed=$((passed + 1))
+    echo "PASS  $target (${seconds}s)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $target (${seconds}s), log $log"
+    tail -n 15 "$log" | sed 's/^/    /'
+  fi
+done
+echo "known failing: $expected"
+echo "test: $passed passed, $failed failed"
+[ $failed -eq 0 ] && [ $# -gt 0 ]
