@@ -1,5 +1,7 @@
 rtl/common/grl_hs_sva.sv
 rtl/common/grl_fifo_sva.sv
+rtl/common/grl_apb_sva.sv
+rtl/common/grl_axi_sva.sv
 rtl/bind/grl_common_bind.sv
 -f rtl/ct/sva.f
 -f rtl/hif/sva.f

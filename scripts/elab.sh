@@ -8,7 +8,7 @@ status=0
 for build in client enterprise; do
   log=build/elab/$build.log
   if ! yosys -q -l "$log" -p "
-    read_slang -f rtl/$build.f --top grl_top
+    read_slang -f rtl/$build.f --top grl_top --unroll-limit 100000
     hierarchy -top grl_top
     proc
     select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr

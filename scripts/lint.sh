@@ -4,6 +4,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 mkdir -p build/lint
 status=0
+bind_tops=$(for file in rtl/bind/*.sv; do echo "--top $(basename "$file" .sv)"; done)
 for build in client enterprise; do
   log=build/lint/verilator_$build.log
   if ! verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$build.f --top-module grl_top >"$log" 2>&1; then
@@ -14,7 +15,7 @@ for build in client enterprise; do
   fi
   echo "verilator $build: $(grep -c '%Warning\|%Error' "$log" || true) findings"
   log=build/lint/slang_$build.log
-  if ! slang -f rtl/$build.f -f rtl/sva.f --top grl_top >"$log" 2>&1; then
+  if ! slang -f rtl/$build.f -f rtl/sva.f --top grl_top $bind_tops >"$log" 2>&1; then
     status=1
   fi
   if grep -q 'warning:\|error:' "$log"; then

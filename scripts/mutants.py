@@ -154,7 +154,11 @@ def apply_in_copy(row, workdir):
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or row["old"] not in lines[index]:
-        return False
+        # the line may have moved; take the nearest line holding the same text
+        matches = [number for number, text in enumerate(lines) if row["old"] in text]
+        if not matches:
+            return False
+        index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
     return True

@@ -1,0 +1,2 @@
+rtl/ct/grl_ct_load.sv
+rtl/ct/grl_code_table.sv
