@@ -1,0 +1,1 @@
+rtl/comb/grl_comb.sv

@@ -1,0 +1,2 @@
+rtl/comb/grl_comb_sva.sv
+rtl/bind/grl_comb_bind.sv

@@ -1,0 +1,29 @@
+module grl_comb_bind;
+
+  bind grl_comb grl_comb_sva #(
+      .QUEUE_DEPTH(QUEUE_DEPTH)
+  ) u_comb_sva (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_comb_sense_valid(seq_comb_sense_valid),
+      .seq_comb_sense      (seq_comb_sense),
+      .comb_seq_sense_ready(comb_seq_sense_ready),
+      .comb_seq_done_valid (comb_seq_done_valid),
+      .comb_seq_done       (comb_seq_done),
+      .nand_req_valid      (nand_req_valid),
+      .nand_req_ready      (nand_req_ready),
+      .nand_req            (nand_req),
+      .nand_data_valid     (nand_data_valid),
+      .nand_data_ready     (nand_data_ready),
+      .nand_data           (nand_data),
+      .comb_disp_col_valid (comb_disp_col_valid),
+      .comb_disp_col       (comb_disp_col),
+      .disp_comb_col_ready (disp_comb_col_ready),
+      .queue_count         (queue_count),
+      .head_tag            (queue_head.tag),
+      .head_beats          (queue_head.beats),
+      .beat_count          (beat_q),
+      .head_is_soft        (queue_head.is_soft)
+  );
+
+endmodule
