@@ -1,0 +1,2 @@
+rtl/chk/grl_chk_sva.sv
+rtl/bind/grl_chk_bind.sv
