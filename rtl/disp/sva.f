@@ -1,0 +1,4 @@
+rtl/disp/grl_disp_sva.sv
+rtl/disp/grl_disp_load_sva.sv
+rtl/disp/grl_disp_obuf_sva.sv
+rtl/bind/grl_disp_bind.sv

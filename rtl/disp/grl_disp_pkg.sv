@@ -1,0 +1,49 @@
+package grl_disp_pkg;
+
+  import grl_pkg::*;
+
+  // stream column as held inside the dispatcher, soft inputs dropped
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    code_ref_t code;
+    logic first;
+    logic last;
+    logic error;
+    logic [COL_W-1:0] col;
+    logic [Z_MAX-1:0] hard;
+  } stream_col_t;
+
+  typedef struct packed {
+    hdec_load_t load;
+    logic error;
+  } load_entry_t;
+
+  typedef enum logic [2:0] {
+    BANK_FREE    = 3'd0,
+    BANK_FILL    = 3'd1,
+    BANK_BUSY    = 3'd2,
+    BANK_RELEASE = 3'd3,
+    BANK_DRAIN   = 3'd4
+  } bank_state_e;
+
+  typedef enum logic [2:0] {
+    OBUF_FREE    = 3'd0,
+    OBUF_FILL    = 3'd1,
+    OBUF_CHECKED = 3'd2,
+    OBUF_QUEUED  = 3'd3,
+    OBUF_WRITE   = 3'd4,
+    OBUF_WAIT    = 3'd5
+  } obuf_state_e;
+
+  // output buffers hold the information beats of the largest legal code
+  localparam int unsigned OBUF_DEPTH = OUT_BEATS_MAX;
+  localparam int unsigned OBUF_ADDR_W = $clog2(OBUF_DEPTH);
+  localparam int unsigned OBUF_WORD_W = AXI_DATA_W;
+
+  // tag_busy looks at the head and the newest entry only, so this stays at 2
+  localparam int unsigned STREAM_FIFO_DEPTH = 2;
+  localparam int unsigned LOAD_FIFO_DEPTH = 2;
+  localparam int unsigned CHK_FIFO_DEPTH = 2;
+  localparam int unsigned BEAT_FIFO_DEPTH = 3;
+
+endpackage

@@ -1,0 +1,287 @@
+module grl_disp_sva
+  import grl_pkg::*;
+  import grl_disp_pkg::*;
+#(
+  parameter int unsigned STREAMS = 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic      [STREAMS-1:0] comb_disp_col_valid,
+  input comb_col_t [STREAMS-1:0] comb_disp_col,
+  input logic      [STREAMS-1:0] disp_comb_col_ready,
+
+  input logic                        disp_hdec_load_valid,
+  input hdec_load_t                  disp_hdec_load,
+  input logic                        hdec_disp_load_ready,
+  input logic       [HDEC_BANKS-1:0] hdec_disp_bank_free,
+  input logic                        hdec_disp_done_valid,
+  input hdec_done_t                  hdec_disp_done,
+  input logic                        disp_hdec_done_ready,
+  input logic                        disp_hdec_cmd_valid,
+  input hdec_cmd_t                   disp_hdec_cmd,
+  input logic                        hdec_disp_cmd_ready,
+  input logic                        hdec_disp_drain_valid,
+  input drain_col_t                  hdec_disp_drain,
+  input logic                        disp_hdec_drain_ready,
+
+  input logic         disp_chk_col_valid,
+  input drain_col_t   disp_chk_col,
+  input logic         chk_disp_col_ready,
+  input logic         chk_disp_verdict_valid,
+  // only the tags of the verdict and of the write done are checked here
+  // verilator lint_off UNUSEDSIGNAL
+  input chk_verdict_t chk_disp_verdict,
+
+  input logic                   seq_disp_outbuf_valid,
+  input outbuf_cmd_t            seq_disp_outbuf,
+  input logic                   disp_seq_outbuf_ready,
+  input logic        [TAGS-1:0] disp_seq_tag_busy,
+
+  input logic     disp_hif_wr_cmd_valid,
+  input wr_cmd_t  disp_hif_wr_cmd,
+  input logic     hif_disp_wr_cmd_ready,
+  input logic     disp_hif_wr_beat_valid,
+  input wr_beat_t disp_hif_wr_beat,
+  input logic     hif_disp_wr_beat_ready,
+  input logic     hif_wr_done_valid,
+  input wr_done_t hif_wr_done,
+  // verilator lint_on UNUSEDSIGNAL
+
+  input logic                                     load_grant_valid,
+  input logic        [HDEC_BANK_W-1:0]            load_grant_bank,
+  input bank_state_e [ HDEC_BANKS-1:0]            bank_state,
+  input logic        [ HDEC_BANKS-1:0][TAG_W-1:0] bank_tag,
+  input obuf_state_e [   OUT_BUFS-1:0]            obuf_state,
+  input logic        [   OUT_BUFS-1:0][TAG_W-1:0] obuf_tag,
+  input logic                                     drain_busy,
+  input logic                                     drain_start_valid,
+  input logic                                     obuf_write_valid,
+  input logic        [  OUT_BUF_W-1:0]            obuf_write_buf,
+  input logic        [OBUF_ADDR_W-1:0]            obuf_write_addr,
+  input logic                                     obuf_beats_valid,
+  input logic        [ OUT_BEAT_W-1:0]            obuf_beats,
+  input logic                                     obuf_checked_valid,
+  input logic        [  OUT_BUF_W-1:0]            obuf_checked_buf
+);
+
+  // handshakes
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream_hs
+    grl_hs_sva #(
+        .WIDTH($bits(comb_col_t))
+    ) u_col_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (comb_disp_col_valid[s]),
+        .ready  (disp_comb_col_ready[s]),
+        .payload(comb_disp_col[s])
+    );
+
+    no_soft_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      comb_disp_col_valid[s] |-> !comb_disp_col[s].is_soft);
+  end
+
+  grl_hs_sva #(
+      .WIDTH($bits(hdec_load_t))
+  ) u_load_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_hdec_load_valid),
+      .ready  (hdec_disp_load_ready),
+      .payload(disp_hdec_load)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(hdec_done_t))
+  ) u_done_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (hdec_disp_done_valid),
+      .ready  (disp_hdec_done_ready),
+      .payload(hdec_disp_done)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(hdec_cmd_t))
+  ) u_cmd_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_hdec_cmd_valid),
+      .ready  (hdec_disp_cmd_ready),
+      .payload(disp_hdec_cmd)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(drain_col_t))
+  ) u_drain_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (hdec_disp_drain_valid),
+      .ready  (disp_hdec_drain_ready),
+      .payload(hdec_disp_drain)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(drain_col_t))
+  ) u_chk_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_chk_col_valid),
+      .ready  (chk_disp_col_ready),
+      .payload(disp_chk_col)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(outbuf_cmd_t))
+  ) u_outbuf_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (seq_disp_outbuf_valid),
+      .ready  (disp_seq_outbuf_ready),
+      .payload(seq_disp_outbuf)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(wr_cmd_t))
+  ) u_wr_cmd_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_hif_wr_cmd_valid),
+      .ready  (hif_disp_wr_cmd_ready),
+      .payload(disp_hif_wr_cmd)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(wr_beat_t))
+  ) u_wr_beat_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_hif_wr_beat_valid),
+      .ready  (hif_disp_wr_beat_ready),
+      .payload(disp_hif_wr_beat)
+  );
+
+  // bank ownership
+  grant_to_free_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_grant_valid |-> bank_state[load_grant_bank] == BANK_FREE &&
+                         hdec_disp_bank_free[load_grant_bank]);
+
+  load_to_granted_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hdec_load_valid |-> bank_state[disp_hdec_load.bank] == BANK_FILL &&
+                             bank_tag[disp_hdec_load.bank] == disp_hdec_load.tag);
+
+  done_for_decoding_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdec_disp_done_valid |-> bank_state[hdec_disp_done.bank] == BANK_BUSY &&
+                             bank_tag[hdec_disp_done.bank] == hdec_disp_done.tag);
+
+  stop_for_decoding_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hdec_cmd_valid && disp_hdec_cmd.cmd == BANK_CMD_STOP |->
+      bank_state[disp_hdec_cmd.bank] inside {BANK_BUSY, BANK_RELEASE});
+
+  release_for_released_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hdec_cmd_valid && disp_hdec_cmd.cmd == BANK_CMD_RELEASE |->
+      bank_state[disp_hdec_cmd.bank] == BANK_RELEASE);
+
+  drain_for_draining_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hdec_cmd_valid && disp_hdec_cmd.cmd == BANK_CMD_DRAIN |->
+      bank_state[disp_hdec_cmd.bank] == BANK_DRAIN && drain_busy);
+
+  cmd_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hdec_cmd_valid |-> disp_hdec_cmd.cmd inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE,
+                                                     BANK_CMD_STOP});
+
+  one_drain_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_start_valid |-> !drain_busy);
+
+  drain_only_when_started :
+  assert property (@(posedge clk) disable iff (!rst_n) hdec_disp_drain_valid |-> drain_busy);
+
+  // output buffers
+  outbuf_cmd_on_checked_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_disp_outbuf_valid |-> obuf_state[seq_disp_outbuf.out_buf] == OBUF_CHECKED &&
+                              obuf_tag[seq_disp_outbuf.out_buf] == seq_disp_outbuf.tag);
+
+  buffer_write_into_filling_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    obuf_write_valid |-> obuf_state[obuf_write_buf] == OBUF_FILL &&
+                         32'(obuf_write_addr) < OBUF_DEPTH);
+
+  verdict_while_draining :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_disp_verdict_valid |-> drain_busy && obuf_state[obuf_checked_buf] == OBUF_FILL &&
+                               obuf_tag[obuf_checked_buf] == chk_disp_verdict.tag);
+
+  logic [OUT_BUFS-1:0] wr_done_match;
+  for (genvar i = 0; i < OUT_BUFS; i++) begin : g_buf
+    assign wr_done_match[i] = obuf_state[i] == OBUF_WAIT && obuf_tag[i] == hif_wr_done.tag;
+
+    tag_busy_covers_buffer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      obuf_state[i] != OBUF_FREE |-> disp_seq_tag_busy[obuf_tag[i]]);
+  end
+
+  wr_done_frees_one_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) hif_wr_done_valid |-> $onehot(
+      wr_done_match
+  ));
+
+  for (genvar b = 0; b < HDEC_BANKS; b++) begin : g_bank
+    tag_busy_covers_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_state[b] != BANK_FREE |-> disp_seq_tag_busy[bank_tag[b]]);
+  end
+
+  // words written per drain and beats sent per write
+  logic [  OUT_BEAT_W:0] words_written_q;
+  logic [OUT_BEAT_W-1:0] words_expected_q;
+  logic [OUT_BEAT_W-1:0] beats_left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_written_q  <= '0;
+      words_expected_q <= '0;
+    end else begin
+      if (drain_start_valid) begin
+        words_written_q <= '0;
+      end else if (obuf_write_valid) begin
+        words_written_q <= words_written_q + 1'b1;
+      end
+      if (obuf_beats_valid) begin
+        words_expected_q <= obuf_beats;
+      end
+    end
+  end
+
+  words_written_match_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    obuf_checked_valid |-> words_written_q == (OUT_BEAT_W + 1)'(words_expected_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_left_q <= '0;
+    end else if (disp_hif_wr_cmd_valid && hif_disp_wr_cmd_ready) begin
+      beats_left_q <= disp_hif_wr_cmd.beats;
+    end else if (disp_hif_wr_beat_valid && hif_disp_wr_beat_ready) begin
+      beats_left_q <= beats_left_q - 1'b1;
+    end
+  end
+
+  beat_within_command :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hif_wr_beat_valid |-> beats_left_q != '0 &&
+                               disp_hif_wr_beat.last == (beats_left_q == OUT_BEAT_W'(1)));
+
+  wr_cmd_after_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hif_wr_cmd_valid |-> beats_left_q == '0);
+
+endmodule
