@@ -1,0 +1,259 @@
+module grl_seq_sva
+  import grl_pkg::*;
+  import grl_seq_pkg::*;
+#(
+  parameter int unsigned STREAMS = 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic                 hif_seq_job_valid,
+  input seq_job_t             hif_seq_job,
+  input logic                 seq_hif_job_ready,
+  input logic                 hif_seq_abort_valid,
+  input logic     [TAG_W-1:0] hif_seq_abort_tag,
+  input logic                 seq_hif_cpl_valid,
+  input cpl_req_t             seq_hif_cpl,
+  input logic                 hif_seq_cpl_ready,
+
+  input logic        [STREAMS-1:0] seq_comb_sense_valid,
+  input sense_req_t  [STREAMS-1:0] seq_comb_sense,
+  input logic        [STREAMS-1:0] comb_seq_sense_ready,
+  input logic        [STREAMS-1:0] comb_seq_done_valid,
+  input sense_done_t [STREAMS-1:0] comb_seq_done,
+
+  input logic                   seq_disp_outbuf_valid,
+  input outbuf_cmd_t            seq_disp_outbuf,
+  input logic                   disp_seq_outbuf_ready,
+  input logic        [TAGS-1:0] disp_seq_tag_busy,
+
+  // internal events and table, read only for their tags and marks
+  /* verilator lint_off UNUSEDSIGNAL */
+  input seq_entry_t  [   TAGS-1:0] entry,
+  input logic                      job_valid_s1,
+  input seq_job_t                  job_s1,
+  input logic                      abort_valid_s1,
+  input logic        [  TAG_W-1:0] abort_tag_s1,
+  input logic        [STREAMS-1:0] done_valid_s1,
+  input sense_done_t [STREAMS-1:0] done_s1,
+  input logic                      decode_valid_s1,
+  input decode_res_t               decode_s1,
+  input logic                      check_valid_s1,
+  input check_res_t                check_s1,
+  input logic                      wr_done_valid_s1,
+  input wr_done_t                  wr_done_s1
+  /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // handshakes
+  grl_hs_sva #(
+    .WIDTH($bits(seq_job_t))
+  ) u_job_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (hif_seq_job_valid),
+    .ready  (seq_hif_job_ready),
+    .payload(hif_seq_job)
+  );
+
+  grl_hs_sva #(
+    .WIDTH($bits(cpl_req_t))
+  ) u_cpl_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (seq_hif_cpl_valid),
+    .ready  (hif_seq_cpl_ready),
+    .payload(seq_hif_cpl)
+  );
+
+  grl_hs_sva #(
+    .WIDTH($bits(outbuf_cmd_t))
+  ) u_outbuf_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (seq_disp_outbuf_valid),
+    .ready  (disp_seq_outbuf_ready),
+    .payload(seq_disp_outbuf)
+  );
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_sense_hs
+    grl_hs_sva #(
+      .WIDTH($bits(sense_req_t))
+    ) u_sense_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (seq_comb_sense_valid[stream]),
+      .ready  (comb_seq_sense_ready[stream]),
+      .payload(seq_comb_sense[stream])
+    );
+  end
+
+  // shadow of every tag, kept from the ports alone
+  logic job_fire;
+  logic cpl_fire;
+  logic [TAGS-1:0] in_flight_q;
+  logic [BUDGET_W-1:0] budget_q[TAGS];
+  logic [7:0] issued_q[TAGS];
+  logic [7:0] outstanding_q[TAGS];
+  logic [TAGS-1:0] issue_now;
+  logic [TAGS-1:0] done_now;
+
+  assign job_fire = hif_seq_job_valid && seq_hif_job_ready;
+  assign cpl_fire = seq_hif_cpl_valid && hif_seq_cpl_ready;
+
+  always_comb begin
+    issue_now = '0;
+    done_now  = '0;
+    for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+      if (seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream]) begin
+        issue_now[seq_comb_sense[stream].req.tag] = 1'b1;
+      end
+      if (comb_seq_done_valid[stream]) begin
+        done_now[comb_seq_done[stream].tag] = 1'b1;
+      end
+    end
+  end
+
+  // the shadow resets like the design, and disable iff samples the same reset
+  /* verilator lint_off SYNCASYNCNET */
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_flight_q <= '0;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        issued_q[tag] <= '0;
+        outstanding_q[tag] <= '0;
+        budget_q[tag] <= '0;
+      end
+    end else begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        outstanding_q[tag] <= outstanding_q[tag] + 8'(issue_now[tag]) - 8'(done_now[tag]);
+        if (issue_now[tag]) begin
+          issued_q[tag] <= issued_q[tag] + 1'b1;
+        end
+      end
+      if (cpl_fire) begin
+        in_flight_q[seq_hif_cpl.tag] <= 1'b0;
+      end
+      if (job_fire) begin
+        in_flight_q[hif_seq_job.tag] <= 1'b1;
+        issued_q[hif_seq_job.tag] <= '0;
+        budget_q[hif_seq_job.tag] <= hif_seq_job.budget;
+      end
+    end
+  end
+
+  // admission and completion
+  admit_free_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) job_fire |-> !in_flight_q[hif_seq_job.tag]);
+
+  admit_budget_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) job_fire |-> hif_seq_job.budget != '0);
+
+  admit_retries_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_fire |-> hif_seq_job.retries <= RETRY_W'(RETRY_MAX));
+
+  // the host interface drops an abort once the completion is offered
+  abort_before_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hif_seq_abort_valid |-> in_flight_q[hif_seq_abort_tag]
+                            && !(seq_hif_cpl_valid && seq_hif_cpl.tag == hif_seq_abort_tag));
+
+  complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_fire |-> in_flight_q[seq_hif_cpl.tag]);
+
+  complete_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire |-> outstanding_q[seq_hif_cpl.tag] == '0 && !issue_now[seq_hif_cpl.tag]
+                 && !disp_seq_tag_busy[seq_hif_cpl.tag]);
+
+  complete_senses_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire |-> seq_hif_cpl.senses == issued_q[seq_hif_cpl.tag]);
+
+  // senses
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_sense
+    sense_for_job_in_flight :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream] |-> in_flight_q[seq_comb_sense[stream].req.tag]);
+
+    sense_on_own_stream :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream]
+      |-> entry[seq_comb_sense[stream].req.tag].stream == STREAM_W'(stream));
+
+    done_for_outstanding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      comb_seq_done_valid[stream] |-> outstanding_q[comb_seq_done[stream].tag] != '0);
+
+    done_hard_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      comb_seq_done_valid[stream] |-> comb_seq_done[stream].group_last);
+
+    done_event_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid_s1[stream] |-> entry[done_s1[stream].tag].outstanding != '0
+                                && entry[done_s1[stream].tag].stream == STREAM_W'(stream));
+  end
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
+    senses_within_budget :
+    assert property (@(posedge clk) disable iff (!rst_n) issued_q[tag] <= 8'(budget_q[tag]));
+
+    outstanding_not_negative :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(done_now[tag] && outstanding_q[tag] == '0 && !issue_now[tag]));
+
+    table_used_within_budget :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry[tag].phase != PHASE_FREE |-> entry[tag].used <= entry[tag].budget);
+
+    table_outstanding_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n) entry[tag].outstanding != '1);
+
+    free_entry_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry[tag].phase == PHASE_FREE |-> !in_flight_q[tag] || ($past(
+      job_fire
+    ) && $past(
+      hif_seq_job.tag
+    ) == TAG_W'(tag)));
+  end
+
+  // every event lands on an entry that expects it
+  admit_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid_s1 |-> entry[job_s1.tag].phase == PHASE_FREE);
+
+  abort_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    abort_valid_s1 |-> entry[abort_tag_s1].phase != PHASE_FREE);
+
+  decode_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    decode_valid_s1 |-> entry[decode_s1.tag].phase == PHASE_DECODE
+                        || ((entry[decode_s1.tag].phase inside {PHASE_DRAIN, PHASE_CPL})
+                            && (entry[decode_s1.tag].aborted || entry[decode_s1.tag].nand_error)));
+
+  check_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid_s1 |-> entry[check_s1.tag].phase == PHASE_CHECK
+                       || ((entry[check_s1.tag].phase == PHASE_DRAIN)
+                           && !entry[check_s1.tag].outbuf_pending
+                           && !entry[check_s1.tag].write_pending));
+
+  wr_done_event_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_done_valid_s1 |-> entry[wr_done_s1.tag].write_pending);
+
+  // outcomes
+  discarded_only_when_stopping :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && entry[seq_hif_cpl.tag].discarded
+    |-> seq_hif_cpl.status inside {ST_ABORTED, ST_NAND_ERROR});
+
+  outbuf_for_checked_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_disp_outbuf_valid |-> in_flight_q[seq_disp_outbuf.tag]);
+
+endmodule

@@ -1,0 +1,203 @@
+module grl_seq_table
+  import grl_pkg::*;
+  import grl_seq_pkg::*;
+#(
+  parameter bit WIDE_SOFT = 1'b0
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input page_cfg_t [PAGE_TYPES-1:0] page_cfg,
+
+  input entry_events_t [TAGS-1:0]                events,
+  input logic          [TAGS-1:0][VOFFSET_W-1:0] offset_value,
+  // tags are decoded outside, the soft fields wait for the soft read and
+  // pass already sums up the check flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  input seq_job_t                                job,
+  input decode_res_t                             decode_res,
+  input check_res_t                              check_res,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic                                    wr_error,
+  input logic                                    outbuf_write,
+
+  output seq_entry_t [TAGS-1:0] entry
+);
+
+  seq_entry_t state_q[TAGS];
+  seq_entry_t state_next[TAGS];
+  logic [TAGS-1:0] update;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      entry[tag] = state_q[tag];
+    end
+  end
+
+  // The same update runs for every entry, written as a loop so that all
+  // events of a cycle land in one pass.
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      seq_entry_t state;
+      entry_events_t hit;
+      logic stopping;
+      logic wide;
+      logic [BUDGET_W-1:0] remaining;
+      logic room;
+      logic retry_ok;
+      logic better;
+
+      state = state_q[tag];
+      hit = events[tag];
+
+      // budget rule for the next retry, both needs compared at once
+      wide = WIDE_SOFT && (state.best_weight > page_cfg[state.page_type].wide_threshold);
+      remaining = state.budget - state.used;
+      room = wide ? (remaining > NEED_WIDE) : (remaining > NEED_NARROW);
+      retry_ok = !state.stop_default && (state.step < state.retries) && room;
+
+      stopping = hit.abort_hit || state.aborted || hit.done_error || state.nand_error;
+      better = !state.decoded || (decode_res.initial_weight < state.best_weight);
+
+      update[tag] = (hit != '0) || (state.phase == PHASE_DECIDE);
+      state_next[tag] = state;
+
+      if (hit.admit) begin
+        state_next[tag] = '0;
+        state_next[tag].phase = job.flag_start_soft ? PHASE_DRAIN : PHASE_SENSE;
+        state_next[tag].stream = job.stream;
+        state_next[tag].code = job.code;
+        state_next[tag].geom = job.geom;
+        state_next[tag].page_type = job.page_type;
+        state_next[tag].wl_group = job.wl_group;
+        state_next[tag].page_addr = job.page_addr;
+        state_next[tag].stop_default = job.flag_stop_default;
+        state_next[tag].retries = job.retries;
+        state_next[tag].budget = job.budget;
+        state_next[tag].step = STEP_DEFAULT;
+        state_next[tag].last_step = STEP_NONE;
+      end else begin
+        // senses, reserved at the pick and counted once offered
+        if (hit.sense_issue) begin
+          state_next[tag].used = state.used + 1'b1;
+          state_next[tag].last_step = state.step;
+          state_next[tag].offset = offset_value[tag];
+        end
+        state_next[tag].outstanding = state.outstanding + OUTSTANDING_W'(hit.sense_pick)
+                                      - OUTSTANDING_W'(hit.done)
+                                      - OUTSTANDING_W'(hit.sense_cancel);
+
+        // marks
+        if (hit.abort_hit) begin
+          state_next[tag].aborted = 1'b1;
+          state_next[tag].outbuf_write = 1'b0;
+        end
+        if (hit.done_error) begin
+          state_next[tag].nand_error = 1'b1;
+        end
+
+        // decode result of the current read
+        if (hit.decode && (state.phase == PHASE_DECODE)) begin
+          if (decode_res.discarded) begin
+            state_next[tag].discarded = 1'b1;
+          end else begin
+            state_next[tag].decoded = 1'b1;
+            state_next[tag].check_failed = 1'b0;
+            state_next[tag].iterations = decode_res.iterations;
+            state_next[tag].final_weight = decode_res.final_weight;
+            if (!state.decoded) begin
+              state_next[tag].first_weight = decode_res.initial_weight;
+            end
+            if (better) begin
+              state_next[tag].best_weight = decode_res.initial_weight;
+              state_next[tag].best_offset = state.offset;
+            end
+          end
+        end
+
+        // check result, an aborted or failed job only frees the buffer
+        if (hit.check && ((state.phase == PHASE_CHECK) || (state.phase == PHASE_DRAIN))) begin
+          state_next[tag].outbuf_pending = 1'b1;
+          state_next[tag].out_buf = check_res.out_buf;
+          state_next[tag].outbuf_write = check_res.pass && (state.phase == PHASE_CHECK) && !stopping;
+          if (state.phase == PHASE_CHECK) begin
+            state_next[tag].final_weight = check_res.weight;
+            state_next[tag].corrected = check_res.corrected;
+            state_next[tag].check_failed = !check_res.pass;
+          end
+        end
+
+        // output buffer command and payload write
+        if (hit.outbuf_issue) begin
+          state_next[tag].outbuf_pending = 1'b0;
+          state_next[tag].write_pending  = outbuf_write;
+        end
+        if (hit.wr_done) begin
+          state_next[tag].write_pending = 1'b0;
+          state_next[tag].written = !wr_error;
+          state_next[tag].write_error = wr_error;
+        end
+
+        // step machine
+        unique case (state.phase)
+          PHASE_SENSE: begin
+            if (stopping) begin
+              state_next[tag].phase = PHASE_DRAIN;
+            end else if (hit.sense_pick) begin
+              state_next[tag].phase = PHASE_DECODE;
+            end
+          end
+          PHASE_DECODE: begin
+            if (stopping || (hit.decode && decode_res.discarded)) begin
+              state_next[tag].phase = PHASE_DRAIN;
+            end else if (hit.decode) begin
+              state_next[tag].phase = decode_res.converged ? PHASE_CHECK : PHASE_DECIDE;
+            end
+          end
+          PHASE_CHECK: begin
+            if (stopping || (hit.check && check_res.pass)) begin
+              state_next[tag].phase = PHASE_DRAIN;
+            end else if (hit.check) begin
+              state_next[tag].phase = PHASE_DECIDE;
+            end
+          end
+          PHASE_DECIDE: begin
+            if (stopping || !retry_ok) begin
+              state_next[tag].phase = PHASE_DRAIN;
+            end else begin
+              state_next[tag].phase = PHASE_SENSE;
+              state_next[tag].step  = state.step + 1'b1;
+            end
+          end
+          PHASE_DRAIN: begin
+            if (hit.cpl_issue) begin
+              state_next[tag].phase = PHASE_CPL;
+            end
+          end
+          PHASE_CPL: begin
+            if (hit.cpl_accept) begin
+              state_next[tag].phase = PHASE_FREE;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        state_q[tag] <= '0;
+      end
+    end else begin
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (update[tag]) begin
+          state_q[tag] <= state_next[tag];
+        end
+      end
+    end
+  end
+
+endmodule
