@@ -1,0 +1,137 @@
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .checker import check
+from .code import to_columns
+from .hdec import decode
+
+ST_OK = 0x00
+ST_UNCORRECTABLE = 0x01
+ST_CHECK_MISMATCH = 0x02
+ST_ABORTED = 0x03
+ST_NAND_ERROR = 0x04
+ST_HOST_READ_ERROR = 0x05
+ST_HOST_WRITE_ERROR = 0x06
+ST_INVALID_DESC = 0x07
+ST_BAD_CODE = 0x08
+ST_TAG_IN_USE = 0x09
+
+STEP_DEFAULT = 0
+STEP_SOFT = 9
+STEP_NONE = 15
+
+RETRY_MAX = 8
+SOFT_NEED_NARROW = 3
+SOFT_NEED_WIDE = 7
+
+
+@dataclass
+class JobDesc:
+    retries: int
+    budget: int
+    page_type: int = 0
+    stop_default: bool = False
+    start_soft: bool = False
+    soft_wide: bool = False
+
+
+@dataclass
+class PageConfig:
+    offsets: list
+    wide_threshold: int = 0
+    soft_step: int = 1
+
+
+@dataclass
+class JobResult:
+    status: int
+    step: int
+    iterations: int = 0
+    senses: int = 0
+    corrected: int = 0
+    initial_weight: int = 0
+    final_weight: int = 0
+    best_offset: int = 0
+    payload: np.ndarray = None
+    offsets_sensed: list = field(default_factory=list)
+
+
+def _field(obj, name, default=None):
+    if isinstance(obj, dict):
+        return obj.get(name, default)
+    return getattr(obj, name, default)
+
+
+def _flags(desc):
+    flags = _field(desc, "flags", None)
+    names = ("stop_default", "start_soft", "soft_wide")
+    if flags is None:
+        return {n: bool(_field(desc, n, False)) for n in names}
+    if isinstance(flags, dict):
+        return {n: bool(flags.get(n, False)) for n in names}
+    if isinstance(flags, int):
+        # descriptor word 0 bits 28, 29, 30
+        return {n: bool((flags >> (28 + i)) & 1) for i, n in enumerate(names)}
+    return {n: n in flags for n in names}
+
+
+def soft_need(enterprise, best_weight, wide_threshold):
+    if enterprise and best_weight is not None and best_weight > wide_threshold:
+        return SOFT_NEED_WIDE
+    return SOFT_NEED_NARROW
+
+
+def predict_read_job(code, desc, page_cfg, enterprise, sense) -> JobResult:
+    """Outcome of a read job whose page answers sense(offset) with N - S bits."""
+    retries = int(_field(desc, "retries"))
+    budget = int(_field(desc, "budget"))
+    flags = _flags(desc)
+    offsets = [int(o) for o in _field(page_cfg, "offsets")]
+    wide_threshold = int(_field(page_cfg, "wide_threshold", 0))
+
+    result = JobResult(status=ST_UNCORRECTABLE, step=STEP_NONE)
+    if flags["start_soft"]:
+        # the soft read is not built: nothing runs
+        return result
+
+    best_weight = None
+    first = True
+    last_converged = False
+    for step in range(0, min(retries, RETRY_MAX) + 1):
+        if step > 0:
+            if flags["stop_default"]:
+                break
+            need = soft_need(enterprise, best_weight, wide_threshold)
+            if budget - result.senses - 1 < need:
+                break
+        offset = offsets[step]
+        received = np.asarray(sense(offset), dtype=np.uint8)
+        result.senses += 1
+        result.offsets_sensed.append(offset)
+        y = to_columns(code, received).reshape(-1)
+        decoded = decode(code, y)
+        weight0 = decoded.weights[0]
+        if first:
+            result.initial_weight = weight0
+            first = False
+        if best_weight is None or weight0 < best_weight:
+            best_weight = weight0
+            result.best_offset = offset
+        result.step = step
+        result.iterations = decoded.iterations
+        last_converged = decoded.converged
+        if not decoded.converged:
+            result.final_weight = decoded.final_weight
+            continue
+        verdict = check(code, decoded.x)
+        result.final_weight = verdict.weight
+        if verdict.passed:
+            result.status = ST_OK
+            result.corrected = decoded.corrected
+            result.payload = decoded.x[code.shorten:code.k].copy()
+            return result
+
+    # the soft read is not built: the job ends on its last hard decode
+    result.status = ST_CHECK_MISMATCH if last_converged else ST_UNCORRECTABLE
+    return result

@@ -1,0 +1,385 @@
+#!/usr/bin/env python3
+"""Self-tests of the reference model."""
+import glob
+import os
+import sys
+import traceback
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "plant"))
+
+from grl_model import image, seqmodel  # noqa: E402
+from grl_model.checker import check  # noqa: E402
+from grl_model.code import Code, syndrome, to_columns  # noqa: E402
+from grl_model.crc import bits_to_bytes, bits_to_int, crc32c  # noqa: E402
+from grl_model.encoder import crc_field, encode, payload_bits_count, random_codeword  # noqa: E402
+from grl_model.hdec import WRITE_DELAY, decode, decode_batch  # noqa: E402
+
+CODES_DIR = os.path.join(HERE, "..", "tests", "cases", "codes")
+CODES = {os.path.basename(p)[:-5]: Code.load(p) for p in sorted(glob.glob(os.path.join(CODES_DIR, "*.json")))}
+
+results = []
+
+
+def case(function):
+    results.append(function)
+    return function
+
+
+def expect(condition, message):
+    if not condition:
+        raise AssertionError(message)
+
+
+@case
+def crc_vectors():
+    expect(crc32c(b"123456789") == 0xE3069283, "check value of 123456789")
+    expect(crc32c(b"") == 0, "empty string")
+    expect(crc32c(bytes(32)) == 0x8A9136AA, "32 zero bytes")
+    expect(crc32c(bytes([0xFF] * 32)) == 0x62A8AB43, "32 bytes of 0xff")
+    expect(crc32c(bytes(range(32))) == 0x46DD794E, "incrementing bytes")
+    try:
+        import crc32c as reference
+    except ImportError:
+        print("  crc32c package not installed, compared with fixed vectors only")
+        return
+    rng = np.random.default_rng(3)
+    for length in (1, 7, 64, 4096, 4100):
+        data = rng.integers(0, 256, length, dtype=np.uint8).tobytes()
+        expect(crc32c(data) == reference.crc32c(data), f"crc32c package at length {length}")
+
+
+@case
+def bit_order():
+    bits = np.zeros(16, dtype=np.uint8)
+    bits[0] = bits[9] = 1
+    expect(bits_to_bytes(bits) == b"\x01\x02", "bit 0 of a byte first")
+    expect(bits_to_int(bits) == 0x0201, "bit i of a value")
+
+
+@case
+def code_family():
+    expect(set(CODES) >= {"default", "z256", "shortened", "limits"}, "test codes present")
+    default = CODES["default"]
+    expect((default.z, default.m, default.nb) == (512, 8, 72) and default.edges <= 220, "default geometry")
+    expect(default.k == 32768 and default.n - default.k == 4096, "default sizes")
+    expect(CODES["z256"].z == 256, "z256 code")
+    shortened = CODES["shortened"]
+    expect(shortened.z == 512 and (shortened.shorten // 256) % 2 == 1, "S an odd multiple of 256")
+    limits = CODES["limits"]
+    base = limits.base() >= 0
+    expect(limits.nb == 80 and limits.edges == 256 and limits.m == 8, "limits geometry")
+    expect(base.sum(axis=1).max() == 64 and base.sum(axis=0).max() == 8, "limits weights")
+    for code in CODES.values():
+        expect(code.edges_col == sorted(code.edges_col, key=lambda e: (e[1], e[0])), f"{code.name} column-major")
+        for r in range(code.m):
+            layer = [c for row, c, _ in code.edges_layer if row == r]
+            nxt = {c for row, c, _ in code.edges_col if row == (r + 1) % code.m}
+            prv = {c for row, c, _ in code.edges_col if row == (r - 1) % code.m}
+            ranks = [0 if (c in nxt and c not in prv) else 2 if (c in prv and c not in nxt) else 1
+                     for c in layer]
+            expect(ranks == sorted(ranks), f"{code.name} layer {r} order")
+
+
+@case
+def committed_codes_match_generator():
+    import gen_codes
+    for builder in gen_codes.BUILDERS:
+        code = builder()
+        expect(code == CODES[code.name], f"{code.name} differs from gen_codes.py output")
+
+
+@case
+def json_round_trip():
+    for code in CODES.values():
+        path = os.path.join(BUILD, f"{code.name}_copy.json")
+        code.save(path)
+        expect(Code.load(path) == code, f"{code.name} save and load")
+
+
+@case
+def encoder_codewords():
+    rng = np.random.default_rng(11)
+    for code in CODES.values():
+        for _ in range(4):
+            payload = rng.integers(0, 2, payload_bits_count(code), dtype=np.uint8)
+            cw = encode(code, payload)
+            expect(cw.size == code.n, "codeword length")
+            expect(not syndrome(code, cw).any(), f"{code.name} H c = 0")
+            expect(not cw[:code.shorten].any(), "shortened bits zero")
+            expect(np.array_equal(cw[code.shorten:code.k - 32], payload), "payload in place")
+            crc = crc32c(bits_to_bytes(payload))
+            expect(bits_to_int(cw[code.k - 32:code.k]) == crc == crc_field(code, cw), "CRC field")
+            verdict = check(code, cw)
+            expect(verdict.syn_zero and verdict.crc_ok and verdict.weight == 0, "checker passes")
+            bad = cw.copy()
+            bad[code.shorten] ^= 1
+            verdict = check(code, bad)
+            expect(not verdict.syn_zero and not verdict.crc_ok, "checker sees a flipped bit")
+
+
+@case
+def checker_crc_only():
+    # a nonzero codeword of the code with a broken CRC: syndrome zero, CRC refused
+    code = CODES["z256"]
+    rng = np.random.default_rng(12)
+    cw = random_codeword(code, rng)
+    other = random_codeword(code, rng)
+    mixed = cw ^ other
+    verdict = check(code, mixed)
+    expect(verdict.syn_zero, "sum of codewords is a codeword")
+    expect(verdict.crc_ok == (crc_field(code, mixed) == bits_to_int(mixed[code.k - 32:code.k])), "CRC verdict")
+
+
+def hdec_slow(code, y):
+    """Lane-by-lane schedule without vector operations."""
+    z = code.z
+    edges = code.edges_col
+    last = code.col_last()
+    slots = [edges[i:i + 2] for i in range(0, len(edges), 2)]
+    lasts = [last[i:i + 2] for i in range(0, len(edges), 2)]
+    ycols = to_columns(code, y).astype(int).tolist()
+    pinned = [[c * z + j < code.shorten for j in range(z)] for c in range(code.nb)]
+    s = [[0] * z for _ in range(code.m)]
+    for r, c, a in edges:
+        for j in range(z):
+            s[r][j] ^= ycols[c][(j + a) % z]
+    x = [col[:] for col in ycols]
+    weights = [sum(map(sum, s))]
+    iterations = 0
+    for iteration in range(1, code.hard_iter + 1):
+        if weights[-1] == 0:
+            break
+        iterations = iteration
+        band = sum(1 for b in code.bounds if weights[-1] >= b)
+        threshold = code.thresholds[band]
+        u = [0] * z
+        flips = {}
+        for t in range(len(slots) + WRITE_DELAY):
+            if t < len(slots):
+                for (r, c, a), is_last in zip(slots[t], lasts[t]):
+                    for j in range(z):
+                        u[j] += s[r][(j - a) % z]
+                    if is_last:
+                        f = [int(u[j] + code.chan_weight * (x[c][j] ^ ycols[c][j]) >= threshold
+                                 and not pinned[c][j]) for j in range(z)]
+                        x[c] = [x[c][j] ^ f[j] for j in range(z)]
+                        flips[c] = f
+                        u = [0] * z
+            if t >= WRITE_DELAY:
+                for r, c, a in slots[t - WRITE_DELAY]:
+                    for j in range(z):
+                        s[r][j] ^= flips[c][(j + a) % z]
+        weights.append(sum(map(sum, s)))
+    return np.array(x, dtype=np.uint8).reshape(-1), weights, iterations
+
+
+@case
+def hdec_matches_lane_model():
+    rng = np.random.default_rng(13)
+    for name, rate in (("z256", 3e-3), ("z256", 8e-3), ("shortened", 2e-3)):
+        code = CODES[name]
+        cw = random_codeword(code, rng)
+        noise = (rng.random(code.n) < rate).astype(np.uint8)
+        noise[:code.shorten] = 0
+        y = cw ^ noise
+        fast = decode(code, y)
+        x, weights, iterations = hdec_slow(code, y)
+        expect(fast.weights == weights, f"{name} weights {fast.weights} against {weights}")
+        expect(fast.iterations == iterations, f"{name} iterations")
+        expect(np.array_equal(fast.x, x), f"{name} decisions")
+
+
+@case
+def hdec_light_errors():
+    rng = np.random.default_rng(14)
+    for code in CODES.values():
+        cws = [random_codeword(code, rng) for _ in range(8)]
+        ys = []
+        for cw in cws:
+            y = cw.copy()
+            positions = rng.choice(np.arange(code.shorten, code.n), 6, replace=False)
+            y[positions] ^= 1
+            ys.append(y)
+        for cw, y, result in zip(cws, ys, decode_batch(code, ys)):
+            expect(result.weights[0] == int(syndrome(code, y).sum()), f"{code.name} W_0 is the weight of H y")
+            expect(result.converged and np.array_equal(result.x, cw), f"{code.name} light errors corrected")
+            expect(result.corrected == 6, f"{code.name} corrected count")
+            expect(1 <= result.iterations <= code.hard_iter, "iteration count")
+        clean = decode(code, cws[0])
+        expect(clean.converged and clean.iterations == 0 and clean.weights == [0], "zero syndrome")
+
+
+@case
+def hdec_pins_shortened():
+    code = CODES["shortened"]
+    rng = np.random.default_rng(15)
+    cw = random_codeword(code, rng)
+    y = cw ^ (rng.random(code.n) < 0.02).astype(np.uint8)
+    y[:code.shorten] = 0
+    result = decode(code, y)
+    expect(not result.x[:code.shorten].any(), "positions below S never flip")
+    expect(len(result.weights) == result.iterations + 1, "one weight per pass")
+
+
+@case
+def image_round_trip():
+    codes = {0: CODES["default"], 3: CODES["z256"], 5: CODES["shortened"], 7: CODES["limits"]}
+    words = image.bank_words(codes)
+    expect(all(0 <= w < 1 << 32 for w in words.values()), "32-bit words")
+    expect(all(words[8 * c + w] == 0 for c in (1, 2, 4, 6) for w in range(8)), "absent codes all zero")
+    for index, code in codes.items():
+        back = image.code_from_bank(words, index, code.name)
+        back.comment = code.comment
+        expect(back == code, f"{code.name} fields survive the image")
+        last_col = [bool((words[0x1800 + 256 * index + e] >> 19) & 1) for e in range(code.edges)]
+        expect(last_col == code.col_last(), "column last flags")
+        expect(sum(last_col) == code.nb, "one last flag per column")
+        last_row = [bool((words[0x1000 + 256 * index + e] >> 19) & 1) for e in range(code.edges)]
+        expect(sum(last_row) == code.m and last_row[-1], "one last flag per row")
+    word0 = words[0]
+    expect(word0 & 3 == 3 and (word0 >> 4) & 0xF == 8 and (word0 >> 8) & 0x7F == 72, "default record word 0")
+    expect(words[8 * 3] & 2 == 0, "Z = 256 clears z512")
+
+
+class ListPage:
+    """Sense answers from a table of received words by offset."""
+
+    def __init__(self, code, words):
+        self.code = code
+        self.words = words
+        self.calls = []
+
+    def __call__(self, offset):
+        self.calls.append(offset)
+        return self.words[offset][self.code.shorten:]
+
+
+@case
+def sequencer_rules():
+    code = CODES["z256"]
+    rng = np.random.default_rng(16)
+    cw = random_codeword(code, rng)
+    bad = cw ^ (rng.random(code.n) < 0.05).astype(np.uint8)
+    light = cw.copy()
+    light[[5, 900, 4000]] ^= 1
+    offsets = [0, -3, 3, -6, 6, -9, 9, -12, 12]
+    cfg = seqmodel.PageConfig(offsets=offsets, wide_threshold=100)
+
+    # default read succeeds
+    page = ListPage(code, {o: light for o in offsets})
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "page_type": 0, "flags": 0}, cfg, False, page)
+    expect(res.status == seqmodel.ST_OK and res.step == 0 and res.senses == 1, "default read passes")
+    expect(np.array_equal(res.payload, cw[code.shorten:code.k]) and res.corrected == 3, "payload and corrected")
+
+    # retry 2 succeeds, best offset follows the lowest initial weight
+    words = {o: bad for o in offsets}
+    words[3] = light
+    page = ListPage(code, words)
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 0}, cfg, False, page)
+    expect(res.status == seqmodel.ST_OK and res.step == 2 and res.senses == 3, "retry 2 passes")
+    expect(res.best_offset == 3 and page.calls == [0, -3, 3], "best offset and senses")
+
+    # budget of 6: retries stop while 3 senses must stay for the soft read
+    page = ListPage(code, {o: bad for o in offsets})
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 6, "flags": 0}, cfg, False, page)
+    expect(res.senses == 3 and res.status == seqmodel.ST_UNCORRECTABLE and res.step == 2, "narrow budget rule")
+    expect(res.payload is None, "no payload on failure")
+
+    # enterprise and a weight above the wide threshold keep 7 senses
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 10, "flags": 0}, cfg, True,
+                                    ListPage(code, {o: bad for o in offsets}))
+    expect(res.senses == 3, "wide budget rule")
+
+    # stop after default, start at soft
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 28}, cfg, False,
+                                    ListPage(code, {o: bad for o in offsets}))
+    expect(res.senses == 1 and res.step == 0 and res.status == seqmodel.ST_UNCORRECTABLE, "stop after default")
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 29}, cfg, False,
+                                    ListPage(code, {o: bad for o in offsets}))
+    expect(res.senses == 0 and res.step == seqmodel.STEP_NONE, "start at soft")
+
+    # a wrong codeword that only the CRC refuses
+    wrong = cw ^ random_codeword(code, rng)
+    words = {o: bad for o in offsets}
+    words[0] = wrong
+    res = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, cfg, False, ListPage(code, words))
+    expected_crc = crc_field(code, wrong) == bits_to_int(wrong[code.k - 32:code.k])
+    if not expected_crc:
+        expect(res.status == seqmodel.ST_UNCORRECTABLE and res.senses == 2, "miscorrection moves on")
+    words = {o: wrong for o in offsets}
+    res = seqmodel.predict_read_job(code, {"retries": 0, "budget": 31, "flags": 0}, cfg, False, ListPage(code, words))
+    if not expected_crc:
+        expect(res.status == seqmodel.ST_CHECK_MISMATCH and res.final_weight == 0, "check mismatch")
+
+
+@case
+def plant_calibration():
+    from plant import make_page
+    code = CODES["default"]
+    rng = np.random.default_rng(17)
+    cw = random_codeword(code, rng)
+    fresh = make_page(code, cw, 0, 0.01, 0.0, 5)
+    stored = cw[code.shorten:]
+    rate = float((fresh.sense(0) != stored).mean())
+    expect(0.008 < rate < 0.012, f"fresh page at offset 0 gives {rate:.4f}")
+    expect(np.array_equal(fresh.sense(0), fresh.sense(0)), "senses repeat")
+    aged = make_page(code, cw, 0, 0.01, 1.0, 5)
+    expect(aged.best_offset() < 0, "retention moves the best offset down")
+    rates = {o: float((aged.sense(o) != stored).mean()) for o in (0, aged.best_offset())}
+    expect(rates[aged.best_offset()] < rates[0], "best offset beats the default")
+
+
+@case
+def sequencer_on_plant():
+    from plant import make_page
+    code = CODES["z256"]
+    rng = np.random.default_rng(18)
+    offsets = [0, -2, -4, -6, -8, 2, 4, -10, -12]
+    cfg = seqmodel.PageConfig(offsets=offsets, wide_threshold=60)
+    outcomes = set()
+    for index in range(12):
+        cw = random_codeword(code, rng)
+        page = make_page(code, cw, index % 4, 3e-4, 1.0, 100 + index)
+        res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 12, "flags": 0}, cfg, True, page.sense)
+        outcomes.add(res.status)
+        expect(res.offsets_sensed == offsets[:res.senses], "senses follow the retry table")
+        first_weights = [int(syndrome(code, page.sense(o)).sum()) for o in res.offsets_sensed]
+        expect(res.initial_weight == first_weights[0], "initial weight of the default read")
+        expect(res.best_offset == res.offsets_sensed[int(np.argmin(first_weights))], "best offset, ties to the earlier")
+        if res.status == seqmodel.ST_OK:
+            expect(np.array_equal(res.payload, cw[code.shorten:code.k]), "payload of a passing job")
+            expect(res.step == res.senses - 1, "step of a passing job")
+        else:
+            expect(res.payload is None, "no payload")
+            need = 7 if min(first_weights) > cfg.wide_threshold else 3
+            expect(res.senses == 9 or 12 - res.senses - 1 < need, "retries end by count or budget")
+    expect(seqmodel.ST_OK in outcomes, "some aged pages recovered")
+
+
+def main():
+    global BUILD
+    BUILD = os.path.join(HERE, "..", "..", "build", "model", "self_test")
+    os.makedirs(BUILD, exist_ok=True)
+    failed = 0
+    for function in results:
+        try:
+            function()
+            print(f"ok   {function.__name__}")
+        except Exception:
+            failed += 1
+            print(f"FAIL {function.__name__}")
+            traceback.print_exc(limit=3)
+    print(f"{len(results) - failed} passed, {failed} failed")
+    if failed:
+        print("FAIL test-model")
+        return 1
+    print("PASS test-model")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
