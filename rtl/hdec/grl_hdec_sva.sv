@@ -1,0 +1,263 @@
+module grl_hdec_sva
+  import grl_pkg::*;
+#(
+    localparam int unsigned STATE_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic         disp_hdec_load_valid,
+    input hdec_load_t   disp_hdec_load,
+    input logic         hdec_disp_load_ready,
+    input logic         hdec_disp_done_valid,
+    input hdec_done_t   hdec_disp_done,
+    input logic         disp_hdec_done_ready,
+    input logic         disp_hdec_cmd_valid,
+    input hdec_cmd_t    disp_hdec_cmd,
+    input logic         hdec_disp_cmd_ready,
+    input logic         hdec_disp_drain_valid,
+    input drain_col_t   hdec_disp_drain,
+    input logic         disp_hdec_drain_ready,
+    input logic         hdec_ct_load_valid,
+    input ct_load_req_t hdec_ct_load_req,
+    input logic         ct_hdec_load_ready,
+    input logic         ct_hdec_inval_valid,
+    input logic         ct_hdec_inval_bank,
+
+    // internal state
+    input logic      [HDEC_BANKS*STATE_W-1:0] bank_state,
+    input logic      [        HDEC_BANKS-1:0] done_pending,
+    input logic      [        HDEC_BANKS-1:0] bank_copy_ready,
+    input logic      [        HDEC_BANKS-1:0] bank_copy,
+    input logic      [        HDEC_BANKS-1:0] bank_bound,
+    input code_ref_t [                   1:0] copy_tag,
+    input logic                               start_valid,
+    input logic                               start_bank,
+    input logic                               core_bank_write,
+    input logic      [       HDEC_BANK_W-1:0] core_bank,
+    input logic                               drain_active,
+    input logic      [       HDEC_BANK_W-1:0] drain_bank,
+    input logic                               slot_valid,
+    input logic                               slot_edge1_valid,
+    input logic                               slot_same_col,
+    input logic                               slot_edge0_last,
+    input logic                               slot_edge1_last,
+    input logic                               core_idle,
+    input logic                               core_copy,
+    input logic      [            ITER_W-1:0] core_iteration,
+    input logic                               copy_write,
+    input logic                               copy_write_copy,
+    input logic                               flip_write,
+    input logic      [             COL_W-1:0] flip_write_col,
+    input logic                               flip_read,
+    input logic                               core_stopping,
+    input logic      [             COL_W-1:0] flip_read_col
+);
+
+  localparam int unsigned FLIP_DEPTH = 8;
+  localparam int unsigned FLIP_ADDR_W = $clog2(FLIP_DEPTH);
+
+  // encodings of the bank states in grl_hdec
+  localparam logic [STATE_W-1:0] FREE = 3'd0;
+  localparam logic [STATE_W-1:0] LOADING = 3'd1;
+  localparam logic [STATE_W-1:0] QUEUED = 3'd2;
+  localparam logic [STATE_W-1:0] DECODING = 3'd3;
+  localparam logic [STATE_W-1:0] DONE = 3'd4;
+  localparam logic [STATE_W-1:0] DRAINING = 3'd5;
+
+  // handshakes
+  grl_hs_sva #(
+      .WIDTH($bits(hdec_load_t))
+  ) u_load_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_hdec_load_valid),
+      .ready  (hdec_disp_load_ready),
+      .payload(disp_hdec_load)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(hdec_done_t))
+  ) u_done_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (hdec_disp_done_valid),
+      .ready  (disp_hdec_done_ready),
+      .payload(hdec_disp_done)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(hdec_cmd_t))
+  ) u_cmd_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_hdec_cmd_valid),
+      .ready  (hdec_disp_cmd_ready),
+      .payload(disp_hdec_cmd)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(drain_col_t))
+  ) u_drain_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (hdec_disp_drain_valid),
+      .ready  (disp_hdec_drain_ready),
+      .payload(hdec_disp_drain)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(ct_load_req_t))
+  ) u_ct_load_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (hdec_ct_load_valid),
+      .ready  (ct_hdec_load_ready),
+      .payload(hdec_ct_load_req)
+  );
+
+  code_list_is_column_major :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdec_ct_load_valid |-> hdec_ct_load_req.list == LIST_COLUMN);
+
+  // bank state transitions
+  for (genvar b = 0; b < HDEC_BANKS; b++) begin : g_bank
+    logic [STATE_W-1:0] state;
+    logic [STATE_W-1:0] last_state_q;
+    assign state = bank_state[b*STATE_W+:STATE_W];
+
+    // the last state is kept here because Verilator 5.052 mixes generate instances in $past and |=>
+    always_ff @(posedge clk) begin
+      last_state_q <= state;
+    end
+
+    state_known :
+    assert property (@(posedge clk) disable iff (!rst_n) state <= DRAINING);
+
+    free_moves_to_loading_or_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == FREE |-> state inside {FREE, LOADING, QUEUED});
+
+    loading_moves_to_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == LOADING |-> state inside {LOADING, QUEUED});
+
+    queued_moves_to_decoding_or_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == QUEUED |-> state inside {QUEUED, DECODING, DONE});
+
+    decoding_moves_to_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == DECODING |-> state inside {DECODING, DONE});
+
+    done_moves_to_draining_or_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == DONE |-> state inside {DONE, DRAINING, FREE});
+
+    draining_moves_to_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == DRAINING |-> state inside {DRAINING, FREE});
+
+    done_reported_once_done :
+    assert property (@(posedge clk) disable iff (!rst_n) done_pending[b] |-> state == DONE);
+
+    // the dispatcher's side of the protocol
+    load_first_into_free_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      disp_hdec_load_valid && disp_hdec_load.bank == HDEC_BANK_W'(b) && disp_hdec_load.first
+      |-> state == FREE);
+
+    load_column_into_loading_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      disp_hdec_load_valid && disp_hdec_load.bank == HDEC_BANK_W'(b) && !disp_hdec_load.first
+      |-> state == LOADING);
+
+    drain_or_release_after_done_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      disp_hdec_cmd_valid && disp_hdec_cmd.bank == HDEC_BANK_W'(b) &&
+      disp_hdec_cmd.cmd inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE}
+      |-> state == DONE && !done_pending[b]);
+
+    // an invalidation never meets a copy that a load, a queued or a running decode holds
+    inval_misses_copies_in_use :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ct_hdec_inval_valid && state inside {LOADING, QUEUED, DECODING} && bank_bound[b]
+      |-> copy_tag[bank_copy[b]].bank != ct_hdec_inval_bank);
+  end
+
+  command_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_hdec_cmd_valid |-> disp_hdec_cmd.cmd inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE,
+                                                       BANK_CMD_STOP});
+
+  // decode and write rules
+  decode_starts_on_loaded_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_valid |-> bank_copy_ready[start_bank] && bank_state[start_bank*STATE_W+:STATE_W] == QUEUED);
+
+  decisions_written_only_while_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_bank_write |-> bank_state[core_bank*STATE_W+:STATE_W] == DECODING);
+
+  drain_only_from_draining_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_active |-> bank_state[drain_bank*STATE_W+:STATE_W] == DRAINING);
+
+  done_reports_done_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdec_disp_done_valid |-> bank_state[hdec_disp_done.bank*STATE_W+:STATE_W] == DONE);
+
+  // a slot holds at most one column end, and a column that shares its slot ends first
+  one_column_end_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid |-> !(slot_edge0_last && slot_edge1_valid && slot_edge1_last));
+
+  shared_slot_ends_first_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid && slot_edge1_valid && !slot_same_col |-> slot_edge0_last);
+
+  single_edge_slot_ends_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_valid && !slot_edge1_valid |-> slot_edge0_last);
+
+  // a code load never writes the copy that the running decode reads
+  copy_load_misses_running_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_write && !core_idle |-> copy_write_copy != core_copy);
+
+  // every flip read finds the flips of its own column, decided earlier in the same pass, except
+  // after a stop, where a column cut off before its last edge is never decided
+  logic decode_epoch_q;
+  logic [FLIP_DEPTH-1:0][COL_W-1:0] flip_col_q;
+  logic [FLIP_DEPTH-1:0][ITER_W-1:0] flip_iteration_q;
+  logic [FLIP_DEPTH-1:0] flip_epoch_q;
+  logic [FLIP_ADDR_W-1:0] flip_read_addr;
+
+  assign flip_read_addr = FLIP_ADDR_W'(flip_read_col);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_epoch_q <= 1'b0;
+      flip_col_q <= '0;
+      flip_iteration_q <= '0;
+      flip_epoch_q <= '0;
+    end else begin
+      if (start_valid) begin
+        decode_epoch_q <= !decode_epoch_q;
+      end
+      if (flip_write) begin
+        flip_col_q[FLIP_ADDR_W'(flip_write_col)] <= flip_write_col;
+        flip_iteration_q[FLIP_ADDR_W'(flip_write_col)] <= core_iteration;
+        flip_epoch_q[FLIP_ADDR_W'(flip_write_col)] <= decode_epoch_q;
+      end
+    end
+  end
+
+  flip_read_finds_own_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flip_read && !core_stopping |-> flip_col_q[flip_read_addr] == flip_read_col &&
+                  flip_iteration_q[flip_read_addr] == core_iteration &&
+                  flip_epoch_q[flip_read_addr] == decode_epoch_q);
+
+endmodule
