@@ -290,7 +290,7 @@ A tag is in flight from the admission of its descriptor until its completion ent
 Abort
 -----
 
-Firmware aborts a job by writing its tag to ``ABORT``. When the tag is in flight and its completion has not yet been queued, the job stops at its next safe point and completes once, as ABORTED. Otherwise the write changes nothing and increments ``ABORT_IGNORED``. When the abort write and the queueing of the job's completion fall in the same cycle, the completion is queued and the abort is ignored.
+Firmware aborts a job by writing its tag to ``ABORT``. The abort reaches the sequencer in the cycle after the write completes. When the tag is in flight and its completion has not yet been queued, the job stops at its next safe point and completes once, as ABORTED. Otherwise the write changes nothing and increments ``ABORT_IGNORED``. A completion counts as queued from the cycle the sequencer offers it to the host interface, because an offered completion is never withdrawn. When the abort and the queueing of the job's completion fall in the same cycle, the completion is queued and the abort is ignored. Every abort of a tag in flight therefore has exactly one of two outcomes: an ABORTED completion, or one increment of ``ABORT_IGNORED``.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,9 @@
+rtl/hif/grl_hif_pkg.sv
+rtl/hif/grl_hif_regs.sv
+rtl/hif/grl_hif_fetch.sv
+rtl/hif/grl_hif_admit.sv
+rtl/hif/grl_hif_tags.sv
+rtl/hif/grl_hif_cpl.sv
+rtl/hif/grl_hif_wr.sv
+rtl/hif/grl_hif_axi_wr.sv
+rtl/hif/grl_hif.sv

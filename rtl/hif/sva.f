@@ -1,0 +1,4 @@
+rtl/hif/grl_hif_sva.sv
+rtl/hif/grl_hif_fetch_sva.sv
+rtl/hif/grl_hif_cpl_sva.sv
+rtl/bind/grl_hif_bind.sv

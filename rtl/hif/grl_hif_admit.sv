@@ -1,0 +1,167 @@
+module grl_hif_admit
+  import grl_pkg::*;
+  import grl_hif_pkg::*;
+#(
+  parameter int unsigned STREAMS = 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // fetched descriptors in ring order
+  input  logic      desc_valid,
+  input  hif_desc_t desc,
+  output logic      desc_ready,
+
+  input  logic [RING_IDX_W-1:0] sq_mask,
+  input  logic                  sq_clear,
+  output logic [RING_IDX_W-1:0] sq_head,
+
+  // code table
+  input  logic      ct_hif_active_bank,
+  output code_ref_t hif_ct_rec_ref,
+  // admission needs the valid bit and the geometry only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  code_rec_t ct_hif_rec,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic      hif_ct_job_start_valid,
+  output logic      hif_ct_job_start_bank,
+
+  // tag table
+  input  logic      [  TAGS-1:0] tag_busy,
+  output logic                   admit,
+  output logic                   admit_pass,
+  output logic      [ TAG_W-1:0] admit_tag,
+  output tag_info_t              admit_info,
+  output logic      [BASE_W-1:0] admit_buf_base,
+
+  // sequencer
+  output logic     hif_seq_job_valid,
+  output seq_job_t hif_seq_job,
+  input  logic     seq_hif_job_ready,
+
+  // immediate completions, after sequencer completions of the same cycle
+  input  logic      fail_room,
+  input  logic      seq_hif_cpl_valid,
+  output logic      fail_valid,
+  output cpl_item_t fail_item
+);
+
+  logic desc_valid_s1;
+  hif_desc_t desc_s1;
+  logic job_valid_s2;
+  seq_job_t job_s2;
+  logic [RING_IDX_W-1:0] sq_head_q;
+
+  logic tag_in_use;
+  logic invalid;
+  logic bad_code;
+  logic pass;
+  logic job_slot_free;
+  logic load_s1;
+  status_e fail_status;
+
+  // checks in the order of the specification
+  assign tag_in_use = tag_busy[desc_s1.tag];
+  assign invalid = (desc_s1.opcode != OP_READ) || (32'(desc_s1.stream) >= STREAMS)
+      || (desc_s1.retries > RETRY_W'(RETRY_MAX)) || (desc_s1.budget == '0)
+      || (desc_s1.buf_addr[4:0] != '0);
+  assign bad_code = !ct_hif_rec.valid;
+  assign pass = !tag_in_use && !invalid && !bad_code;
+
+  always_comb begin
+    if (tag_in_use) begin
+      fail_status = ST_TAG_IN_USE;
+    end else if (invalid) begin
+      fail_status = ST_INVALID_DESC;
+    end else begin
+      fail_status = ST_BAD_CODE;
+    end
+  end
+
+  assign job_slot_free = !job_valid_s2 || seq_hif_job_ready;
+  assign admit = desc_valid_s1 && (pass ? job_slot_free : (fail_room && !seq_hif_cpl_valid));
+  assign admit_pass = admit && pass;
+  assign load_s1 = !desc_valid_s1 || admit;
+  assign desc_ready = load_s1;
+
+  // descriptor register ahead of the checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_s1 <= 1'b0;
+    end else if (load_s1) begin
+      desc_valid_s1 <= desc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s1 && desc_valid) begin
+      desc_s1 <= desc;
+    end
+  end
+
+  // ring head moves with every admission
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_head_q <= '0;
+    end else if (sq_clear) begin
+      sq_head_q <= '0;
+    end else if (admit) begin
+      sq_head_q <= (sq_head_q + 1'b1) & sq_mask;
+    end
+  end
+
+  // job offered to the sequencer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_s2 <= 1'b0;
+    end else if (job_slot_free) begin
+      job_valid_s2 <= admit_pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_pass) begin
+      job_s2.tag <= desc_s1.tag;
+      job_s2.code <= hif_ct_rec_ref;
+      job_s2.stream <= desc_s1.stream;
+      job_s2.page_type <= desc_s1.page_type;
+      job_s2.wl_group <= desc_s1.wl_group;
+      job_s2.flag_stop_default <= desc_s1.flag_stop_default;
+      job_s2.flag_start_soft <= desc_s1.flag_start_soft;
+      job_s2.flag_soft_wide <= desc_s1.flag_soft_wide;
+      job_s2.page_addr <= desc_s1.page_addr;
+      job_s2.retries <= desc_s1.retries;
+      job_s2.budget <= desc_s1.budget;
+      job_s2.soft_center <= desc_s1.soft_center;
+      job_s2.geom.z512 <= ct_hif_rec.z512;
+      job_s2.geom.n_cols <= ct_hif_rec.n_cols;
+      job_s2.geom.m_rows <= ct_hif_rec.m_rows;
+      job_s2.geom.shorten <= ct_hif_rec.shorten;
+    end
+  end
+
+  always_comb begin
+    fail_item = '0;
+    fail_item.req.tag = desc_s1.tag;
+    fail_item.req.status = fail_status;
+    fail_item.req.step = STEP_NONE;
+    fail_item.cookie = desc_s1.cookie;
+  end
+
+  assign fail_valid = admit && !pass;
+
+  assign hif_ct_rec_ref.bank = ct_hif_active_bank;
+  assign hif_ct_rec_ref.code = desc_s1.code;
+  assign hif_ct_job_start_valid = admit_pass;
+  assign hif_ct_job_start_bank = ct_hif_active_bank;
+
+  assign admit_tag = desc_s1.tag;
+  assign admit_info.cookie = desc_s1.cookie;
+  assign admit_info.bank = ct_hif_active_bank;
+  assign admit_buf_base = desc_s1.buf_addr[AXI_ADDR_W-1:5];
+
+  assign sq_head = sq_head_q;
+  assign hif_seq_job_valid = job_valid_s2;
+  assign hif_seq_job = job_s2;
+
+endmodule

@@ -1,0 +1,194 @@
+module grl_hif_axi_wr
+  import grl_pkg::*;
+  import grl_hif_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // payload bursts and beats
+  input  logic                      pay_aw_valid,
+  input  logic     [AXI_ADDR_W-1:0] pay_aw_addr,
+  input  logic     [ AXI_LEN_W-1:0] pay_aw_len,
+  output logic                      pay_aw_ready,
+  input  logic                      disp_hif_wr_beat_valid,
+  // burst ends come from the address lengths, the last flag is checked by assertion
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wr_beat_t                  disp_hif_wr_beat,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                      hif_disp_wr_beat_ready,
+  output logic                      pay_b_valid,
+
+  // completion entries
+  input  logic                  cpl_aw_valid,
+  input  logic [AXI_ADDR_W-1:0] cpl_aw_addr,
+  output logic                  cpl_aw_ready,
+  input  logic                  cpl_w_valid,
+  input  logic [AXI_DATA_W-1:0] cpl_w_data,
+  output logic                  cpl_w_ready,
+  output logic                  cpl_b_valid,
+
+  output logic [1:0] b_resp,
+  output logic       busy,
+
+  // axi write channels
+  output logic [  AXI_ID_W-1:0] m_axi_awid,
+  output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+  output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+  output logic                  m_axi_awvalid,
+  input  logic                  m_axi_awready,
+  output logic [AXI_DATA_W-1:0] m_axi_wdata,
+  output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+  output logic                  m_axi_wlast,
+  output logic                  m_axi_wvalid,
+  input  logic                  m_axi_wready,
+  input  logic [  AXI_ID_W-1:0] m_axi_bid,
+  input  logic [           1:0] m_axi_bresp,
+  input  logic                  m_axi_bvalid,
+  output logic                  m_axi_bready
+);
+
+  localparam int unsigned TOKEN_COUNT_W = $clog2(AXI_OUTSTANDING + 1);
+
+  logic run_q;
+  logic [OUT_CNT_W-1:0] writes_q;
+  logic prefer_cpl_q;
+  logic awvalid_q;
+  logic [AXI_ID_W-1:0] awid_q;
+  logic [AXI_ADDR_W-1:0] awaddr_q;
+  logic [AXI_LEN_W-1:0] awlen_q;
+  wr_src_e aw_src_q;
+  logic wvalid_q;
+  logic [AXI_DATA_W-1:0] wdata_q;
+  logic wlast_q;
+  logic [AXI_LEN_W-1:0] beat_q;
+
+  logic aw_slot;
+  logic aw_open;
+  logic grant_cpl;
+  logic grant_pay;
+  logic aw_fire;
+  logic b_fire;
+  w_token_t token_push;
+  // at most eight bursts are outstanding, so the order queue never refuses a push
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic token_push_ready;
+  logic [TOKEN_COUNT_W-1:0] token_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic token_valid;
+  w_token_t token_head;
+  logic w_slot;
+  logic pay_beat;
+  logic cpl_beat;
+  logic burst_end;
+
+  // address arbitration, round robin between the two clients
+  assign aw_slot = !awvalid_q || m_axi_awready;
+  assign aw_open = run_q && aw_slot && (writes_q != OUT_CNT_W'(AXI_OUTSTANDING));
+  assign grant_cpl = aw_open && cpl_aw_valid && (prefer_cpl_q || !pay_aw_valid);
+  assign grant_pay = aw_open && pay_aw_valid && !grant_cpl;
+  assign cpl_aw_ready = grant_cpl;
+  assign pay_aw_ready = grant_pay;
+  assign aw_fire = awvalid_q && m_axi_awready;
+  assign b_fire = m_axi_bvalid && run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+      writes_q <= '0;
+      prefer_cpl_q <= 1'b0;
+      awvalid_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+      writes_q <= writes_q + OUT_CNT_W'(grant_cpl || grant_pay) - OUT_CNT_W'(b_fire);
+      if (grant_cpl || grant_pay) begin
+        prefer_cpl_q <= grant_pay;
+        awvalid_q <= 1'b1;
+      end else if (m_axi_awready) begin
+        awvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_cpl) begin
+      awid_q   <= AXI_ID_COMPLETION;
+      awaddr_q <= cpl_aw_addr;
+      awlen_q  <= '0;
+      aw_src_q <= WR_SRC_CPL;
+    end else if (grant_pay) begin
+      awid_q   <= AXI_ID_DEC_PAYLOAD;
+      awaddr_q <= pay_aw_addr;
+      awlen_q  <= pay_aw_len;
+      aw_src_q <= WR_SRC_PAYLOAD;
+    end
+  end
+
+  // write data follows the accepted addresses in order
+  assign token_push.src = aw_src_q;
+  assign token_push.len = awlen_q;
+
+  grl_fifo #(
+    .WIDTH($bits(w_token_t)),
+    .DEPTH(AXI_OUTSTANDING)
+  ) u_order (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push_valid(aw_fire),
+    .push_ready(token_push_ready),
+    .push_data (token_push),
+    .pop_valid (token_valid),
+    .pop_ready (burst_end),
+    .pop_data  (token_head),
+    .count     (token_count)
+  );
+
+  assign w_slot = !wvalid_q || m_axi_wready;
+  assign hif_disp_wr_beat_ready = w_slot && token_valid && (token_head.src == WR_SRC_PAYLOAD);
+  assign cpl_w_ready = w_slot && token_valid && (token_head.src == WR_SRC_CPL);
+  assign pay_beat = disp_hif_wr_beat_valid && hif_disp_wr_beat_ready;
+  assign cpl_beat = cpl_w_valid && cpl_w_ready;
+  assign burst_end = cpl_beat || (pay_beat && (beat_q == token_head.len));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wvalid_q <= 1'b0;
+      beat_q   <= '0;
+    end else begin
+      if (pay_beat || cpl_beat) begin
+        wvalid_q <= 1'b1;
+      end else if (m_axi_wready) begin
+        wvalid_q <= 1'b0;
+      end
+      if (pay_beat) begin
+        beat_q <= burst_end ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pay_beat) begin
+      wdata_q <= disp_hif_wr_beat.data;
+      wlast_q <= burst_end;
+    end else if (cpl_beat) begin
+      wdata_q <= cpl_w_data;
+      wlast_q <= 1'b1;
+    end
+  end
+
+  // responses: bready is held high, each client takes one response per cycle
+  assign pay_b_valid = b_fire && (m_axi_bid == AXI_ID_DEC_PAYLOAD);
+  assign cpl_b_valid = b_fire && (m_axi_bid == AXI_ID_COMPLETION);
+  assign b_resp = m_axi_bresp;
+  assign busy = (writes_q != '0) || awvalid_q || wvalid_q;
+
+  assign m_axi_awid = awid_q;
+  assign m_axi_awaddr = awaddr_q;
+  assign m_axi_awlen = awlen_q;
+  assign m_axi_awvalid = awvalid_q;
+  assign m_axi_wdata = wdata_q;
+  assign m_axi_wstrb = '1;
+  assign m_axi_wlast = wlast_q;
+  assign m_axi_wvalid = wvalid_q;
+  assign m_axi_bready = run_q;
+
+endmodule

@@ -1,0 +1,91 @@
+package grl_hif_pkg;
+
+  import grl_pkg::*;
+
+  localparam int unsigned RING_IDX_W = 12;
+  localparam int unsigned BASE_W = AXI_ADDR_W - 5;
+  localparam int unsigned JOBS_W = 7;
+  localparam int unsigned DESC_DEPTH = 32;
+  localparam int unsigned PENDING_W = 7;
+  localparam int unsigned OUT_CNT_W = 4;
+  localparam int unsigned BURST_LEN_W = 5;
+  localparam int unsigned PAGE_BEATS_4K = 4096 / BEAT_BYTES;
+
+  // descriptor fields that admission uses
+  typedef struct packed {
+    logic [7:0] opcode;
+    logic [TAG_W-1:0] tag;
+    logic [CT_CODE_W-1:0] code;
+    logic [STREAM_W-1:0] stream;
+    logic [PAGE_TYPE_W-1:0] page_type;
+    logic [WL_GROUP_W-1:0] wl_group;
+    logic flag_stop_default;
+    logic flag_start_soft;
+    logic flag_soft_wide;
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    logic [RETRY_W-1:0] retries;
+    logic [BUDGET_W-1:0] budget;
+    logic [VOFFSET_W-1:0] soft_center;
+    logic [COOKIE_W-1:0] cookie;
+    logic [AXI_ADDR_W-1:0] buf_addr;
+  } hif_desc_t;
+
+  // per-tag data kept from admission to completion
+  typedef struct packed {
+    logic [COOKIE_W-1:0] cookie;
+    logic bank;
+  } tag_info_t;
+
+  // completion waiting for its entry write
+  typedef struct packed {
+    logic from_seq;
+    logic bank;
+    cpl_req_t req;
+    logic [COOKIE_W-1:0] cookie;
+  } cpl_item_t;
+
+  // completion entry write waiting for its response
+  typedef struct packed {
+    logic from_seq;
+    logic bank;
+    logic [TAG_W-1:0] tag;
+  } cpl_track_t;
+
+  // payload burst waiting for its response
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic cmd_last;
+  } wr_track_t;
+
+  typedef enum logic {
+    WR_SRC_PAYLOAD = 1'b0,
+    WR_SRC_CPL     = 1'b1
+  } wr_src_e;
+
+  // write data order, one token per issued burst
+  typedef struct packed {
+    wr_src_e src;
+    logic [AXI_LEN_W-1:0] len;
+  } w_token_t;
+
+  // the source and bank of an item stay inside the block
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CPL_BITS-1:0] cpl_pack(input cpl_item_t item, input logic phase);
+    cpl_t entry;
+    entry = '0;
+    entry.phase = phase;
+    entry.tag = item.req.tag;
+    entry.status = item.req.status;
+    entry.step = item.req.step;
+    entry.iterations = item.req.iterations;
+    entry.senses = item.req.senses;
+    entry.corrected = item.req.corrected;
+    entry.initial_weight = item.req.initial_weight;
+    entry.final_weight = item.req.final_weight;
+    entry.best_offset = item.req.best_offset;
+    entry.cookie = item.cookie;
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

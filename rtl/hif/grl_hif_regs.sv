@@ -1,0 +1,404 @@
+module grl_hif_regs
+  import grl_pkg::*;
+  import grl_hif_pkg::*;
+#(
+  parameter int unsigned STREAMS = 1
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // apb4
+  input  logic                  apb_psel,
+  input  logic                  apb_penable,
+  input  logic                  apb_pwrite,
+  input  logic [APB_ADDR_W-1:0] apb_paddr,
+  input  logic [APB_DATA_W-1:0] apb_pwdata,
+  input  logic [           3:0] apb_pstrb,
+  output logic [APB_DATA_W-1:0] apb_prdata,
+  output logic                  apb_pready,
+  output logic                  apb_pslverr,
+
+  // code table register bus
+  output logic                  hif_ct_reg_valid,
+  output logic                  hif_ct_reg_write,
+  output logic [APB_ADDR_W-1:0] hif_ct_reg_addr,
+  output logic [APB_DATA_W-1:0] hif_ct_reg_wdata,
+  input  logic                  ct_hif_reg_ready,
+  input  logic [APB_DATA_W-1:0] ct_hif_reg_rdata,
+  input  logic                  ct_hif_reg_error,
+
+  // state from the rest of the unit
+  input logic                  status_busy,
+  input logic [    JOBS_W-1:0] status_jobs,
+  input logic [RING_IDX_W-1:0] sq_head,
+  input logic [RING_IDX_W-1:0] cq_tail,
+  input logic                  cq_phase,
+  input logic                  fetch_error_set,
+  input logic                  cpl_error_set,
+  input logic                  cpl_int_set,
+  input logic                  abort_ignored_inc,
+
+  // configuration
+  output logic                  ctrl_enable,
+  output logic                  fatal,
+  output logic [    BASE_W-1:0] sq_base,
+  output logic [RING_IDX_W-1:0] sq_mask,
+  output logic [RING_IDX_W-1:0] sq_tail,
+  output logic                  sq_clear,
+  output logic [    BASE_W-1:0] cq_base,
+  output logic [RING_IDX_W-1:0] cq_mask,
+  output logic [RING_IDX_W-1:0] cq_head,
+  output logic                  cq_clear,
+  output logic                  abort_valid,
+  output logic [     TAG_W-1:0] abort_tag,
+
+  output page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
+  output logic                       irq
+);
+
+  // register offsets
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_SQ_BASE_LO = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_SQ_BASE_HI = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_SQ_SIZE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_SQ_TAIL = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_SQ_HEAD = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_BASE_LO = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_BASE_HI = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_SIZE = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_HEAD = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] REG_CQ_TAIL = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_ABORT = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_ABORT_IGNORED = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_CT_FIRST = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_CT_LAST = 12'h08C;
+  localparam logic [3:0] PAGE_CFG_PAGE = 4'h1;
+  localparam logic [3:0] PAGE_CFG_SOFT = 4'd9;
+  localparam int unsigned RING_ORDER_W = 4;
+  localparam logic [RING_ORDER_W-1:0] RING_ORDER_MAX = 4'd12;
+  localparam int unsigned INT_W = 2;
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_CT,
+    APB_DONE
+  } apb_state_e;
+
+  apb_state_e apb_state_q;
+  logic apb_pready_q;
+  logic apb_pslverr_q;
+  logic [APB_DATA_W-1:0] apb_prdata_q;
+
+  logic ct_valid_q;
+  logic ct_write_q;
+  logic [APB_ADDR_W-1:0] ct_addr_q;
+  logic [APB_DATA_W-1:0] ct_wdata_q;
+
+  logic ctrl_enable_q;
+  logic [INT_W-1:0] int_status_q;
+  logic [INT_W-1:0] int_enable_q;
+  logic fetch_error_q;
+  logic cpl_error_q;
+  logic [BASE_W-1:0] sq_base_q;
+  logic [RING_ORDER_W-1:0] sq_order_q;
+  logic [RING_IDX_W-1:0] sq_mask_q;
+  logic [RING_IDX_W-1:0] sq_tail_q;
+  logic [BASE_W-1:0] cq_base_q;
+  logic [RING_ORDER_W-1:0] cq_order_q;
+  logic [RING_IDX_W-1:0] cq_mask_q;
+  logic [RING_IDX_W-1:0] cq_head_q;
+  logic [APB_DATA_W-1:0] abort_ignored_q;
+  logic abort_valid_q;
+  logic [TAG_W-1:0] abort_tag_q;
+  page_cfg_t [PAGE_TYPES-1:0] page_cfg_q;
+
+  // access decode
+  logic access_start;
+  logic is_ct;
+  logic full_strobes;
+  logic is_page_cfg;
+  logic [PAGE_TYPE_W-1:0] cfg_page;
+  logic [3:0] cfg_index;
+  logic mapped;
+  logic read_only;
+  logic refused;
+  logic config_locked;
+  logic order_ok;
+  logic [APB_DATA_W-1:0] read_value;
+  logic write_ok;
+  logic access_error;
+
+  assign access_start = (apb_state_q == APB_IDLE) && apb_psel && apb_penable;
+  assign full_strobes = (apb_pstrb == 4'hF);
+  assign is_ct = (apb_paddr >= REG_CT_FIRST) && (apb_paddr <= REG_CT_LAST) && (apb_paddr[1:0] == 2'b00);
+  assign is_page_cfg = (apb_paddr[11:8] == PAGE_CFG_PAGE);
+  assign cfg_page = apb_paddr[7:6];
+  assign cfg_index = apb_paddr[5:2];
+  assign config_locked = ctrl_enable_q || status_busy;
+  assign order_ok = (apb_pwdata[APB_DATA_W-1:RING_ORDER_W] == '0) && (apb_pwdata[RING_ORDER_W-1:0] != '0)
+      && (apb_pwdata[RING_ORDER_W-1:0] <= RING_ORDER_MAX);
+
+  function automatic logic [RING_IDX_W-1:0] order_mask(input logic [RING_ORDER_W-1:0] order);
+    logic [RING_IDX_W-1:0] mask;
+    for (int unsigned bit_index = 0; bit_index < RING_IDX_W; bit_index++) begin
+      mask[bit_index] = (order > RING_ORDER_W'(bit_index));
+    end
+    return mask;
+  endfunction
+
+  always_comb begin
+    mapped = 1'b1;
+    read_only = 1'b0;
+    refused = 1'b0;
+    read_value = '0;
+    if (apb_paddr[1:0] != 2'b00) begin
+      mapped = 1'b0;
+    end else if (is_page_cfg) begin
+      if (cfg_index <= 4'(RETRY_MAX)) begin
+        read_value = APB_DATA_W'(page_cfg_q[cfg_page].offsets[cfg_index]);
+      end else if (cfg_index == PAGE_CFG_SOFT) begin
+        read_value[VOFFSET_W-1:0] = page_cfg_q[cfg_page].soft_step;
+        read_value[16+:SYN_WEIGHT_W] = page_cfg_q[cfg_page].wide_threshold;
+      end else begin
+        mapped = 1'b0;
+      end
+    end else begin
+      unique case (apb_paddr)
+        REG_ID: begin
+          read_only = 1'b1;
+          read_value[31:16] = ID_MAGIC;
+          read_value[15:8] = VERSION;
+          read_value[5:4] = 2'(STREAMS);
+          read_value[0] = (STREAMS > 1);
+        end
+        REG_CTRL: read_value[0] = ctrl_enable_q;
+        REG_STATUS: begin
+          read_only = 1'b1;
+          read_value[0] = fetch_error_q || cpl_error_q;
+          read_value[1] = fetch_error_q;
+          read_value[2] = cpl_error_q;
+          read_value[8+:JOBS_W] = status_jobs;
+        end
+        REG_INT_STATUS: read_value[INT_W-1:0] = int_status_q;
+        REG_INT_ENABLE: read_value[INT_W-1:0] = int_enable_q;
+        REG_SQ_BASE_LO: begin
+          refused = config_locked;
+          read_value[31:5] = sq_base_q[26:0];
+        end
+        REG_SQ_BASE_HI: begin
+          refused = config_locked;
+          read_value = sq_base_q[BASE_W-1:27];
+        end
+        REG_SQ_SIZE: begin
+          refused = config_locked || !order_ok;
+          read_value[RING_ORDER_W-1:0] = sq_order_q;
+        end
+        REG_SQ_TAIL: begin
+          refused = ((apb_pwdata & ~APB_DATA_W'(sq_mask_q)) != '0);
+          read_value[RING_IDX_W-1:0] = sq_tail_q;
+        end
+        REG_SQ_HEAD: begin
+          read_only = 1'b1;
+          read_value[RING_IDX_W-1:0] = sq_head;
+        end
+        REG_CQ_BASE_LO: begin
+          refused = config_locked;
+          read_value[31:5] = cq_base_q[26:0];
+        end
+        REG_CQ_BASE_HI: begin
+          refused = config_locked;
+          read_value = cq_base_q[BASE_W-1:27];
+        end
+        REG_CQ_SIZE: begin
+          refused = config_locked || !order_ok;
+          read_value[RING_ORDER_W-1:0] = cq_order_q;
+        end
+        REG_CQ_HEAD: begin
+          refused = ((apb_pwdata & ~APB_DATA_W'(cq_mask_q)) != '0);
+          read_value[RING_IDX_W-1:0] = cq_head_q;
+        end
+        REG_CQ_TAIL: begin
+          read_only = 1'b1;
+          read_value[RING_IDX_W-1:0] = cq_tail;
+          read_value[16] = cq_phase;
+        end
+        REG_ABORT: read_value = '0;
+        REG_ABORT_IGNORED: begin
+          read_only  = 1'b1;
+          read_value = abort_ignored_q;
+        end
+        default: mapped = 1'b0;
+      endcase
+    end
+  end
+
+  assign access_error = !mapped || (apb_pwrite && (!full_strobes || read_only || refused));
+  assign write_ok = access_start && !is_ct && apb_pwrite && !access_error;
+
+  // apb sequencing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_state_q <= APB_IDLE;
+      apb_pready_q <= 1'b0;
+      apb_pslverr_q <= 1'b0;
+      ct_valid_q <= 1'b0;
+    end else begin
+      unique case (apb_state_q)
+        APB_IDLE: begin
+          if (access_start) begin
+            if (is_ct && !(apb_pwrite && !full_strobes)) begin
+              apb_state_q <= APB_CT;
+              ct_valid_q  <= 1'b1;
+            end else begin
+              apb_state_q   <= APB_DONE;
+              apb_pready_q  <= 1'b1;
+              apb_pslverr_q <= is_ct || access_error;
+            end
+          end
+        end
+        APB_CT: begin
+          if (ct_hif_reg_ready) begin
+            apb_state_q <= APB_DONE;
+            ct_valid_q <= 1'b0;
+            apb_pready_q <= 1'b1;
+            apb_pslverr_q <= ct_hif_reg_error;
+          end
+        end
+        default: begin
+          apb_state_q   <= APB_IDLE;
+          apb_pready_q  <= 1'b0;
+          apb_pslverr_q <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // read data and the code table request are qualified by pready and ct_valid_q
+  always_ff @(posedge clk) begin
+    if (access_start) begin
+      apb_prdata_q <= (apb_pwrite || access_error || is_ct) ? '0 : read_value;
+      ct_write_q <= apb_pwrite;
+      ct_addr_q <= apb_paddr;
+      ct_wdata_q <= apb_pwdata;
+    end else if ((apb_state_q == APB_CT) && ct_hif_reg_ready) begin
+      apb_prdata_q <= ct_write_q ? '0 : ct_hif_reg_rdata;
+    end
+  end
+
+  // control and status
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_enable_q <= 1'b0;
+      int_status_q <= '0;
+      int_enable_q <= '0;
+      fetch_error_q <= 1'b0;
+      cpl_error_q <= 1'b0;
+      abort_ignored_q <= '0;
+      abort_valid_q <= 1'b0;
+      abort_tag_q <= '0;
+    end else begin
+      if (write_ok && (apb_paddr == REG_CTRL)) begin
+        ctrl_enable_q <= apb_pwdata[0];
+      end
+      if (write_ok && (apb_paddr == REG_INT_ENABLE)) begin
+        int_enable_q <= apb_pwdata[INT_W-1:0];
+      end
+      if ((write_ok && (apb_paddr == REG_INT_STATUS)) || cpl_int_set || fetch_error_set
+          || cpl_error_set) begin
+        int_status_q <= (int_status_q
+            & ~((write_ok && (apb_paddr == REG_INT_STATUS)) ? apb_pwdata[INT_W-1:0] : '0))
+            | {fetch_error_set || cpl_error_set, cpl_int_set};
+      end
+      if (fetch_error_set) begin
+        fetch_error_q <= 1'b1;
+      end
+      if (cpl_error_set) begin
+        cpl_error_q <= 1'b1;
+      end
+      if (abort_ignored_inc) begin
+        abort_ignored_q <= abort_ignored_q + 1'b1;
+      end
+      abort_valid_q <= write_ok && (apb_paddr == REG_ABORT);
+      if (write_ok && (apb_paddr == REG_ABORT)) begin
+        abort_tag_q <= apb_pwdata[TAG_W-1:0];
+      end
+    end
+  end
+
+  // ring configuration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_base_q  <= '0;
+      sq_order_q <= '0;
+      sq_mask_q  <= '0;
+      sq_tail_q  <= '0;
+      cq_base_q  <= '0;
+      cq_order_q <= '0;
+      cq_mask_q  <= '0;
+      cq_head_q  <= '0;
+    end else if (write_ok) begin
+      unique case (apb_paddr)
+        REG_SQ_BASE_LO: sq_base_q[26:0] <= apb_pwdata[31:5];
+        REG_SQ_BASE_HI: sq_base_q[BASE_W-1:27] <= apb_pwdata;
+        REG_SQ_SIZE: begin
+          sq_order_q <= apb_pwdata[RING_ORDER_W-1:0];
+          sq_mask_q  <= order_mask(apb_pwdata[RING_ORDER_W-1:0]);
+          sq_tail_q  <= '0;
+        end
+        REG_SQ_TAIL: sq_tail_q <= apb_pwdata[RING_IDX_W-1:0];
+        REG_CQ_BASE_LO: cq_base_q[26:0] <= apb_pwdata[31:5];
+        REG_CQ_BASE_HI: cq_base_q[BASE_W-1:27] <= apb_pwdata;
+        REG_CQ_SIZE: begin
+          cq_order_q <= apb_pwdata[RING_ORDER_W-1:0];
+          cq_mask_q  <= order_mask(apb_pwdata[RING_ORDER_W-1:0]);
+          cq_head_q  <= '0;
+        end
+        REG_CQ_HEAD: cq_head_q <= apb_pwdata[RING_IDX_W-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // retry and soft tables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_cfg_q <= '0;
+    end else if (write_ok && is_page_cfg) begin
+      if (cfg_index == PAGE_CFG_SOFT) begin
+        page_cfg_q[cfg_page].soft_step <= apb_pwdata[VOFFSET_W-1:0];
+        page_cfg_q[cfg_page].wide_threshold <= apb_pwdata[16+:SYN_WEIGHT_W];
+      end else begin
+        page_cfg_q[cfg_page].offsets[cfg_index] <= apb_pwdata[VOFFSET_W-1:0];
+      end
+    end
+  end
+
+  assign apb_prdata = apb_prdata_q;
+  assign apb_pready = apb_pready_q;
+  assign apb_pslverr = apb_pslverr_q;
+
+  assign hif_ct_reg_valid = ct_valid_q;
+  assign hif_ct_reg_write = ct_write_q;
+  assign hif_ct_reg_addr = ct_addr_q;
+  assign hif_ct_reg_wdata = ct_wdata_q;
+
+  assign ctrl_enable = ctrl_enable_q;
+  assign fatal = fetch_error_q || cpl_error_q;
+  assign sq_base = sq_base_q;
+  assign sq_mask = sq_mask_q;
+  assign sq_tail = sq_tail_q;
+  assign sq_clear = write_ok && (apb_paddr == REG_SQ_SIZE);
+  assign cq_base = cq_base_q;
+  assign cq_mask = cq_mask_q;
+  assign cq_head = cq_head_q;
+  assign cq_clear = write_ok && (apb_paddr == REG_CQ_SIZE);
+  assign abort_valid = abort_valid_q;
+  assign abort_tag = abort_tag_q;
+  assign hif_seq_page_cfg = page_cfg_q;
+  assign irq = |(int_status_q & int_enable_q);
+
+endmodule
