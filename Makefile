@@ -32,3 +32,10 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# deliberate test bugs, each applied to a copy of the repository
+MUTANT_UNITS := hif hdec seq disp ct comb chk cshift fifo
+
+.PHONY: mutants
+mutants:
+	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS)

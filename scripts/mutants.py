@@ -19,14 +19,14 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
-# fixed operator list, tried in this order on a drawn line
+# fixed operator list, tried in this order on a drawn line; " <= " is left out because it is
+# mostly the nonblocking assignment
 OPERATORS = [
     (" == ", " != "),
     (" != ", " == "),
     (" && ", " || "),
     (" || ", " && "),
     (" >= ", " > "),
-    (" <= ", " < "),
     (" > ", " >= "),
     (" < ", " <= "),
     (" + ", " - "),
@@ -49,8 +49,8 @@ SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|impo
                   r"endmodule|end\b|begin\b|assign\s+\w+\s*=\s*\w+;$|`)")
 
 UNITS = {
-    "common": ["rtl/common/grl_fifo.sv", "rtl/common/grl_cshift.sv",
-               "rtl/common/grl_reset_sync.sv"],
+    "fifo": ["rtl/common/grl_fifo.sv"],
+    "cshift": ["rtl/common/grl_cshift.sv"],
     "ct": "rtl/ct",
     "hif": "rtl/hif",
     "seq": "rtl/seq",
