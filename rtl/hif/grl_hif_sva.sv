@@ -58,9 +58,10 @@ module grl_hif_sva
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  // nothing is offered or taken while reset is asserted
+  // Nothing is offered or taken while reset is asserted. The first edge is skipped because a
+  // reset held from time zero has no falling edge, so flops clear only at that edge.
   no_transfer_in_reset :
-  assert property (@(posedge clk) !rst_n |-> offers == '0);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> offers == '0);
 
   admit_only_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n) admit_pass |-> !tag_busy[admit_tag]);
