@@ -13,6 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
 TESTS :=
+TEST_PREBUILD :=
 
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/tb/top.mk)
@@ -27,7 +28,9 @@ lint:
 elab:
 	scripts/elab.sh
 
+# shared simulator builds are made once before the tests run side by side
 test:
+	$(if $(TEST_PREBUILD),$(MAKE) -j2 $(TEST_PREBUILD))
 	scripts/run_tests.sh $(TESTS)
 
 clean:

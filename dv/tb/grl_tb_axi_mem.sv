@@ -1,0 +1,307 @@
+module grl_tb_axi_mem
+  import grl_pkg::*;
+  import grl_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [AXI_ADDR_W-1:0] awaddr,
+    input  logic [ AXI_LEN_W-1:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic                  awlock,
+    input  logic [           3:0] awcache,
+    input  logic [           2:0] awprot,
+    input  logic [           3:0] awqos,
+    input  logic                  awvalid,
+    output logic                  awready,
+    input  logic [AXI_DATA_W-1:0] wdata,
+    input  logic [AXI_STRB_W-1:0] wstrb,
+    input  logic                  wlast,
+    input  logic                  wvalid,
+    output logic                  wready,
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp,
+    output logic                  bvalid,
+    input  logic                  bready,
+    input  logic [  AXI_ID_W-1:0] arid,
+    input  logic [AXI_ADDR_W-1:0] araddr,
+    input  logic [ AXI_LEN_W-1:0] arlen,
+    input  logic [           2:0] arsize,
+    input  logic [           1:0] arburst,
+    input  logic                  arlock,
+    input  logic [           3:0] arcache,
+    input  logic [           2:0] arprot,
+    input  logic [           3:0] arqos,
+    input  logic                  arvalid,
+    output logic                  arready,
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [           1:0] rresp,
+    output logic                  rlast,
+    output logic                  rvalid,
+    input  logic                  rready
+);
+
+  localparam int unsigned IDS = 1 << AXI_ID_W;
+  localparam longint unsigned PAGE_BYTES = 4096;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    longint unsigned addr;
+    int len;
+    int beat;
+    logic [1:0] resp;
+    longint unsigned ready_at;
+    int owner;
+  } burst_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic last;
+  } wbeat_t;
+
+  burst_t read_q[IDS][$];
+  burst_t aw_q[$];
+  wbeat_t w_q[$];
+  burst_t b_q[IDS][$];
+  int reads_open;
+  int writes_open;
+
+  // address phase checks
+  function automatic void check_ax(
+      input string name, input logic [AXI_ID_W-1:0] id, input longint unsigned addr, input int len,
+      input logic [2:0] size, input logic [1:0] burst, input logic lock, input logic [3:0] cache,
+      input logic [2:0] prot, input logic [3:0] qos);
+    if (burst != 2'b01) fail($sformatf("%s id %0d burst %0d is not INCR", name, id, burst));
+    if (size != 3'd5) fail($sformatf("%s id %0d size %0d", name, id, size));
+    if (len > 15) fail($sformatf("%s id %0d len %0d above 15", name, id, len));
+    if (addr[4:0] != 0) fail($sformatf("%s id %0d address %h not beat aligned", name, id, addr));
+    if ((addr % PAGE_BYTES) + (longint'(len) + 1) * BEAT_BYTES > PAGE_BYTES)
+      fail($sformatf("%s id %0d address %h len %0d crosses 4 KiB", name, id, addr, len));
+    if (lock != 0 || prot != 0 || qos != 0 || cache != 4'b0010)
+      fail($sformatf(
+           "%s id %0d lock %0d cache %h prot %0d qos %0d", name, id, lock, cache, prot, qos));
+  endfunction
+
+  function automatic int pick_ready(input bit is_b);
+    int ids[$];
+    for (int i = 0; i < IDS; i++) begin
+      if (is_b) begin
+        if (b_q[i].size() != 0 && b_q[i][0].ready_at <= cycle) ids.push_back(i);
+      end else begin
+        if (read_q[i].size() != 0 && read_q[i][0].ready_at <= cycle) ids.push_back(i);
+      end
+    end
+    if (ids.size() == 0) return -1;
+    return ids[$urandom_range(ids.size()-1, 0)];
+  endfunction
+
+  function automatic longint unsigned latency();
+    if (axi_latency_max <= 0) return 0;
+    return longint'($urandom_range(axi_latency_max, 0));
+  endfunction
+
+  // apply one write beat to the burst at the head of aw_q
+  function automatic void write_beat(input wbeat_t w);
+    burst_t aw;
+    longint unsigned beat;
+    aw   = aw_q[0];
+    beat = (aw.addr >> 5) + longint'(aw.beat);
+    if (w.strb != '1) fail($sformatf("write id %0d beat %h strobes %h", aw.id, beat, w.strb));
+    if (w.last != (aw.beat == aw.len))
+      fail($sformatf("write id %0d beat %0d of len %0d wlast %0d", aw.id, aw.beat, aw.len, w.last));
+    if (!host_writable.exists(beat))
+      fail($sformatf("write id %0d to address %h, not a writable region", aw.id, beat << 5));
+    if (aw.owner >= 0) jobs[aw.owner].pay_ws++;
+
+    // completion entries are checked against their job's payload responses
+    if (aw.id == AXI_ID_COMPLETION) begin
+      int unsigned cookie;
+      cookie = w.data[159:128];
+      if (cookie_job.exists(cookie)) begin
+        int j;
+        j = cookie_job[cookie];
+        jobs[j].cpl_cycle = cycle;
+        if (jobs[j].pay_bs_pending != 0)
+          fail($sformatf(
+               "completion of job %0d written with %0d payload responses open",
+               j,
+               jobs[j].pay_bs_pending
+               ));
+        if (jobs[j].pay_aws != 0 && jobs[j].pay_ws != jobs[j].pay_beats)
+          fail($sformatf(
+               "completion of job %0d after %0d of %0d payload beats",
+               j,
+               jobs[j].pay_ws,
+               jobs[j].pay_beats
+               ));
+      end
+    end
+
+    host_pending[beat] = w.data;
+    aw_q[0].beat++;
+    if (aw.beat == aw.len) begin
+      burst_t b;
+      b = aw;
+      b.ready_at = cycle + latency();
+      b_q[aw.id].push_back(b);
+      void'(aw_q.pop_front());
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < IDS; i++) begin
+        read_q[i].delete();
+        b_q[i].delete();
+      end
+      aw_q.delete();
+      w_q.delete();
+      reads_open  = 0;
+      writes_open = 0;
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      arready <= 1'b0;
+      bvalid  <= 1'b0;
+      rvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= '0;
+      rid     <= '0;
+      rdata   <= '0;
+      rresp   <= '0;
+      rlast   <= 1'b0;
+    end else begin
+      // read address
+      if (arvalid && arready) begin
+        burst_t r;
+        longint unsigned first;
+        check_ax("read", arid, araddr, int'(arlen), arsize, arburst, arlock, arcache, arprot,
+                 arqos);
+        if (arid != AXI_ID_DESC_FETCH) fail($sformatf("read with id %0d", arid));
+        first = araddr >> 5;
+        for (int b = 0; b <= int'(arlen); b++) begin
+          if (!host_readable.exists(first + longint'(b)))
+            fail($sformatf("read of address %h, not a readable region", at(first, b) << 5));
+        end
+        r.id = arid;
+        r.addr = araddr;
+        r.len = int'(arlen);
+        r.beat = 0;
+        r.resp = range_resp(araddr, araddr + (longint'(arlen) + 1) * BEAT_BYTES, 1'b0);
+        r.ready_at = cycle + 1 + latency();
+        r.owner = -1;
+        read_q[arid].push_back(r);
+        reads_open++;
+        if (reads_open > int'(AXI_OUTSTANDING))
+          fail($sformatf("%0d reads outstanding", reads_open));
+      end
+
+      // read data
+      if (rvalid && rready) begin
+        read_q[rid][0].beat++;
+        if (rlast) begin
+          void'(read_q[rid].pop_front());
+          reads_open--;
+        end
+      end
+      if (!rvalid || rready) begin
+        int id;
+        id = pick_ready(1'b0);
+        if (id >= 0 && !chance(axi_valid_gap_pct)) begin
+          burst_t r;
+          r = read_q[id][0];
+          rvalid <= 1'b1;
+          rid <= AXI_ID_W'(id);
+          rdata <= host_read((r.addr >> 5) + longint'(r.beat));
+          rresp <= r.resp;
+          rlast <= (r.beat == r.len);
+        end else begin
+          rvalid <= 1'b0;
+        end
+      end
+
+      // write address
+      if (awvalid && awready) begin
+        burst_t w;
+        longint unsigned first;
+        check_ax("write", awid, awaddr, int'(awlen), awsize, awburst, awlock, awcache, awprot,
+                 awqos);
+        first = awaddr >> 5;
+        w.id = awid;
+        w.addr = awaddr;
+        w.len = int'(awlen);
+        w.beat = 0;
+        w.resp = range_resp(awaddr, awaddr + (longint'(awlen) + 1) * BEAT_BYTES, 1'b1);
+        w.ready_at = 0;
+        w.owner = -1;
+        if (awid == AXI_ID_DEC_PAYLOAD) begin
+          w.owner = host_owner.exists(first) ? host_owner[first] : -1;
+          for (int b = 0; b <= int'(awlen); b++) begin
+            longint unsigned a;
+            a = first + longint'(b);
+            if (!host_owner.exists(a) || host_owner[a] != w.owner)
+              fail($sformatf("payload burst at %h len %0d spans buffers", awaddr, awlen));
+          end
+          if (w.owner >= 0) begin
+            jobs[w.owner].pay_aws++;
+            jobs[w.owner].pay_bs_pending++;
+          end
+        end else if (awid == AXI_ID_COMPLETION) begin
+          if (awlen != 0) fail($sformatf("completion write of len %0d", awlen));
+          if (!host_owner.exists(first) || host_owner[first] != -2)
+            fail($sformatf("completion write at %h outside the CQ", awaddr));
+        end else begin
+          fail($sformatf("write with id %0d", awid));
+        end
+        aw_q.push_back(w);
+        writes_open++;
+        if (writes_open > int'(AXI_OUTSTANDING))
+          fail($sformatf("%0d writes outstanding", writes_open));
+      end
+
+      // write data, held until its address arrives
+      if (wvalid && wready) begin
+        wbeat_t w;
+        w.data = wdata;
+        w.strb = wstrb;
+        w.last = wlast;
+        w_q.push_back(w);
+      end
+      while (aw_q.size() != 0 && w_q.size() != 0) write_beat(w_q.pop_front());
+
+      // write response
+      if (bvalid && bready) begin
+        burst_t b;
+        b = b_q[bid].pop_front();
+        if (b.owner >= 0) jobs[b.owner].pay_bs_pending--;
+        // data becomes visible to firmware with its response
+        for (int i = 0; i <= b.len; i++) begin
+          longint unsigned a;
+          a = (b.addr >> 5) + longint'(i);
+          if (b.resp == AXI_RESP_OKAY) host_mem[a] = host_pending[a];
+          host_pending.delete(a);
+        end
+        writes_open--;
+      end
+      if (!bvalid || bready) begin
+        int id;
+        id = pick_ready(1'b1);
+        if (id >= 0 && !chance(axi_valid_gap_pct)) begin
+          bvalid <= 1'b1;
+          bid <= AXI_ID_W'(id);
+          bresp <= b_q[id][0].resp;
+        end else begin
+          bvalid <= 1'b0;
+        end
+      end
+
+      awready <= !axi_hold_write && chance(axi_ready_pct);
+      wready  <= !axi_hold_write && chance(axi_ready_pct);
+      arready <= chance(axi_ready_pct);
+    end
+  end
+
+endmodule

@@ -1,0 +1,685 @@
+// firmware model, included in grl_tb_top
+
+string test_dir;
+int timeout_cycles;
+
+bit apb_busy = 1'b0;
+bit rings_ok = 1'b0;
+bit consumer_on = 1'b1;
+bit irq_mode = 1'b1;
+bit fatal_seen = 1'b0;
+
+longint unsigned sq_base;
+longint unsigned cq_base;
+int sq_entries;
+int cq_entries;
+int sq_tail;
+int cq_head;
+bit cq_phase;
+int consumed_total = 0;
+int resets = 0;
+logic [31:0] ignored_mark = '0;
+int cpl_irqs = 0;
+
+// apb
+task automatic apb_lock();
+  while (apb_busy) @(posedge clk);
+  apb_busy = 1'b1;
+endtask
+
+task automatic apb_unlock();
+  apb_busy = 1'b0;
+endtask
+
+// one transfer, with the setup phase already driven when setup_done is set
+task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] wr_data,
+                        input logic [3:0] strb, input bit setup_done, output logic [31:0] rdata_o,
+                        output logic err_o);
+  int waited;
+  if (!setup_done) begin
+    @(posedge clk);
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= write;
+    apb_paddr   <= addr;
+    apb_pwdata  <= write ? wr_data : '0;
+    apb_pstrb   <= write ? strb : '0;
+    apb_pprot   <= '0;
+  end
+  @(posedge clk);
+  apb_penable <= 1'b1;
+  waited = 0;
+  forever begin
+    @(negedge clk);
+    if (apb_pready) break;
+    waited++;
+    if (waited > 1000) begin
+      fail($sformatf("apb access to %h gets no pready", addr));
+      break;
+    end
+  end
+  rdata_o = apb_prdata;
+  err_o   = apb_pslverr;
+  @(posedge clk);
+  apb_psel    <= 1'b0;
+  apb_penable <= 1'b0;
+endtask
+
+task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input bit exp_err);
+  logic [31:0] rd;
+  logic err;
+  apb_lock();
+  apb_xfer(1'b1, addr, data, 4'hF, 1'b0, rd, err);
+  apb_unlock();
+  if (err !== exp_err)
+    fail($sformatf("apb write %h <- %h: pslverr %0d, expected %0d", addr, data, err, exp_err));
+endtask
+
+task automatic apb_write_strb(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input bit exp_err);
+  logic [31:0] rd;
+  logic err;
+  apb_lock();
+  apb_xfer(1'b1, addr, data, strb, 1'b0, rd, err);
+  apb_unlock();
+  if (err !== exp_err)
+    fail($sformatf(
+         "apb write %h <- %h strobes %h: pslverr %0d, expected %0d", addr, data, strb, err, exp_err
+         ));
+endtask
+
+// an access by the completion consumer, dropped when a reset came in between
+task automatic apb_guarded(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                           input int generation, output logic [31:0] rd, output bit done);
+  logic err;
+  apb_lock();
+  done = generation == resets && rings_ok;
+  if (done) apb_xfer(write, addr, data, write ? 4'hF : 4'h0, 1'b0, rd, err);
+  apb_unlock();
+  if (done && err) fail($sformatf("consumer access to %h got pslverr", addr));
+endtask
+
+task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic err);
+  apb_lock();
+  apb_xfer(1'b0, addr, '0, '0, 1'b0, data, err);
+  apb_unlock();
+endtask
+
+task automatic apb_expect(input logic [11:0] addr, input logic [31:0] value,
+                          input logic [31:0] mask, input bit exp_err);
+  logic [31:0] rd;
+  logic err;
+  apb_read(addr, rd, err);
+  if (err !== exp_err)
+    fail($sformatf("apb read %h: pslverr %0d, expected %0d", addr, err, exp_err));
+  else if (!exp_err && ((rd ^ value) & mask) != 0)
+    fail($sformatf("apb read %h = %h, expected %h under mask %h", addr, rd, value, mask));
+endtask
+
+// code table image from a file of index and word pairs
+task automatic ct_load(input int bank, input string file);
+  int fd;
+  int n;
+  logic [31:0] index;
+  logic [31:0] word;
+  logic [31:0] next_index;
+  fd = $fopen({test_dir, "/", file}, "r");
+  if (fd == 0) begin
+    fail($sformatf("cannot open %s", file));
+    return;
+  end
+  next_index = '1;
+  forever begin
+    n = $fscanf(fd, "%h %h\n", index, word);
+    if (n != 2) break;
+    if (index != next_index) apb_write(REG_CT_ADDR, (32'(bank) << 16) | index, 1'b0);
+    apb_write(REG_CT_DATA, word, 1'b0);
+    next_index = index + 1;
+  end
+  $fclose(fd);
+endtask
+
+// rings
+task automatic rings_setup(input longint unsigned sq, input int sq_n, input longint unsigned cq,
+                           input int cq_n);
+  apb_write(REG_SQ_BASE_LO, sq[31:0], 1'b0);
+  apb_write(REG_SQ_BASE_HI, sq[63:32], 1'b0);
+  apb_write(REG_SQ_SIZE, 32'(sq_n), 1'b0);
+  apb_write(REG_CQ_BASE_LO, cq[31:0], 1'b0);
+  apb_write(REG_CQ_BASE_HI, cq[63:32], 1'b0);
+  apb_write(REG_CQ_SIZE, 32'(cq_n), 1'b0);
+  sq_base = sq;
+  cq_base = cq;
+  sq_entries = 1 << sq_n;
+  cq_entries = 1 << cq_n;
+  sq_tail = 0;
+  cq_head = 0;
+  cq_phase = 1'b1;
+  for (int i = 0; i < sq_entries; i++) begin
+    host_readable[at(sq>>5, i)] = 1'b1;
+    host_mem[at(sq>>5, i)] = '0;
+  end
+  for (int i = 0; i < cq_entries; i++) begin
+    host_owner[at(cq>>5, i)] = -2;
+    host_writable[at(cq>>5, i)] = 1'b1;
+    host_mem[at(cq>>5, i)] = '0;
+  end
+  rings_ok = 1'b1;
+endtask
+
+// jobs file: index, mode, status mask, payload start and beats; then the descriptor, the
+// expected completion, the compared fields and the expected sense offsets
+task automatic load_jobs();
+  int fd;
+  int n;
+  int idx;
+  int mode;
+  logic [31:0] mask;
+  logic [31:0] pstart;
+  int pbeats;
+  logic [7:0][31:0] d;
+  logic [7:0][31:0] c;
+  logic [7:0][31:0] f;
+  int count;
+  logic [7:0] offset;
+  fd = $fopen({test_dir, "/jobs.txt"}, "r");
+  if (fd == 0) begin
+    fail("cannot open jobs.txt");
+    return;
+  end
+  forever begin
+    n = $fscanf(fd, "%d %d %h %h %d", idx, mode, mask, pstart, pbeats);
+    if (n != 5) break;
+    for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", d[w]);
+    for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", c[w]);
+    for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", f[w]);
+    if (n != 1) begin
+      fail($sformatf("jobs.txt: job %0d is cut short", idx));
+      break;
+    end
+    n = $fscanf(fd, "%d", count);
+    jobs[idx].senses = count;
+    for (int k = 0; k < count; k++) begin
+      n = $fscanf(fd, "%h", offset);
+      jobs[idx].sense_offsets[k] = offset;
+    end
+    jobs[idx].defined = 1'b1;
+    jobs[idx].mode = mode;
+    jobs[idx].status_mask = mask[15:0];
+    jobs[idx].pay_start = int'(pstart);
+    jobs[idx].pay_beats = pbeats;
+    jobs[idx].desc = d;
+    jobs[idx].cpl = c;
+    jobs[idx].fields = f;
+    jobs_defined++;
+  end
+  $fclose(fd);
+endtask
+
+task automatic load_pages();
+  int fd;
+  int n;
+  int stream;
+  logic [31:0] addr;
+  logic [31:0] offset;
+  int start;
+  int beats;
+  logic [31:0] err_beat;
+  int page_type;
+  int wl_group;
+  page_entry_t e;
+  fd = $fopen({test_dir, "/pages.txt"}, "r");
+  if (fd == 0) return;
+  forever begin
+    n = $fscanf(
+        fd,
+        "%d %h %h %d %d %h %d %d",
+        stream,
+        addr,
+        offset,
+        start,
+        beats,
+        err_beat,
+        page_type,
+        wl_group
+    );
+    if (n != 8) break;
+    e.start = start;
+    e.beats = beats;
+    e.err_beat = int'(err_beat);
+    e.page_type = page_type;
+    e.wl_group = wl_group;
+    pages[page_key(stream, addr, offset[7:0])] = e;
+  end
+  $fclose(fd);
+  $readmemh({test_dir, "/pages.hex"}, page_mem);
+endtask
+
+// submission
+task automatic submit(input int j);
+  logic [255:0] d;
+  longint unsigned first;
+  logic [31:0] head;
+  logic err;
+  int waited;
+  if (!jobs[j].defined) begin
+    fail($sformatf("job %0d is not defined", j));
+    return;
+  end
+  waited = 0;
+  forever begin
+    apb_read(REG_SQ_HEAD, head, err);
+    if (((sq_tail + 1) % sq_entries) != int'(head[11:0])) break;
+    repeat (20) @(posedge clk);
+    waited += 20;
+    if (waited > timeout_cycles) begin
+      fail($sformatf("sq stays full while submitting job %0d", j));
+      return;
+    end
+  end
+  d = jobs[j].desc;
+  first = job_buf_beat(j);
+  for (int b = 0; b < jobs[j].pay_beats; b++) begin
+    host_owner[at(first, b)] = j;
+    host_mem[at(first, b)]   = sentinel(at(first, b));
+    // a job that never completes (lost to a fatal error) may still write its payload
+    if ((jobs[j].status_mask & WRITE_STATUSES) != 0 || jobs[j].status_mask == 0)
+      host_writable[at(first, b)] = 1'b1;
+  end
+  host_owner[at(first, jobs[j].pay_beats)] = -3;
+  host_mem[at(first, jobs[j].pay_beats)] = sentinel(at(first, jobs[j].pay_beats));
+  cookie_job[job_cookie(j)] = j;
+  if (jobs[j].desc[0][7:0] == OP_READ && jobs[j].desc[1] != 0) page_job[jobs[j].desc[1]] = j;
+  jobs[j].nand_reqs = 0;
+  jobs[j].nand_beats = 0;
+  jobs[j].nand_lasts = 0;
+  jobs[j].pay_aws = 0;
+  jobs[j].pay_ws = 0;
+  jobs[j].pay_bs_pending = 0;
+  jobs[j].consumed = 0;
+  jobs[j].submitted = 1'b1;
+  host_mem[at(sq_base>>5, sq_tail)] = d;
+  sq_tail = (sq_tail + 1) % sq_entries;
+endtask
+
+// completion checks
+function automatic bit buffer_untouched(input int j);
+  longint unsigned first;
+  first = job_buf_beat(j);
+  for (int b = 0; b <= jobs[j].pay_beats; b++)
+  if (host_read(at(first, b)) != sentinel(at(first, b))) return 1'b0;
+  return 1'b1;
+endfunction
+
+function automatic bit payload_matches(input int j);
+  longint unsigned first;
+  first = job_buf_beat(j);
+  if (jobs[j].pay_start < 0) return 1'b0;
+  for (int b = 0; b < jobs[j].pay_beats; b++)
+  if (host_read(at(first, b)) != pay_mem[jobs[j].pay_start+b]) return 1'b0;
+  return host_read(at(first, jobs[j].pay_beats)) == sentinel(at(first, jobs[j].pay_beats));
+endfunction
+
+function automatic void consume(input logic [255:0] e);
+  logic [7:0][31:0] w;
+  int unsigned cookie;
+  int j;
+  logic [7:0] status;
+  w = e;
+  cookie = w[4];
+  status = w[0][23:16];
+  if (!cookie_job.exists(cookie)) begin
+    fail($sformatf("completion with unknown cookie %h: %h", cookie, e));
+    return;
+  end
+  j = cookie_job[cookie];
+  jobs[j].consumed++;
+  jobs[j].status_seen = status;
+  if (jobs[j].consumed > 1) fail($sformatf("job %0d completed %0d times", j, jobs[j].consumed));
+  if (jobs[j].lost) fail($sformatf("job %0d from before reset completed", j));
+  if (32'(w[0][13:8]) != job_tag(j))
+    fail($sformatf("job %0d completion tag %0d, expected %0d", j, w[0][13:8], job_tag(j)));
+  if (w[0][7:1] != 0 || w[0][15:14] != 0 || w[0][31:28] != 0 || w[3][31:8] != 0 || w[5] != 0 ||
+      w[6] != 0 || w[7] != 0)
+    fail($sformatf("job %0d completion has reserved bits set: %h", j, e));
+  if (status > 15 || !jobs[j].status_mask[status[3:0]]) begin
+    fail($sformatf(
+         "job %0d tag %0d status %h, allowed mask %h (entry %h)",
+         j,
+         job_tag(
+             j
+         ),
+         status,
+         jobs[j].status_mask,
+         e
+         ));
+  end else if (jobs[j].mode == MODE_EXACT || status == jobs[j].cpl[0][23:16]) begin
+    if (((w ^ jobs[j].cpl) & jobs[j].fields) != 0)
+      fail($sformatf(
+           "job %0d tag %0d completion\n  seen     %h\n  expected %h\n  compared %h",
+           j,
+           job_tag(
+               j
+           ),
+           w,
+           jobs[j].cpl,
+           jobs[j].fields
+           ));
+  end
+  case (status)
+    ST_OK:
+    if (!payload_matches(j))
+      fail($sformatf("job %0d tag %0d payload differs from the model", j, job_tag(j)));
+    ST_ABORTED:
+    if (!buffer_untouched(j) && !payload_matches(j))
+      fail($sformatf("job %0d aborted with a partial or wrong payload", j));
+    ST_HOST_WRITE_ERR: ;
+    default:
+    if (!buffer_untouched(j))
+      fail($sformatf("job %0d status %h but its buffer was written", j, status));
+  endcase
+  for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
+  consumed_total++;
+endfunction
+
+task automatic drain_cq(input int generation);
+  int taken;
+  logic [31:0] rd;
+  bit done;
+  taken = 0;
+  forever begin
+    logic [255:0] e;
+    e = host_read(at(cq_base >> 5, cq_head));
+    if (e[0] != cq_phase) break;
+    consume(e);
+    taken++;
+    cq_head++;
+    if (cq_head == cq_entries) begin
+      cq_head  = 0;
+      cq_phase = !cq_phase;
+    end
+  end
+  if (taken != 0) apb_guarded(1'b1, REG_CQ_HEAD, 32'(cq_head), generation, rd, done);
+endtask
+
+task automatic consumer();
+  logic [31:0] st;
+  logic [31:0] rd;
+  bit done;
+  int generation;
+  forever begin
+    @(posedge clk);
+    if (!consumer_on || !rings_ok || !rst_n) continue;
+    generation = resets;
+    if (irq_mode) begin
+      if (!irq) continue;
+      apb_guarded(1'b0, REG_INT_STATUS, '0, generation, st, done);
+      if (!done) continue;
+      if (st[1]) fatal_seen = 1'b1;
+      if (st[1:0] != 0) apb_guarded(1'b1, REG_INT_STATUS, st & 32'h3, generation, rd, done);
+      if (st[0]) cpl_irqs++;
+      if (st[1:0] == 0) fail($sformatf("irq with INT_STATUS %h", st));
+    end else begin
+      repeat (15) @(posedge clk);
+    end
+    if (consumer_on && rings_ok && rst_n && generation == resets) drain_cq(generation);
+  end
+endtask
+
+// waits
+function automatic int job_progress(input int j, input int what);
+  case (what)
+    0: return jobs[j].nand_reqs;
+    1: return jobs[j].nand_beats;
+    2: return jobs[j].nand_lasts;
+    3: return jobs[j].pay_aws;
+    4: return jobs[j].pay_ws;
+    default: return jobs[j].consumed;
+  endcase
+endfunction
+
+task automatic wait_job(input int j, input int what, input int n, input int limit);
+  int waited;
+  waited = 0;
+  while (job_progress(
+      j, what
+  ) < n) begin
+    @(posedge clk);
+    waited++;
+    if (waited > limit) begin
+      fail($sformatf(
+           "job %0d: progress %0d stays at %0d, waiting for %0d", j, what, job_progress(j, what), n
+           ));
+      return;
+    end
+  end
+endtask
+
+function automatic int open_jobs();
+  int n;
+  n = 0;
+  for (int j = 0; j < JOBS_MAX; j++)
+  if (jobs[j].submitted && !jobs[j].lost && jobs[j].status_mask != 0 && jobs[j].consumed == 0) n++;
+  return n;
+endfunction
+
+task automatic wait_all(input int limit);
+  int waited;
+  waited = 0;
+  while (open_jobs() != 0) begin
+    repeat (16) @(posedge clk);
+    waited += 16;
+    if (waited > limit) begin
+      for (int j = 0; j < JOBS_MAX; j++)
+      if (jobs[j].submitted && !jobs[j].lost && jobs[j].status_mask != 0 && jobs[j].consumed == 0)
+        fail($sformatf(
+             "job %0d tag %0d never completed (senses %0d beats %0d payload writes %0d)",
+             j,
+             job_tag(
+                 j
+             ),
+             jobs[j].nand_reqs,
+             jobs[j].nand_beats,
+             jobs[j].pay_ws
+             ));
+      return;
+    end
+  end
+endtask
+
+// reset in the middle of anything, with an optional access in the first cycle after it
+task automatic do_reset(input int cycles, input int first_access);
+  logic [31:0] rd;
+  logic err;
+  apb_lock();
+  @(negedge clk);
+  rst_n = 1'b0;
+  rings_ok = 1'b0;
+  resets++;
+  for (int j = 0; j < JOBS_MAX; j++) begin
+    if (jobs[j].submitted && jobs[j].consumed == 0 && !jobs[j].lost) begin
+      jobs[j].lost = 1'b1;
+      for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
+    end
+  end
+  repeat (cycles) @(negedge clk);
+  apb_psel = 1'b0;
+  apb_penable = 1'b0;
+  if (first_access != 0) begin
+    longint unsigned t0;
+    rst_n = 1'b1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = first_access == 2;
+    apb_paddr = first_access == 2 ? REG_INT_ENABLE : REG_ID;
+    apb_pwdata = first_access == 2 ? 32'h3 : '0;
+    apb_pstrb = first_access == 2 ? 4'hF : 4'h0;
+    apb_pprot = '0;
+    t0 = cycle;
+    apb_xfer(first_access == 2, apb_paddr, apb_pwdata, apb_pstrb, 1'b1, rd, err);
+    if (err) fail("first access after reset got pslverr");
+    if (first_access == 1 && (rd[31:16] != ID_MAGIC || rd[0] != ENTERPRISE))
+      fail($sformatf("first access after reset read ID %h", rd));
+    note($sformatf("first apb access after reset done in %0d cycles", cycle - t0));
+  end else begin
+    rst_n = 1'b1;
+  end
+  apb_unlock();
+  if (first_access == 2) apb_expect(REG_INT_ENABLE, 32'h3, 32'h3, 1'b0);
+endtask
+
+task automatic measure(input int j0, input int j1, input int limit);
+  longint unsigned first;
+  longint unsigned last;
+  real per_job;
+  first = '1;
+  last  = 0;
+  for (int j = j0; j <= j1; j++) begin
+    if (jobs[j].cpl_cycle < first) first = jobs[j].cpl_cycle;
+    if (jobs[j].cpl_cycle > last) last = jobs[j].cpl_cycle;
+  end
+  per_job = real'(last - first) / real'(j1 - j0);
+  $display("hdec-top-cycles: %0.1f cycles per default codeword over %0d jobs (target %0d)",
+           per_job, j1 - j0, limit);
+  if (per_job > real'(limit))
+    fail($sformatf(
+         "hard decode at the top level takes %0.1f cycles per codeword, above %0d", per_job, limit
+         ));
+endtask
+
+task automatic final_checks();
+  for (int j = 0; j < JOBS_MAX; j++) begin
+    if (jobs[j].submitted && !jobs[j].lost &&
+        jobs[j].consumed != (jobs[j].status_mask != 0 ? 1 : 0))
+      fail($sformatf("job %0d completed %0d times", j, jobs[j].consumed));
+  end
+endtask
+
+// script
+task automatic run_script();
+  int fd;
+  string line;
+  string cmd;
+  string arg_s;
+  logic [63:0] a[6];
+  int n;
+  fd = $fopen({test_dir, "/script.txt"}, "r");
+  if (fd == 0) begin
+    fail("cannot open script.txt");
+    return;
+  end
+  while (!$feof(
+      fd
+  )) begin
+    line = "";
+    n = $fgets(line, fd);
+    if (n == 0 || line.len() < 2 || line[0] == "#") continue;
+    for (int i = 0; i < 6; i++) a[i] = '0;
+    n = $sscanf(line, "%s %h %h %h %h %h %h", cmd, a[0], a[1], a[2], a[3], a[4], a[5]);
+    case (cmd)
+      "note": $display("NOTE  @%0d: %s", cycle, line.substr(5, line.len() - 2));
+      "cfg_axi": begin
+        axi_ready_pct = int'(a[0]);
+        axi_latency_max = int'(a[1]);
+        axi_valid_gap_pct = int'(a[2]);
+      end
+      "cfg_nand": begin
+        nand_latency[a[0][0]] = int'(a[1]);
+        nand_gap_pct[a[0][0]] = int'(a[2]);
+        nand_req_ready_pct[a[0][0]] = int'(a[3]);
+      end
+      "hold_nand": nand_hold[a[0][0]] = a[1] != 0;
+      "axi_err": begin
+        err_range_t r;
+        r.lo = a[0];
+        r.hi = a[1];
+        r.resp = a[2][1:0];
+        r.is_write = a[3] != 0;
+        err_ranges.push_back(r);
+      end
+      "axi_err_clear": err_ranges.delete();
+      "hold_writes": axi_hold_write = a[0] != 0;
+      "apbw": apb_write(a[0][11:0], a[1][31:0], a[2] != 0);
+      "apbw_strb": apb_write_strb(a[0][11:0], a[1][31:0], a[2][3:0], a[3] != 0);
+      "apbr": apb_expect(a[0][11:0], a[1][31:0], a[2][31:0], a[3] != 0);
+      "ctload": begin
+        n = $sscanf(line, "%s %h %s", cmd, a[0], arg_s);
+        ct_load(int'(a[0]), arg_s);
+      end
+      "rings": rings_setup(a[0], int'(a[1]), a[2], int'(a[3]));
+      "irq_mode": begin
+        irq_mode = a[0] != 0;
+        apb_write(REG_INT_ENABLE, irq_mode ? 32'h3 : 32'h0, 1'b0);
+      end
+      "consumer": consumer_on = a[0] != 0;
+      "submit": for (int j = int'(a[0]); j <= int'(a[1]); j++) submit(j);
+      "doorbell": apb_write(REG_SQ_TAIL, 32'(sq_tail), 1'b0);
+      "wait_job": wait_job(int'(a[0]), int'(a[1]), int'(a[2]), int'(a[3]));
+      "wait_all": wait_all(int'(a[0]));
+      "wait_cycles": repeat (int'(a[0])) @(posedge clk);
+      "abort": apb_write(REG_ABORT, a[0][31:0], 1'b0);
+      "ignored_mark": begin
+        logic err;
+        apb_read(12'h064, ignored_mark, err);
+      end
+      "expect_ignored": begin
+        // an abort of the listed job is counted as ignored unless the job ended aborted
+        int j;
+        j = int'(a[0]);
+        apb_expect(12'h064, ignored_mark + (jobs[j].status_seen != ST_ABORTED ? 1 : 0),
+                   32'hFFFF_FFFF, 1'b0);
+      end
+      "reset": do_reset(int'(a[0]), int'(a[1]));
+      "measure": measure(int'(a[0]), int'(a[1]), int'(a[2]));
+      "expect_fatal": begin
+        if (fatal_seen != (a[0] != 0))
+          fail($sformatf("fatal interrupt seen %0d, expected %0d", fatal_seen, a[0]));
+      end
+      "end": break;
+      default: fail($sformatf("unknown script command '%s'", cmd));
+    endcase
+  end
+  $fclose(fd);
+endtask
+
+initial begin
+  // reset falls before the first clock edge, so asynchronous resets see an edge
+  rst_n = 1'b1;
+  apb_psel = 1'b0;
+  apb_penable = 1'b0;
+  apb_pwrite = 1'b0;
+  apb_paddr = '0;
+  apb_pwdata = '0;
+  apb_pstrb = '0;
+  apb_pprot = '0;
+  if (!$value$plusargs("dir=%s", test_dir)) test_dir = ".";
+  if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 200000;
+  load_jobs();
+  load_pages();
+  $readmemh({test_dir, "/payload.hex"}, pay_mem);
+  #1 rst_n = 1'b0;
+  repeat (5) @(negedge clk);
+  rst_n = 1'b1;
+  repeat (4) @(posedge clk);
+  fork
+    consumer();
+  join_none
+  run_script();
+  final_checks();
+  if (errors == 0) begin
+    $display("TB PASS (%0d jobs, %0d completions, %0d completion interrupts, %0d cycles)",
+             jobs_defined, consumed_total, cpl_irqs, cycle);
+    $finish;
+  end else begin
+    $display("TB FAIL: %0d errors", errors);
+    $fatal(1, "test failed");
+  end
+end
+
+initial begin
+  int limit;
+  if (!$value$plusargs("max_cycles=%d", limit)) limit = 2000000;
+  wait (cycle >= longint'(limit));
+  $display("TB FAIL: no end after %0d cycles", limit);
+  $fatal(1, "time-out");
+end

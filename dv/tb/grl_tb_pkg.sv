@@ -1,0 +1,152 @@
+package grl_tb_pkg;
+
+  import grl_pkg::*;
+
+  localparam int unsigned JOBS_MAX = 4096;
+  localparam int unsigned PAGE_MEM_BEATS = 1 << 17;
+  localparam int unsigned PAY_MEM_BEATS = 1 << 16;
+
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+
+  // expectation modes
+  localparam int unsigned MODE_EXACT = 0;
+
+  int errors = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void note(input string msg);
+    $display("NOTE  @%0d: %s", cycle, msg);
+  endfunction
+
+  // host memory, one 256-bit beat per 32-byte address
+  beat_t host_mem[longint unsigned];
+  beat_t host_pending[longint unsigned];
+  bit host_writable[longint unsigned];
+  bit host_readable[longint unsigned];
+  int host_owner[longint unsigned];
+
+  function automatic longint unsigned at(input longint unsigned base, input int offset);
+    return base + longint'(offset);
+  endfunction
+
+  function automatic beat_t host_read(input longint unsigned beat);
+    if (host_mem.exists(beat)) return host_mem[beat];
+    return '0;
+  endfunction
+
+  function automatic beat_t sentinel(input longint unsigned beat);
+    return {8{beat[31:0] ^ 32'h5A3C_96E1}};
+  endfunction
+
+  // injected host errors
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    logic [1:0] resp;
+    bit is_write;
+  } err_range_t;
+
+  err_range_t err_ranges[$];
+
+  function automatic logic [1:0] range_resp(input longint unsigned lo, input longint unsigned hi,
+                                            input bit is_write);
+    foreach (err_ranges[i]) begin
+      if (err_ranges[i].is_write == is_write && lo < err_ranges[i].hi && hi > err_ranges[i].lo)
+        return err_ranges[i].resp;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  // page images served by the nand model
+  beat_t page_mem[PAGE_MEM_BEATS];
+
+  typedef struct {
+    int start;
+    int beats;
+    int err_beat;
+    int page_type;
+    int wl_group;
+  } page_entry_t;
+
+  page_entry_t pages[string];
+
+  function automatic string page_key(input int stream, input logic [31:0] addr,
+                                     input logic [7:0] offset);
+    return $sformatf("%0d_%08h_%02h", stream, addr, offset);
+  endfunction
+
+  // expected payloads
+  beat_t pay_mem[PAY_MEM_BEATS];
+
+  // jobs
+  typedef struct {
+    bit defined;
+    logic [7:0][31:0] desc;
+    int mode;
+    logic [15:0] status_mask;
+    logic [7:0][31:0] cpl;
+    logic [7:0][31:0] fields;
+    int pay_start;
+    int pay_beats;
+    int senses;
+    logic [RETRY_MAX:0][7:0] sense_offsets;
+    // progress seen at the ports
+    bit submitted;
+    bit lost;
+    int consumed;
+    int nand_reqs;
+    int nand_beats;
+    int nand_lasts;
+    int pay_aws;
+    int pay_ws;
+    int pay_bs_pending;
+    longint unsigned cpl_cycle;
+    logic [7:0] status_seen;
+  } job_t;
+
+  job_t jobs[JOBS_MAX];
+  int jobs_defined = 0;
+  int page_job[int unsigned];
+  int cookie_job[int unsigned];
+
+  function automatic int unsigned job_tag(input int idx);
+    return int'(jobs[idx].desc[0][13:8]);
+  endfunction
+
+  function automatic int unsigned job_cookie(input int idx);
+    return jobs[idx].desc[3];
+  endfunction
+
+  function automatic longint unsigned job_buf(input int idx);
+    return {jobs[idx].desc[5], jobs[idx].desc[4]};
+  endfunction
+
+  // payload region of a job in beats
+  function automatic longint unsigned job_buf_beat(input int idx);
+    return job_buf(idx) >> 5;
+  endfunction
+
+  // nand timing, per stream
+  int nand_latency[STREAMS_MAX] = '{40, 40};
+  int nand_gap_pct[STREAMS_MAX] = '{0, 0};
+  int nand_req_ready_pct[STREAMS_MAX] = '{100, 100};
+  bit nand_hold[STREAMS_MAX] = '{0, 0};
+
+  // axi timing
+  int axi_ready_pct = 100;
+  int axi_latency_max = 0;
+  int axi_valid_gap_pct = 0;
+  bit axi_hold_write = 1'b0;
+
+  function automatic bit chance(input int pct);
+    if (pct >= 100) return 1'b1;
+    if (pct <= 0) return 1'b0;
+    return ($urandom_range(99, 0) < pct);
+  endfunction
+
+endpackage
