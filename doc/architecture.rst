@@ -88,7 +88,9 @@ The current ``SQ_HEAD`` and ``SQ_TAIL`` go to the code table, which returns the 
 
 Completions come from the sequencer (``seq_hif_cpl``, valid/ready) and from admission. They are written one per burst in the order they are accepted. ``hif_seq_abort`` (event) forwards an abort whose tag is in flight and whose completion the sequencer has not yet handed over.
 
-The payload write client takes a command (``disp_hif_wr_cmd``: tag and beat count) and then the beats (``disp_hif_wr_beat``), splits them into bursts at the buffer address of the tag, and reports ``hif_wr_done`` (event, to the dispatcher and the sequencer) with the error flag after the last write response of the command.
+The payload write client takes a command (``disp_hif_wr_cmd``: tag and beat count) and then the beats (``disp_hif_wr_beat``), splits them into bursts at the buffer address of the tag, and reports ``hif_wr_done`` (event, to the dispatcher and the sequencer) with the error flag one cycle after the last write response of the command. A new command is taken once every burst of the previous one has been issued.
+
+The unit is split into the register file (``grl_hif_regs``), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``) and the AXI write arbiter (``grl_hif_axi_wr``). Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job.
 
 Code table
 ----------
@@ -106,12 +108,14 @@ The job table is indexed by tag. Each entry holds the descriptor fields, the cod
 
 Sense requests go to the stream's combiner (``seq_comb_sense``, valid/ready), one arbiter per stream over the jobs ready to sense. Each stream's combiner reports every sense's end (``comb_seq_done``, event, with the error flag). After a decode result (``disp_seq_decode``, event) or a check result (``disp_seq_check``, event) the sequencer chooses the next step by the rules of the interface specification and commands the dispatcher's output buffer (``seq_disp_outbuf``: write to the host or free). It queues the completion only when the job has no sense outstanding and ``disp_seq_tag_busy`` is clear for its tag.
 
-An abort marks the job, is passed to the dispatcher (``seq_disp_abort``, event) and stops the job at its next safe point.
+An abort marks the job, is passed to the dispatcher (``seq_disp_abort``, event) and stops the job at its next safe point. From the cycle it arrives, no new sense request or payload write of that job becomes valid. A request already on a port completes and its data is drained.
+
+Every event source is registered for one cycle, then decoded into one strobe per entry, and each entry's update takes all its strobes in one pass. A job moves through the phases free, sense, decode, check, decide, drain (waiting for its resources) and completion. The final status is chosen in this order: ABORTED, NAND_ERROR, HOST_WRITE_ERROR, OK, CHECK_MISMATCH, UNCORRECTABLE. Each stream has a two-stage request pipeline (round-robin pick, then the request is built), which issues up to one request per cycle.
 
 Combiner
 --------
 
-``grl_comb`` forwards each sense request to the NAND request channel and keeps it in an outstanding queue of 16 entries, whose head describes the data that arrives next. It checks the echoed tag by assertion. For a hard read it assembles the page's beats into columns (two beats per column at Z = 512, the first column's lower half filled with zero hard bits when S mod 512 is 256, and the shortened columns not sent), and sends each column with its tag, code, first and last flags to the dispatcher. A column with a beat in error carries the error flag, and the group still runs to its end. It reports each sense's end with the count of ones in its data.
+``grl_comb`` forwards each sense request to the NAND request channel and keeps it in an outstanding queue of 16 entries, whose head describes the data that arrives next. It checks the echoed tag by assertion. For a hard read it assembles the page's beats into columns (two beats per column at Z = 512, the first column's lower half filled with zero hard bits when S mod 512 is 256, and the shortened columns not sent), and sends each column with its tag, code, first and last flags to the dispatcher. A column with a beat in error carries the error flag, and the group still runs to its end. It reports each sense's end with the count of ones in its data, four cycles after the last beat, from a pipelined popcount. A sense is taken at most every other cycle, because the request passes through a register before the queue.
 
 Dispatcher
 ----------
@@ -122,6 +126,8 @@ When a load ends with an error flag, or for an aborted job, the bank is released
 
 An abort from the sequencer stops a bank of that job in the decoder (``BANK_CMD_STOP``), marks a bank being filled for release at its last column and frees an output buffer that is not being written. ``disp_seq_tag_busy`` has a bit set for every tag that owns a decoder bank, an output buffer or a column stream in progress.
 
+A converged result is held in the decoder (done not taken) until an output buffer is free and the drain path is idle, so the report with ``converged`` set and the drain command go out together. Each output buffer is a ``grl_ram_1r1w`` of 152 words of 256 bits, the largest K - S of the code family (76 information columns at Z = 512). The buffer takes one word per cycle, so an information column at Z = 512 drains in two cycles and the default code drains in about 136 cycles, behind the other bank's decode. A payload write reads the buffer through a pipelined read with a three-entry skid buffer.
+
 Hard decoder
 ------------
 
@@ -129,10 +135,12 @@ Hard decoder
 
 Each bank holds received bits and decisions in ``grl_ram_1r1w`` of 80 by 512 bits. A bank moves through free, loading, queued, decoding, done and draining. Bank states are offered as ``hdec_disp_bank_free``. Loading a column writes it into both arrays. A queued bank decodes when the core is free, in the order of their loads. ``hdec_disp_done`` (valid/ready) reports the bank's result, after which the dispatcher drains or releases it. A stop squashes a queued or running decode at the next slot boundary, waits until no write is in flight, and reports done with ``stopped`` set. The drain reads one column per cycle with backpressure, and the last column carries the count of decisions that differ from the received bits. ``hdec_iter`` reports the syndrome weight after every pass for tests and statistics.
 
+The first pass takes T + 8 cycles and each iteration T + D + 6 (pipeline drain, then a four-stage weight sum). Flips wait in a store of eight columns, indexed by column mod 8, which suffices because every column has at least two edges. Decodes start strictly in load order. A stopped decode reports the iterations it completed, W_0 if the first pass finished, and the last weight it computed. A stop that meets a decode's natural end in the same cycle, or reaches a bank whose result is already reported, is ignored. A bank is freed after its drain's last column or at a release. Lanes below S and, at Z = 256, lanes 256 and up read as zero everywhere, the drain included.
+
 Checker
 -------
 
-``grl_chk`` takes drained columns with their code, loads the column-major list into its own local copy, and recomputes the syndrome two circulants per cycle with its own write shifters into M by 512 bits of flops. It computes CRC-32C over information bits S to K - 33 and compares it with bits K - 32 to K - 1. The verdict (zero syndrome, CRC match, weight) follows the last column. It reads no decoder state.
+``grl_chk`` takes drained columns with their code, loads the column-major list into its own local copy, and recomputes the syndrome two circulants per cycle with its own write shifters into M by 512 bits of flops. It computes CRC-32C over information bits S to K - 33 and compares it with bits K - 32 to K - 1, 512 bits per cycle through a parallel XOR network built at elaboration. The stored CRC field passes through the same register, and the result is compared with the fixed CRC-32C residue, which is equivalent. The verdict (zero syndrome, CRC match, weight) follows the last edge by six cycles. It reads no decoder state.
 
 Budgets
 -------

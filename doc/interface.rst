@@ -210,7 +210,7 @@ A completion entry is 32 bytes, one AXI beat. Reserved fields are written as zer
      - cookie
      - copied from the descriptor
 
-Fields that do not apply to a status (an invalid descriptor has no iterations) are zero.
+A completion given at admission (TAG_IN_USE, INVALID_DESC, BAD_CODE) carries the tag, status, step 15 and cookie, and zero in every other field. Any other completion reports what the job did before it ended: the senses it issued, the step of its last read (15 if none), and the iterations and weights of the decodes that were reported before it stopped. The corrected count is zero unless the status is OK.
 
 Status codes
 ------------
@@ -280,7 +280,7 @@ The submission ring (SQ) and completion ring (CQ) each hold 2^n entries of 32 by
 
 Firmware writes descriptors into the SQ and then writes the new tail to ``SQ_TAIL``. While ``CTRL.ENABLE`` is set, no fatal error is set and job slots are free, the block reads descriptors from ``SQ_HEAD`` on in bursts of up to 16 beats that stop at the ring's end and never cross a 4 KiB boundary, and advances ``SQ_HEAD`` as each descriptor is admitted. A slot of the SQ may be rewritten by firmware once ``SQ_HEAD`` has passed it. There are 64 job slots, one per tag.
 
-The block writes completion entries at ``CQ_TAIL`` in the order jobs finish, one entry per write burst, and advances ``CQ_TAIL`` after the entry's write response. Firmware consumes entries by their phase bit and writes the new head to ``CQ_HEAD``. While the CQ is full, completions wait in the block, and fetches stop as job slots run out. No completion is dropped.
+The block writes completion entries at ``CQ_TAIL`` in the order jobs finish, one entry per write burst, and advances ``CQ_TAIL`` after the entry's write response. Firmware consumes entries by their phase bit and writes the new head to ``CQ_HEAD``. While the CQ is full, completions wait in the block, and fetches stop as job slots run out. No completion is dropped. The host fabric must make a completion entry visible to firmware no earlier than its write response, since the tag is released at that response and firmware may reuse a tag as soon as it has read the entry.
 
 Tags
 ----
@@ -339,7 +339,7 @@ Every burst is INCR with ``size`` 5 (32 bytes), ``len`` at most 15, all byte str
      - completion
      - writes of completion entries
 
-A response of SLVERR or DECERR on a job's data write completes that job as HOST_WRITE_ERROR, after all its write responses have returned. An error on a descriptor fetch or a completion write is fatal: the block sets ``STATUS.FATAL`` and ``INT_STATUS.FATAL``, issues no further descriptor fetch or completion write, lets jobs in flight finish their data, and waits for reset. Descriptors returned by an erroring fetch burst are discarded.
+A response of SLVERR or DECERR on a job's data write completes that job as HOST_WRITE_ERROR, after all its write responses have returned. An error on a descriptor fetch or a completion write is fatal: the block sets ``STATUS.FATAL`` and ``INT_STATUS.FATAL``, issues no further descriptor fetch or completion write, lets jobs in flight finish their data, and waits for reset. Every read beat from the first erroring one on is discarded, and ``CQ_TAIL`` stays on an entry whose write failed.
 
 NAND channel streams
 --------------------
@@ -443,7 +443,7 @@ Code record words:
    * - 1
      - 8:0
      - edges
-     - nonzero circulants, 1 to 256, the length of each list
+     - nonzero circulants, 1 to 256, the length of each list; every column has at least two
    * - 1
      - 24:16
      - a
@@ -495,7 +495,7 @@ At Z = 256 every rotation is taken mod 256. The decoder reports W_0, the final w
 Registers
 ---------
 
-All registers are 32 bits. Writes must set all four byte strobes. An access to an unmapped address, a write with partial strobes, a write to a read-only register or a write that a rule refuses returns PSLVERR and changes nothing. Reads of write-only registers return zero. Any register may add wait states.
+All registers are 32 bits. Writes must set all four byte strobes. An access to an unmapped address, a write with partial strobes, a write to a read-only register or a write that a rule refuses returns PSLVERR and changes nothing. An access that returns PSLVERR reads as zero. Reads of write-only registers return zero. Any register may add wait states.
 
 .. list-table::
    :header-rows: 1
@@ -510,7 +510,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - ID
      - RO
      - build
-     - 31:16 0x4C44; 15:8 version 0x01; 0 enterprise; 3:1 soft cores built; 5:4 streams
+     - 31:16 0x4C44; 15:8 version 0x01; 0 enterprise; 3:1 soft cores built (0 in this release); 5:4 streams
    * - 0x004
      - CTRL
      - RW
@@ -535,12 +535,12 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - SQ_BASE_LO, _HI
      - RW
      - 0
-     - SQ base address; bits 4:0 of LO must be zero
+     - SQ base address; bits 4:0 of LO read as zero and ignore writes
    * - 0x028
      - SQ_SIZE
      - RW
      - 0
-     - 3:0 n, entries 2^n, 1 to 12; a write clears SQ_HEAD and SQ_TAIL
+     - 3:0 n, entries 2^n, 1 to 12 (other values are refused); a write clears SQ_HEAD and SQ_TAIL
    * - 0x02C
      - SQ_TAIL
      - RW
@@ -555,7 +555,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - CQ_BASE_LO, _HI
      - RW
      - 0
-     - CQ base address; bits 4:0 of LO must be zero
+     - CQ base address; bits 4:0 of LO read as zero and ignore writes
    * - 0x048
      - CQ_SIZE
      - RW
@@ -585,7 +585,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - CT_CTRL
      - RW
      - 0
-     - write 0 FLIP: request a flip (refused while pending); read 0 flip pending, 1 active bank
+     - write 0 FLIP: request a flip (refused while pending, other bits ignored); read 0 flip pending, 1 active bank
    * - 0x084
      - CT_COUNT
      - RO
@@ -595,7 +595,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - CT_ADDR
      - RW
      - 0
-     - 12:0 INDEX; 16 BANK
+     - 12:0 INDEX; 16 BANK; other bits read as zero
    * - 0x08C
      - CT_DATA
      - RW
@@ -612,7 +612,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - 
      - 7:0 soft step; 28:16 wide threshold
 
-Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or any job is in flight. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused.
+Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or anything is in flight: a job, a fetched descriptor not yet admitted, an outstanding read, an unwritten completion or a payload write. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused.
 
 Where requests meet
 -------------------
