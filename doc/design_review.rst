@@ -22,7 +22,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - Abort or a NAND error while a bank fills or decodes: the bank was never freed, or the old result came back under a reused tag, or late writes of a stopped decode reached the next job's data.
      - high
      - Completion and tag release wait until the dispatcher reports that the job holds no bank or buffer and the sequencer counts no sense outstanding. A filling bank fills to the end of its page and is discarded. A stopped decoder frees its bank only when none of its writes can land.
-     - ``test-top-abort``, ``test-top-nand-error``, ``test-seq``, ``test-disp``
+     - ``test-top-abort-client``, ``test-top-abort-enterprise``, ``test-top-nand-error-client``, ``test-top-nand-error-enterprise``, ``test-seq``, ``test-disp``
    * - A soft decode converges in iteration 3 while layer 0 of iteration 4 is already reading. Its writes change the posteriors after the model stopped, or, if suppressed, its scoreboard bits never clear and the next codeword stalls.
      - high
      - A decode end squashes the speculative layer: no writes to posteriors, edge signs, row state or rotation files, and the scoreboard and FIFO are cleared.
@@ -46,7 +46,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - With R = 8 and a budget under 16, failing retries leave 3 to 6 senses, so the 7-sense read never runs.
      - medium
      - A retry runs only if the budget left after it is at least the soft read's need (7 when the build allows it and the best weight is above the wide threshold, 3 otherwise).
-     - ``test-seq``, ``test-top-budget``
+     - ``test-seq``, ``test-top-retry-client``, ``test-top-retry-enterprise``
    * - The early-stop sign test compares phase B's new sign with phase A's old sign about 30 cycles earlier, which nothing stored.
      - medium
      - The message FIFO carries the old posterior sign of every lane.
@@ -54,11 +54,11 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - A reset in mid-traffic leaves a sense or an AXI read outstanding in the fabric. A new job reusing the tag then takes the old page or old descriptor beats as its own, and reports success.
      - high
      - The interface specification requires the host fabric and the NAND channel interface to be reset with ``rst_n`` and to discard every request outstanding at reset. The testbench models do so.
-     - ``test-top-reset``
+     - ``test-top-reset-client``, ``test-top-reset-enterprise``
    * - Firmware flips the bank while descriptors wait in the submission ring for a free slot. They were fetched after the flip and ran with the new code, which depends on fetch timing.
      - high
      - A flip records the submission tail as its flip point and takes effect when admission reaches it, so descriptors submitted before the flip keep the old bank. A second flip is refused while one is pending.
-     - ``test-ct``, ``test-top-flip``
+     - ``test-ct``, ``test-top-flip-client``, ``test-top-flip-enterprise``
    * - An aborted encode job completes while its payload reads are outstanding. A new encode with the same tag takes the old beats, or late parity lands in a reused buffer.
      - high
      - An encode job keeps its tag until every read has returned, the encoder has discarded its codeword and no write remains, after an abort or a host read error alike. The rule is in the specification for the encoder.

@@ -2,8 +2,10 @@
 """Self-tests of the reference model."""
 import glob
 import os
+import subprocess
 import sys
 import traceback
+from pathlib import Path
 
 import numpy as np
 
@@ -243,6 +245,19 @@ def image_round_trip():
     word0 = words[0]
     expect(word0 & 3 == 3 and (word0 >> 4) & 0xF == 8 and (word0 >> 8) & 0x7F == 72, "default record word 0")
     expect(words[8 * 3] & 2 == 0, "Z = 256 clears z512")
+
+
+@case
+def compiler_output():
+    root = Path(__file__).resolve().parent
+    out = subprocess.run([sys.executable, str(root / "compile_codes.py"),
+                          f"2={root.parent / 'tests/cases/codes/default.json'}"],
+                         capture_output=True, text=True, check=True).stdout
+    words = {int(index, 16): int(word, 16) for index, word in (line.split() for line in out.splitlines())}
+    expect(words == image.bank_words({2: CODES["default"]}), "compiler writes the bank image")
+    back = image.code_from_bank(words, 2, "default")
+    back.comment = CODES["default"].comment
+    expect(back == CODES["default"], "compiled code reads back")
 
 
 class ListPage:

@@ -58,8 +58,8 @@ module grl_hif_sva
   end
   /* verilator lint_on SYNCASYNCNET */
 
-  // Nothing is offered or taken while reset is asserted. The first edge is skipped because a
-  // reset held from time zero has no falling edge, so flops clear only at that edge.
+  // nothing offered or taken in reset; the first edge is skipped because a reset held from
+  // time zero has no falling edge, so the flops only clear at that edge
   no_transfer_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> offers == '0);
 

@@ -85,8 +85,8 @@ module grl_hif_tags
 
   // a job still offered to the sequencer keeps its abort until the sequencer has it
   assign abort_offered = abort_valid && job_offer && (job_accept_tag == abort_tag);
-  // The sequencer can't withdraw a completion it already offers, so an abort reaching it in
-  // that cycle is dropped here and counted. Two aborts are never decided in adjacent cycles.
+  // an offered completion can't be withdrawn, so an abort reaching the sequencer then is
+  // dropped here and counted; apb never decides two aborts in adjacent cycles
   assign abort_blocked = abort_valid_q && cpl_offer && (cpl_accept_tag == abort_tag_q);
   assign abort_ignored = (abort_valid && !abort_forward && !abort_offered) || abort_blocked;
   assign held_send = held_ready_q && !abort_forward;
