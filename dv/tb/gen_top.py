@@ -572,6 +572,9 @@ def sc_regs(sc):
     sc.apbw(REG_CT_ADDR, 0x0001_0000)
     sc.apbr(REG_CT_DATA, 0x1111_0001)
     sc.apbr(REG_CT_DATA, 0x2222_0002)
+    # a refused read reads as zero, whatever word its index aliases
+    sc.apbw(REG_CT_ADDR, 0x0001_0040)
+    sc.apbr(REG_CT_DATA, 0, 0, 1)
     sc.apbw(REG_CT_ADDR, 0x0001_1800)
     sc.apbw(REG_CT_DATA, 0x000F_FFFF)
     sc.apbw(REG_CT_ADDR, 0x0001_1800)
@@ -634,6 +637,7 @@ def sc_rings(sc):
     for i in range(14):
         sc.submit(i)
     sc.wait_all()
+    sc.apbr(REG_CQ_TAIL, 0x0_0002, 0x1_0FFF)
     # stop consuming: three entries fill the ring, the rest wait in the block
     sc.cmd("consumer", 0)
     first = sc.next_job
@@ -648,6 +652,33 @@ def sc_rings(sc):
     sc.submit(first + 6, first + 7)
     sc.wait_all()
     sc.apbr(REG_STATUS, 0, 0x7F07)
+    # cq_tail index and phase after each wrap, and after a cq_size write
+    size = 4
+
+    def expect_tail():
+        phase = 1 ^ ((done // size) & 1)
+        sc.apbr(REG_CQ_TAIL, (phase << 16) | (done % size), 0x1_0FFF)
+
+    done = 22
+    expect_tail()
+    for _ in range(2):
+        idx = sc.read_job("z256", [("ok",)])
+        sc.submit(idx)
+        sc.wait_all()
+        done += 1
+        expect_tail()
+    sc.apbw(REG_CTRL, 0)
+    sc.cmd("wait_cycles", 50)
+    sc.rings(2, 2)
+    done = 0
+    expect_tail()
+    sc.apbw(REG_CTRL, 1)
+    for _ in range(5):
+        idx = sc.read_job("z256", [("ok",)])
+        sc.submit(idx)
+        sc.wait_all()
+        done += 1
+        expect_tail()
 
 
 def sc_tags(sc):

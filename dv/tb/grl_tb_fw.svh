@@ -114,6 +114,8 @@ task automatic apb_expect(input logic [11:0] addr, input logic [31:0] value,
     fail($sformatf("apb read %h: pslverr %0d, expected %0d", addr, err, exp_err));
   else if (!exp_err && ((rd ^ value) & mask) != 0)
     fail($sformatf("apb read %h = %h, expected %h under mask %h", addr, rd, value, mask));
+  else if (err && rd !== '0)
+    fail($sformatf("apb read %h with pslverr = %h, expected 0", addr, rd));
 endtask
 
 // code table image from a file of index and word pairs

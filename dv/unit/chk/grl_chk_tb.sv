@@ -276,6 +276,62 @@ module grl_chk_tb;
     wait_verdicts(phase);
   endtask
 
+  // load policy: a code is loaded only when neither local copy holds it valid
+  int unsigned policy_pick[SLOTS];
+  int held[$];
+
+  task automatic inval_bank(logic bank);
+    wait_verdicts("policy");
+    while (busy_responder || chk_ct_load_valid) @(negedge clk);
+    ct_chk_inval_valid = 1'b1;
+    ct_chk_inval_bank  = bank;
+    rewrite_bank(bank);
+    @(negedge clk);
+    ct_chk_inval_valid = 1'b0;
+    invals++;
+    for (int k = held.size() - 1; k >= 0; k--) begin
+      if (ref_of_slot[held[k]].bank == bank) held.delete(k);
+    end
+  endtask
+
+  // a sequence over exactly two codes: each one not held is loaded once, then both are held
+  task automatic policy_run(int slots[$]);
+    int loads_before;
+    int uses[$];
+    int expected;
+    uses = slots.unique();
+    if (uses.size() != 2) begin
+      fail("policy sequence must use two codes");
+      return;
+    end
+    expected = 0;
+    foreach (uses[k]) begin
+      int found[$];
+      found = held.find_index(x) with (x == uses[k]);
+      if (found.size() == 0) expected++;
+    end
+    loads_before = loads;
+    foreach (slots[k]) begin
+      int seen = 0;
+      int pick = -1;
+      for (int i = 0; i < cws.size() && pick < 0; i++) begin
+        if (cws[i].slot == slots[k]) begin
+          if (seen == int'(policy_pick[slots[k]] % 8)) pick = i;
+          seen++;
+        end
+      end
+      policy_pick[slots[k]]++;
+      expect_q.push_back(cws[pick]);
+      send_codeword(cws[pick]);
+    end
+    wait_verdicts("policy");
+    if (int'(loads - loads_before) != expected) begin
+      fail($sformatf("sequence of %0d codewords made %0d code loads, policy allows %0d",
+                     slots.size(), loads - loads_before, expected));
+    end
+    held = uses;
+  endtask
+
   initial begin
     int count;
     int col_base = 0;
@@ -363,6 +419,23 @@ module grl_chk_tb;
         fail($sformatf("default codeword takes %0d cycles, limit %0d", worst, DEFAULT_CYCLES_MAX));
       end
     end
+
+    // load counts: both banks invalidated, then two codes alternating, then one bank at a time
+    col_gap_pct = 10;
+    decoy_pct = 10;
+    inval_bank(1'b0);
+    inval_bank(1'b1);
+    held.delete();
+    policy_run('{1, 2, 1, 2, 1});
+    inval_bank(1'b0);
+    policy_run('{2, 1, 2, 1});
+    inval_bank(1'b1);
+    policy_run('{1, 2, 1, 2});
+    inval_bank(1'b0);
+    policy_run('{0, 1, 0, 1, 0});
+    policy_run('{1, 0, 1});
+    inval_bank(1'b1);
+    policy_run('{3, 1, 3, 1});
 
     $display("verdicts %0d, loads %0d, invalidations %0d, other clients' beats %0d", verdicts,
              loads, invals, decoy_beats);

@@ -254,6 +254,10 @@ module tb_ct;
     if (check_data && !exp_error && rdata !== exp_rdata) begin
       fail($sformatf("read 0x%03x: 0x%08x, expected 0x%08x", addr, rdata, exp_rdata));
     end
+    // an access that returns an error reads as zero
+    if (!write && (error || exp_error) && rdata !== '0) begin
+      fail($sformatf("refused read 0x%03x: 0x%08x, expected 0", addr, rdata));
+    end
   endtask
 
   task automatic model_reset();
@@ -606,6 +610,17 @@ module tb_ct;
     reg_expect(ADDR_CT_ADDR, {15'b0, m_active, 16'(LAYER_BASE)}, "index after refused write");
     set_window(m_active, 8);
     reg_write(ADDR_CT_DATA, 32'h1234, 1'b1);
+
+    // nonzero record words first, so a refused read cannot read zero by chance
+    set_window(!m_active, 0);
+    reg_write(ADDR_CT_DATA, 32'hA5A5_0001, 1'b0);
+    set_window(!m_active, 'h3F);
+    reg_write(ADDR_CT_DATA, 32'h5A5A_0002, 1'b0);
+    for (int k = 0; k < 4; k++) begin
+      automatic int index = (k == 0) ? 'h40 : (k == 1) ? 'h7F : (k == 2) ? 'hFC0 : 'hFFF;
+      set_window(!m_active, index);
+      reg_read(ADDR_CT_DATA, rdata, 1'b1);
+    end
 
     // unmapped indices, both directions, on either bank
     for (int bank = 0; bank < CT_BANKS; bank++) begin
