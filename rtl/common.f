@@ -4,3 +4,4 @@ rtl/common/grl_ram_1r1w.sv
 rtl/common/grl_ram_1rw.sv
 rtl/common/grl_fifo.sv
 rtl/common/grl_cshift.sv
+rtl/common/grl_popcount.sv

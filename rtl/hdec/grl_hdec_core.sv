@@ -525,13 +525,16 @@ module grl_hdec_core
   );
 
   // syndrome weight after each pass
-  grl_hdec_weight u_weight (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (weight_start),
-      .in_bits   (syndrome),
-      .out_valid (weight_valid),
-      .out_weight(weight)
+  grl_popcount #(
+      .BITS   (M_MAX * Z_MAX),
+      .COUNT_W(SYN_WEIGHT_W)
+  ) u_weight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (weight_start),
+      .in_bits  (syndrome),
+      .out_valid(weight_valid),
+      .out_count(weight)
   );
 
 endmodule

@@ -1,7 +1,6 @@
 rtl/hdec/grl_hdec_copies.sv
 rtl/hdec/grl_hdec_syndrome.sv
 rtl/hdec/grl_hdec_flip.sv
-rtl/hdec/grl_hdec_weight.sv
 rtl/hdec/grl_hdec_write.sv
 rtl/hdec/grl_hdec_core.sv
 rtl/hdec/grl_hdec_drain.sv

@@ -1,7 +1,6 @@
-module grl_hdec_weight
-  import grl_pkg::*;
-#(
-    localparam int unsigned BITS = M_MAX * Z_MAX,
+module grl_popcount #(
+    parameter int unsigned BITS = 4096,
+    parameter int unsigned COUNT_W = $clog2(BITS + 1),
     localparam int unsigned LEAF = 16,
     localparam int unsigned LEAVES = BITS / LEAF,
     localparam int unsigned LEAF_W = $clog2(LEAF + 1),
@@ -11,12 +10,12 @@ module grl_hdec_weight
     localparam int unsigned BLOCKS = GROUPS / GROUP,
     localparam int unsigned BLOCK_W = $clog2(LEAF * GROUP * GROUP + 1)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    in_valid,
-    input  logic [        BITS-1:0] in_bits,
-    output logic                    out_valid,
-    output logic [SYN_WEIGHT_W-1:0] out_weight
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               in_valid,
+    input  logic [   BITS-1:0] in_bits,
+    output logic               out_valid,
+    output logic [COUNT_W-1:0] out_count
 );
 
   logic valid_s1;
@@ -29,8 +28,8 @@ module grl_hdec_weight
   logic [GROUPS-1:0][GROUP_W-1:0] group_count_s2;
   logic [BLOCKS-1:0][BLOCK_W-1:0] block_count;
   logic [BLOCKS-1:0][BLOCK_W-1:0] block_count_s3;
-  logic [SYN_WEIGHT_W-1:0] total;
-  logic [SYN_WEIGHT_W-1:0] total_s4;
+  logic [COUNT_W-1:0] total;
+  logic [COUNT_W-1:0] total_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,7 +67,7 @@ module grl_hdec_weight
     end
     total = '0;
     for (int block = 0; block < BLOCKS; block++) begin
-      total = total + SYN_WEIGHT_W'(block_count_s3[block]);
+      total = total + COUNT_W'(block_count_s3[block]);
     end
   end
 
@@ -87,7 +86,7 @@ module grl_hdec_weight
     end
   end
 
-  assign out_valid  = valid_s4;
-  assign out_weight = total_s4;
+  assign out_valid = valid_s4;
+  assign out_count = total_s4;
 
 endmodule
