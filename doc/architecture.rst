@@ -64,7 +64,7 @@ Units
      - syndrome recomputed from drained decisions, CRC-32C over the payload
    * - common
      - ``rtl/common``
-     - ``grl_pkg``, RAM wrappers, FIFO, reset synchronizer, cyclic shifter
+     - ``grl_pkg``, RAM wrappers, FIFO, reset synchronizer, cyclic shifter, four-stage popcount
 
 The soft decoder cores, the encoder, the soft part of the combiner and the statistics unit are not built in this release.
 
@@ -131,7 +131,7 @@ A converged result is held in the decoder (done not taken) until an output buffe
 Hard decoder
 ------------
 
-``grl_hdec`` follows the schedule of the interface specification. The syndrome (8 by 512 bits) is in flops. Each slot reads two syndrome rows through two read shifters into column alignment, counts unsatisfied checks per lane, and at a column's last edge decides its flips and writes the decisions. The flips return through two write shifters in the same slot order D = 12 slots later. The first pass uses the write path with the received bits. The syndrome weight is summed in two pipeline stages at the end of each pass.
+``grl_hdec`` follows the schedule of the interface specification. The syndrome (8 by 512 bits) is in flops. Each slot reads two syndrome rows through two read shifters into column alignment, counts unsatisfied checks per lane, and at a column's last edge decides its flips and writes the decisions. The flips return through two write shifters in the same slot order D = 12 slots later. The first pass uses the write path with the received bits. The syndrome weight is summed by the common four-stage popcount at the end of each pass.
 
 Each bank holds received bits and decisions in ``grl_ram_1r1w`` of 80 by 512 bits. A bank moves through free, loading, queued, decoding, done and draining. Bank states are offered as ``hdec_disp_bank_free``. Loading a column writes it into both arrays. A queued bank decodes when the core is free, in the order of their loads. ``hdec_disp_done`` (valid/ready) reports the bank's result, after which the dispatcher drains or releases it. A stop squashes a queued or running decode at the next slot boundary, waits until no write is in flight, and reports done with ``stopped`` set. The drain reads one column per cycle with backpressure, and the last column carries the count of decisions that differ from the received bits. ``hdec_iter`` reports the syndrome weight after every pass for tests and statistics.
 
