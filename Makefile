@@ -41,4 +41,14 @@ MUTANT_UNITS := hif hdec seq disp ct comb chk cshift fifo
 
 .PHONY: mutants
 mutants:
-	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS)
+	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS) --jobs 4
+
+# stock openroad flow synthesis at 400 mhz, outside ci
+SYNTH_BUILDS ?= client enterprise
+
+.PHONY: synth
+synth:
+	$(MAKE) --no-print-directory -j2 -O $(addprefix synth-,$(SYNTH_BUILDS))
+
+synth-%:
+	scripts/synth.sh $*

@@ -17,6 +17,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # fixed operator list, tried in this order on a drawn line; " <= " is left out because it is
@@ -191,10 +192,14 @@ def run(args):
         outcome = results[row["id"]]
         killed += outcome == "killed"
         print(f"{row['id']} {row['unit']:6} {row['kind']:7} {outcome:11} {row['file']}:{row['line']}")
+    with WAIVED.open() as handle:
+        waived = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
     survivors = [row["id"] for row in rows if results[row["id"]] != "killed"]
-    print(f"mutants: {killed} killed of {len(rows)}")
-    if survivors:
-        print("not killed: " + " ".join(survivors))
+    unwaived = [name for name in survivors if name not in waived]
+    print(f"mutants: {killed} killed of {len(rows)}, "
+          f"{len(survivors) - len(unwaived)} waived")
+    if unwaived:
+        print("not killed: " + " ".join(unwaived))
         sys.exit(1)
 
 

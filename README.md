@@ -52,7 +52,7 @@ The soft decoder cores, the soft read and LLR mapping, the encoder and the stati
 
 ## Building and testing
 
-The test command is `make lint test elab`, which `.ci/run` calls after installing what it needs. It needs Verilator 5, slang, Yosys with `read_slang`, Verible and Python 3 with NumPy, galois and crc32c.
+The test command is `make lint test elab mutants`, which `.ci/run` calls after installing what it needs. It needs Verilator 5, slang, Yosys with `read_slang`, Verible and Python 3 with NumPy, galois and crc32c.
 
 | target | what it does |
 |---|---|
