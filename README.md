@@ -76,7 +76,7 @@ The test command is `make lint test elab mutants`, which `.ci/run` calls after i
 | parity part rank of every table code | full rank | full rank, 4 codes | `make rank-check` |
 | hard decoder frame error rate, default code, raw bit error rate 1e-3 | none stated | 16.7% (300 codewords) | `make hdec-sweep` |
 | lint, test, elaboration | pass | pass, 37 tests | `make lint test elab` |
-| deliberate test bugs killed | 30, at most two waived | MUTANTS_RESULT | `make mutants` |
+| deliberate test bugs killed | 30, at most two waived | 28 killed, 2 waived (their faults reach no port) | `make mutants` |
 
 Synthesis, timing, layout, coverage and formal proofs have not been run for this release.
 
