@@ -81,4 +81,4 @@ Mutants
 Not yet run
 -----------
 
-Coverage collection, formal proofs, synthesis and layout have not been run for this release. The soft decoder, encoder and statistics tests wait for those units.
+Coverage collection, formal proofs, layout and gate-level simulation have not been run for this release. Synthesis (``make synth``) has been run on both builds, and its figures are in the README. The soft decoder, encoder and statistics tests wait for those units.

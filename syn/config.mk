@@ -1,18 +1,34 @@
+export GRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export GRL_BUILD ?= client
+
 export PLATFORM = asap7
 export DESIGN_NAME ?= grl_top
-export DESIGN_NICKNAME = grl_$(DESIGN_NAME)
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# the build's file list is relative to the repository root, where the flow runs
+export VERILOG_FILES = $(GRL_ROOT)/rtl/common/grl_ram_macro_1r1w.sv \
+	$(GRL_ROOT)/rtl/common/grl_ram_macro_1rw.sv
 export SYNTH_HDL_FRONTEND = slang
+# the ram wrappers take every array past 4,096 bits to macros, and the other arrays
+# (the 170x32 descriptor fifo among them) are built as flops rather than inferred memories
+export SYNTH_SLANG_ARGS = -D GRL_RAM_MACROS -f rtl/$(GRL_BUILD).f --unroll-limit 100000 --no-implicit-memories
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
-export SYNTH_SLANG_ARGS = -f $(GRL_ROOT)/syn/$(GRL_BUILD).f
-export VERILOG_FILES = $(GRL_ROOT)/rtl/top/grl_top.sv
+export SYNTH_HIERARCHICAL = 0
 export SDC_FILE = $(GRL_ROOT)/syn/constraints.sdc
+
+# platform macros behind the ram wrappers
+GRL_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+	fakeram7_2048x39 fakeram7_256x32 fakeram7_256x256
+export ADDITIONAL_LEFS = $(foreach macro,$(GRL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(GRL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5

@@ -12,6 +12,39 @@ module grl_ram_1r1w #(
   output logic [ WIDTH-1:0] read_data
 );
 
+`ifdef GRL_RAM_MACROS
+  // layout builds put arrays past the flow's memory limit in platform macros
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  if (WIDTH * DEPTH > FLOP_BITS_MAX) begin : g_macro
+    grl_ram_macro_1r1w #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+    ) u_macro (
+      .clk         (clk),
+      .write_enable(write_enable),
+      .write_addr  (write_addr),
+      .write_data  (write_data),
+      .read_enable (read_enable),
+      .read_addr   (read_addr),
+      .read_data   (read_data)
+    );
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (write_enable) begin
+        mem[write_addr] <= write_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_enable) begin
+        read_data <= mem[read_addr];
+      end
+    end
+  end
+`else
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -25,5 +58,6 @@ module grl_ram_1r1w #(
       read_data <= mem[read_addr];
     end
   end
+`endif
 
 endmodule

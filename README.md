@@ -76,9 +76,11 @@ The test command is `make lint test elab mutants`, which `.ci/run` calls after i
 | parity part rank of every table code | full rank | full rank, 4 codes | `make rank-check` |
 | hard decoder frame error rate, default code, raw bit error rate 1e-3 | none stated | 16.7% (300 codewords) | `make hdec-sweep` |
 | lint, test, elaboration | pass | pass, 37 tests | `make lint test elab` |
+| synthesis, client build, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 547,260 cells, setup +613.8 ps, hold +67.2 ps | `make synth` |
+| synthesis, enterprise build, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 578,293 cells, setup +564.2 ps, hold +67.2 ps | `make synth` |
 | deliberate test bugs killed | 30, at most two waived | 28 killed, 2 waived (their faults reach no port) | `make mutants` |
 
-Synthesis, timing, layout, coverage and formal proofs have not been run for this release.
+The synthesis figures come from the stock OpenROAD flow's synthesis step with no wire parasitics. Reset recovery and removal are not timed there, because the reset net is buffered only at placement. Layout (`make pnr`), gate-level simulation, coverage and formal proofs have not been run for this release.
 
 ## Known issues
 
@@ -88,7 +90,8 @@ Features not built yet:
 - Encoder. An encode descriptor completes as INVALID_DESC, and the HOST_READ_ERROR status is never given. The encode use case is not met.
 - Statistics unit: histograms, counters and reference-voltage suggestions. The completion entry's per-job figures are given.
 - Floating-point layered sum-product model.
-- RAM macros: the RAM wrappers are behavioral, so the flow's limit on plain memories blocks synthesis of the decoder banks and output buffers.
+- The RAM wrappers map arrays over 4,096 bits to the platform's register files and one-port RAMs only when `GRL_RAM_MACROS` is defined (synthesis). The macro tiling is not simulated, because the platform's Verilog models of these macros don't match their libraries, and it is not linted, because the macros exist only as libraries.
+- Synthesis builds arrays below the macro threshold as flops (`--no-implicit-memories`), so a plain array over 4,096 bits in unit RTL would become flops instead of being refused.
 
 Weaknesses found:
 
