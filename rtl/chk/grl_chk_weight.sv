@@ -20,7 +20,7 @@ module grl_chk_weight
 
   localparam int unsigned STAGES = 4;
 
-  logic [STAGES-1:0] valid_s;
+  logic [STAGES-2:0] valid_s;
   meta_t [STAGES-1:0] meta_s;
   logic weight_valid;
   logic [SYN_WEIGHT_W-1:0] weight;
@@ -45,7 +45,7 @@ module grl_chk_weight
       valid_s <= '0;
       verdict_valid_q <= 1'b0;
     end else begin
-      valid_s <= {valid_s[STAGES-2:0], in_valid};
+      valid_s <= {valid_s[STAGES-3:0], in_valid};
       verdict_valid_q <= weight_valid;
     end
   end
