@@ -262,7 +262,7 @@ A read job runs these steps on its stream, each step after the one before ends.
 
 1. Default read: one sense at the page type's default offset (retry table entry 0) and a hard decode.
 2. Retries: for k = 1 to R, one sense at retry table entry k of the page type and a hard decode. Before retry k the block checks the remaining budget. A retry runs only when, after it, the budget left is at least the soft read's need: 7 senses in the enterprise build when the best initial syndrome weight so far is above the page type's wide threshold, and 3 otherwise.
-3. Soft read: the center is the offset of the read with the lowest initial syndrome weight (ties to the earlier read), sensed again with 2 extra senses, or with 6 when the build allows 7 senses, the best weight is above the wide threshold and the budget has 7 left. The soft read is not built in this release. A job that reaches it completes as UNCORRECTABLE or CHECK_MISMATCH, after the rule above has limited its retries.
+3. Soft read: the center is the offset of the read with the lowest initial syndrome weight (ties to the earlier read), sensed again with 2 extra senses, or with 6 when the build allows 7 senses, the best weight is above the wide threshold and the budget has 7 left. The section "Soft read" gives the group, the mapping and the outcome. A job whose budget has fewer than 3 senses left after its hard steps completes as UNCORRECTABLE (or CHECK_MISMATCH, after the rule of the next paragraph) without a soft read.
 
 A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3, with no hard read to choose from: the center is the descriptor's soft center offset, and the read uses 7 senses when the soft wide flag is set, the build allows 7 and the budget is at least 7, and 3 senses otherwise. A start-at-soft job whose budget is below 3 completes as UNCORRECTABLE without a sense.
 
@@ -492,6 +492,33 @@ The hard decoder's results are part of what verification compares, so its schedu
 
 At Z = 256 every rotation is taken mod 256. The decoder reports W_0, the final weight, the iteration count and convergence.
 
+Soft decoder
+------------
+
+Soft reads are decoded by layered offset min-sum, and verification compares every iteration, so the arithmetic is specified exactly. ``sat_b(v)`` clips v to the range -(2^(b-1) - 1) to 2^(b-1) - 1, so every saturation is symmetric. Let L_n be the channel LLR of codeword bit n (5 bits, -15 to 15, positive for bit 0) as the mapper delivers it, and let positions below S be pinned. Every row of a code has at least two edges. Only lanes below Z take part, so at Z = 256 lanes 256 to 511 are ignored everywhere.
+
+1. Load: the posterior P_n = L_n, and P_n = 127 at pinned positions. The channel hard bit of position n is 1 when L_n < 0.
+2. Iteration i = 1 to L, where L is the soft limit (a limit of 0 runs one iteration), with offset beta = offsets[min(i, 16) - 1]. Rows r = 0 to M - 1 are processed in turn as layers, each over its edges k = 0 to d_r - 1 in layer-order list order. Edge k with column c and shift s joins check j of row r (0 <= j < Z) to bit n = cZ + (j + s) mod Z. For each layer:
+
+   a. For every edge, q_k = sat8(P_n - R_{r,j,k}), where R_{r,j,k} is the message this edge received in the previous iteration (0 in iteration 1), and h_k = 1 when P_n < 0, with P_n as it stands before this layer writes.
+   b. m_k = min(|q_k|, 31) and the sign bit s_k = 1 when q_k < 0, so a zero is positive. min1 is the least m_k, idx the lowest k with m_k = min1, min2 the least m_k over k other than idx, and sigma the XOR of every s_k.
+   c. The new message R_{r,j,k} has magnitude max(m - beta, 0), with m = min2 for k = idx and min1 otherwise, and is negative when sigma XOR s_k is 1.
+   d. P_n = sat8(q_k + R_{r,j,k}), except at pinned positions, which stay 127.
+
+   The check of row r at lane j is the XOR of h_k over the layer's edges. A sign change is an edge and lane where (P_n < 0) after step d differs from h_k.
+3. After iteration i, the check weight C_i is the number of checks equal to 1 over every row and lane, and D_i the number of sign changes. The decode has converged after i iterations when C_i = 0 and D_i = 0. Otherwise it ends, not converged, after iteration L.
+
+The decisions are x_n = 1 when P_n < 0, so pinned positions and zero posteriors decide 0. The core reports converged, the iteration count and a final weight equal to C of its last iteration, which is the syndrome weight of the decisions whenever the decode converged. It reports (i, C_i, D_i) after every iteration. A stop ends a decode at the next layer boundary. The core then reports ``stopped`` with the iterations it completed and the C of the last one (0 if none), and gives no summary of the partial iteration. The drain delivers every column from 0 to N_b - 1 with decisions, positions below S and lanes at or above Z as zero, and the last column carries the number of positions whose decision differs from the channel hard bit.
+
+Soft read
+---------
+
+A soft read senses one page g times as a group, g = 3 or 7, issued in order of position: position 0 at the center offset o, and positions 2k - 1 and 2k at o + k t and o - k t for k = 1 to (g - 1) / 2, where t is the page type's soft step (``SOFT_CFG``). Offsets are 8-bit two's complement and wrap. The combiner gives each bit a region index e = 4h + a, where h is the bit of the center sense and a counts the steps k whose two senses agree (0 or 1 with 3 senses, 0 to 3 with 7). The mapper takes L_n = LLR[e] from the table of the job's page type, the group's sense count and, in the enterprise build, the job's wordline group (the client build always uses group 0). Positions below S get L_n = 15. The table is latched when the group's first sense starts, so a table write during a group takes effect at the next group.
+
+When a group ends, the combiner reports the number of ones of each sense and, for the group, the number of bits of each region index over positions S to N - 1.
+
+A soft read is the job's last step. Its decode is always drained through the checker, and its decisions are written to the buffer address as the payload, whatever the outcome. The job then completes as OK when the check passes, CHECK_MISMATCH when the decode converged and the check failed, and UNCORRECTABLE when the decode did not converge. The completion's final weight is the checker's, and its iterations are the soft decode's. A start-at-soft job reports an initial weight of 0 and its soft center as the best offset.
+
 Registers
 ---------
 
@@ -611,6 +638,11 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - RW
      - 
      - 7:0 soft step; 28:16 wide threshold
+   * - 0x200 + 0x40p + 0x20t + 0x8g + 4w
+     - LLR[p][t][g]
+     - RW
+     - 
+     - LLR table of page type p, sense count t (0: 3 senses, 1: 7 senses) and wordline group g (enterprise build; the client build maps g = 0 only). Word w holds entries 4w to 4w + 3, entry e in bits 8(e mod 4) + 4 to 8(e mod 4), a 5-bit two's complement LLR. A write holding the value -16 in any entry is refused.
 
 Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or anything is in flight: a job, a fetched descriptor not yet admitted, an outstanding read, an unwritten completion or a payload write. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused.
 

@@ -179,10 +179,12 @@ package grl_pkg;
     LIST_COLUMN = 1'b1
   } list_e;
 
-  localparam int unsigned CT_CLIENTS = 2;
+  localparam int unsigned CT_CLIENTS = 5;
   localparam int unsigned CT_CLIENT_W = 3;
   localparam int unsigned CT_CLIENT_HDEC = 0;
   localparam int unsigned CT_CLIENT_CHK = 1;
+  localparam int unsigned CT_CLIENT_ENC = 2;
+  localparam int unsigned CT_CLIENT_SDEC = 3;
 
   typedef struct packed {
     code_ref_t code;
@@ -303,12 +305,22 @@ package grl_pkg;
     logic is_soft;
   } sense_req_t;
 
+  // soft read groups: position 0 is the center, positions 2k - 1 and 2k sit at +k and -k soft steps
+  localparam int unsigned SENSES_MAX = 7;
+  localparam int unsigned REGIONS = 8;
+  localparam int unsigned REGION_COUNT_W = 16;
+
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic group_last;
     logic error;
     logic [15:0] ones;
+    logic [REGIONS-1:0][REGION_COUNT_W-1:0] regions;
   } sense_done_t;
+
+  // llr table entry i maps region index {h, count} = i
+  typedef logic [REGIONS-1:0][LLR_W-1:0] llr_table_t;
+  localparam int unsigned LLR_SENSE_SETS = 2;
 
   // column from a combiner to the dispatcher
   typedef struct packed {
@@ -360,6 +372,45 @@ package grl_pkg;
     logic [HDEC_BANK_W-1:0] bank;
     bank_cmd_e cmd;
   } hdec_cmd_t;
+
+  // soft decoder cores, load, results, per-iteration summaries and commands
+  localparam int unsigned SDEC_MAX = 2;
+  localparam int unsigned SDEC_W = 1;
+  localparam int unsigned SDEC_BANKS = 2;
+  localparam int unsigned SDEC_BANK_W = 1;
+  localparam int unsigned SIGN_CHANGE_W = 16;
+
+  typedef struct packed {
+    logic [SDEC_BANK_W-1:0] bank;
+    logic [TAG_W-1:0] tag;
+    code_ref_t code;
+    logic first;
+    logic last;
+    logic [COL_W-1:0] col;
+    logic [Z_MAX-1:0][LLR_W-1:0] llr;
+  } sdec_load_t;
+
+  typedef struct packed {
+    logic [SDEC_BANK_W-1:0] bank;
+    logic [TAG_W-1:0] tag;
+    logic converged;
+    logic stopped;
+    logic [ITER_W-1:0] iterations;
+    logic [SYN_WEIGHT_W-1:0] final_weight;
+  } sdec_done_t;
+
+  typedef struct packed {
+    logic [SDEC_BANK_W-1:0] bank;
+    logic [TAG_W-1:0] tag;
+    logic [ITER_W-1:0] iteration;
+    logic [SYN_WEIGHT_W-1:0] check_weight;
+    logic [SIGN_CHANGE_W-1:0] sign_changes;
+  } sdec_iter_t;
+
+  typedef struct packed {
+    logic [SDEC_BANK_W-1:0] bank;
+    bank_cmd_e cmd;
+  } sdec_cmd_t;
 
   // decoded column leaving a decoder towards the checker and output buffer
   typedef struct packed {

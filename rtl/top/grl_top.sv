@@ -435,4 +435,10 @@ module grl_top
     .ct_chk_inval_bank     (ct_client_inval_bank)
   );
 
+  // encoder and soft core code loads
+  for (genvar client = CT_CLIENT_ENC; client < CT_CLIENTS; client++) begin : g_ct_idle
+    assign client_ct_load_valid[client] = 1'b0;
+    assign client_ct_load_req[client]   = '0;
+  end
+
 endmodule
