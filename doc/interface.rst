@@ -472,10 +472,18 @@ Code record words:
      - 12:0
      - B3
      - third band bound
+   * - 6
+     - 4b+19:4b+16
+     - T_b,2
+     - hard decoder flip threshold of band b for columns of weight 4 or more, for b = 0 to 3
    * - 7
      - 4b+3:4b
-     - T_b
-     - hard decoder flip threshold of band b, for b = 0 to 3
+     - T_b,1
+     - hard decoder flip threshold of band b for columns of weight 3
+   * - 7
+     - 4b+19:4b+16
+     - T_b,0
+     - hard decoder flip threshold of band b for columns of weight 2
 
 Hard decoder
 ------------
@@ -483,9 +491,9 @@ Hard decoder
 The hard decoder's results are part of what verification compares, so its schedule is specified exactly. Let the column-major list have E edges and T = ceil(E / 2) slots, slot t holding edges 2t and 2t + 1. Let y be the received hard bits, x the decisions and s_r the syndrome rows. Positions below S are pinned and never flip.
 
 1. First pass: s = 0, then every edge (r, c, a) does s_r ^= rot(y_c, a). x = y. The initial weight W_0 is the number of ones in s. At W_0 = 0 the decode has converged with 0 iterations.
-2. Iteration i = 1 to L (the hard limit): the band b is the number of bounds B1, B2, B3 that W_{i-1} reaches or passes, and the threshold is T_b. Steps t = 0 to T + D - 1 run in order, with D = 12:
+2. Iteration i = 1 to L (the hard limit): the band b is the number of bounds B1, B2, B3 that W_{i-1} reaches or passes. A column of weight d (its number of edges) has the threshold T_b,k with k = 0 for d = 2, 1 for d = 3 and 2 for d of 4 or more. Steps t = 0 to T + D - 1 run in order, with D = 12:
 
-   a. Read (t < T): each edge (r, c, a) of slot t adds ``rot(s_r, Z - a)`` to the unsatisfied count u_c of column c, lane by lane. When the edge is the last of its column, E = u_c + w (x_c XOR y_c), the flips are f_c = (E >= T_b) with pinned lanes cleared, x_c ^= f_c, and u_c is cleared.
+   a. Read (t < T): each edge (r, c, a) of slot t adds ``rot(s_r, Z - a)`` to the unsatisfied count u_c of column c, lane by lane. When the edge is the last of its column, E = u_c + w (x_c XOR y_c), the flips are f_c = (E >= T_b,k) with pinned lanes cleared, x_c ^= f_c, and u_c is cleared.
    b. Write (t >= D): each edge (r, c, a) of slot t - D does s_r ^= rot(f_c, a).
 
    A step's reads see the writes of every earlier step and none of its own. W_i is the number of ones in s after the iteration. The decode stops as converged at W_i = 0, or as failed after iteration L.

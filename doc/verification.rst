@@ -1,7 +1,7 @@
 Verification
 ============
 
-The block is verified against one transaction-level reference model, the Python package ``grl_model`` in ``dv/model``. The model and every testbench were written from the interface specification by engineers who did not read the RTL bodies, and expected values come only from the model or from a testbench's own model of the specification, never from the design. Where the two disagree the specification decides which one is fixed.
+The block is verified against one transaction-level reference model, the Python package ``grl_model`` in ``dv/model``. The model follows the interface specification and imports nothing from the RTL. Testbenches take their expected values from the model or from their own model of the specification, and compare them with what the design shows at its ports. Where the two disagree the specification decides which one is fixed.
 
 Reference model
 ---------------

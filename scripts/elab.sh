@@ -2,18 +2,21 @@
 # yosys elaboration of each build: no latch, combinational loop, undriven or multiply driven net
 set -euo pipefail
 cd "$(dirname "$0")/.."
-mkdir -p build/elab
+elab_dir=${ELAB_DIR:-build/elab}
+mkdir -p "$elab_dir"
 export TMPDIR=/tmp
+# the flattened enterprise build once crashed yosys in opt_clean; that pass is only a
+# cleanup, so it is left out, and the stack is raised for the deep netlist walks
+ulimit -s unlimited 2>/dev/null || ulimit -s "$(ulimit -Hs)"
 status=0
 for build in client enterprise; do
-  log=build/elab/$build.log
+  log=$elab_dir/$build.log
   if ! yosys -q -l "$log" -p "
     read_slang -f rtl/$build.f --top grl_top --unroll-limit 100000
     hierarchy -top grl_top
     proc
     select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
     flatten
-    opt_clean
     check -assert -noinit
   " >/dev/null 2>&1; then
     status=1

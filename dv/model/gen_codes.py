@@ -107,9 +107,12 @@ def build(name, seed, z, m, info_weights, a, mid, spread, shorten=0, forced=None
 
 
 # hard decoder settings picked by sweeps of the model at raw error rates of 1e-3 to 2e-3
-HARD_DEFAULT = dict(hard_iter=8, chan_weight=1, bounds=[35, 600, 2000], thresholds=[2, 3, 3, 4])
-HARD_SMALL = dict(hard_iter=8, chan_weight=0, bounds=[20, 600, 2000], thresholds=[2, 3, 3, 4])
-HARD_LIMITS = dict(hard_iter=8, chan_weight=1, bounds=[30, 600, 2000], thresholds=[2, 3, 3, 4])
+HARD_DEFAULT = dict(hard_iter=8, chan_weight=0, bounds=[35, 600, 2000],
+                    thresholds=[[2, 2, 2], [2, 3, 3], [2, 3, 4], [2, 3, 4]])
+HARD_SMALL = dict(hard_iter=8, chan_weight=0, bounds=[20, 600, 2000],
+                  thresholds=[[2, 2, 2], [2, 3, 3], [2, 3, 4], [2, 3, 4]])
+HARD_LIMITS = dict(hard_iter=8, chan_weight=1, bounds=[30, 600, 2000],
+                   thresholds=[[2, 2, 2], [2, 3, 3], [2, 3, 4], [2, 3, 4]])
 
 
 def default_code():

@@ -157,7 +157,7 @@ def hdec_slow(code, y):
             break
         iterations = iteration
         band = sum(1 for b in code.bounds if weights[-1] >= b)
-        threshold = code.thresholds[band]
+        column_weight = [sum(1 for _, col, _ in edges if col == c) for c in range(code.nb)]
         u = [0] * z
         flips = {}
         for t in range(len(slots) + WRITE_DELAY):
@@ -166,6 +166,7 @@ def hdec_slow(code, y):
                     for j in range(z):
                         u[j] += s[r][(j - a) % z]
                     if is_last:
+                        threshold = code.thresholds[band][min(column_weight[c], 4) - 2]
                         f = [int(u[j] + code.chan_weight * (x[c][j] ^ ycols[c][j]) >= threshold
                                  and not pinned[c][j]) for j in range(z)]
                         x[c] = [x[c][j] ^ f[j] for j in range(z)]

@@ -29,6 +29,8 @@ package grl_pkg;
   localparam int unsigned OFFSET_W = 3;
   localparam int unsigned BAND_NUM = 4;
   localparam int unsigned THRESH_W = 4;
+  // flip threshold classes by column weight: 2, 3, 4 and more
+  localparam int unsigned THRESH_CLASSES = 3;
   localparam int unsigned CHAN_WEIGHT_W = 2;
   localparam int unsigned CORRECTED_W = 16;
 
@@ -157,7 +159,7 @@ package grl_pkg;
     logic [ITER_W-1:0] hard_iter_max;
     logic [OFFSET_NUM-1:0][OFFSET_W-1:0] offsets;
     logic [BAND_NUM-2:0][SYN_WEIGHT_W-1:0] band_bounds;
-    logic [BAND_NUM-1:0][THRESH_W-1:0] thresholds;
+    logic [BAND_NUM-1:0][THRESH_CLASSES-1:0][THRESH_W-1:0] thresholds;
     logic [CHAN_WEIGHT_W-1:0] chan_weight;
   } code_rec_t;
 
@@ -533,7 +535,9 @@ package grl_pkg;
     rec.band_bounds[1] = words[5][28:16];
     rec.band_bounds[2] = words[6][12:0];
     for (int unsigned i = 0; i < BAND_NUM; i++) begin
-      rec.thresholds[i] = words[7][4*i+:THRESH_W];
+      rec.thresholds[i][0] = words[7][16+4*i+:THRESH_W];
+      rec.thresholds[i][1] = words[7][4*i+:THRESH_W];
+      rec.thresholds[i][2] = words[6][16+4*i+:THRESH_W];
     end
     return rec;
   endfunction

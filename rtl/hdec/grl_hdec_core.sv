@@ -104,14 +104,14 @@ module grl_hdec_core
   logic [ITER_W-1:0] iter_max_q;
   logic [CHAN_WEIGHT_W-1:0] chan_weight_q;
   logic [BAND_NUM-2:0][SYN_WEIGHT_W-1:0] band_bounds_q;
-  logic [BAND_NUM-1:0][THRESH_W-1:0] thresholds_q;
+  logic [BAND_NUM-1:0][THRESH_CLASSES-1:0][THRESH_W-1:0] thresholds_q;
 
   // pass state
   logic [SLOT_W-1:0] slot_q;
   logic first_pass_q;
   logic stop_q;
   logic [ITER_W-1:0] iter_q;
-  logic [THRESH_W-1:0] threshold_q;
+  logic [THRESH_CLASSES-1:0][THRESH_W-1:0] threshold_q;
   logic [SYN_WEIGHT_W-1:0] initial_weight_q;
   logic [SYN_WEIGHT_W-1:0] final_weight_q;
   logic issue;
@@ -473,7 +473,7 @@ module grl_hdec_core
       .rst_n           (rst_n),
       .pass_clear      (pass_start),
       .chan_weight     (chan_weight_q),
-      .threshold       (threshold_q),
+      .thresholds      (threshold_q),
       .slot_valid      (valid_e3),
       .slot_edge1_valid(slot_e3.edge1_valid),
       .slot_same_col   (slot_e3.same_col),

@@ -10,7 +10,7 @@ module grl_hdec_flip
     // pass setup
     input logic                     pass_clear,
     input logic [CHAN_WEIGHT_W-1:0] chan_weight,
-    input logic [     THRESH_W-1:0] threshold,
+    input logic [THRESH_CLASSES-1:0][THRESH_W-1:0] thresholds,
 
     // slot at the count stage
     input logic             slot_valid,
@@ -32,6 +32,10 @@ module grl_hdec_flip
     output logic [Z_MAX-1:0] decide_decision
 );
 
+  logic [COUNT_W-1:0] edges_q;
+  logic [COUNT_W-1:0] edges_next;
+  logic [COUNT_W-1:0] end_weight;
+  logic [THRESH_W-1:0] threshold;
   logic [Z_MAX-1:0][COUNT_W-1:0] unsat_q;
   logic [Z_MAX-1:0][COUNT_W-1:0] unsat_next;
   logic [Z_MAX-1:0][COUNT_W-1:0] sum_edge0;
@@ -47,6 +51,35 @@ module grl_hdec_flip
 
   // only one column can end in a slot, because every column has two or more edges
   assign decide = slot_valid && (slot_same_col ? slot_edge1_last : slot_edge0_last);
+
+  // the ending column's weight picks its threshold
+  assign end_weight = edges_q + (slot_same_col ? COUNT_W'(2) : COUNT_W'(1));
+
+  always_comb begin
+    unique case (end_weight)
+      COUNT_W'(2): threshold = thresholds[0];
+      COUNT_W'(3): threshold = thresholds[1];
+      default: threshold = thresholds[2];
+    endcase
+  end
+
+  always_comb begin
+    if (slot_same_col) begin
+      edges_next = slot_edge1_last ? '0 : edges_q + COUNT_W'(2);
+    end else begin
+      edges_next = slot_edge1_valid ? COUNT_W'(1) : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      edges_q <= '0;
+    end else if (pass_clear) begin
+      edges_q <= '0;
+    end else if (slot_valid) begin
+      edges_q <= edges_next;
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < Z_MAX; lane++) begin

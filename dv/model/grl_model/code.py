@@ -34,7 +34,8 @@ class Code:
     hard_iter: int = 8
     offsets: list = field(default_factory=lambda: [1] * OFFSET_NUM)
     bounds: list = field(default_factory=lambda: [0, 0, 0])
-    thresholds: list = field(default_factory=lambda: [0, 0, 0, 0])
+    # flip threshold per band, then per column weight class (2, 3, 4 and more)
+    thresholds: list = field(default_factory=lambda: [[0, 0, 0] for _ in range(4)])
     chan_weight: int = 0
     valid: bool = True
     comment: str = ""
@@ -148,13 +149,14 @@ class Code:
             if not 0 <= shift < self.z:
                 problems.append(f"shift {shift}")
                 break
-        if len(self.offsets) != OFFSET_NUM or len(self.bounds) != 3 or len(self.thresholds) != 4:
+        if (len(self.offsets) != OFFSET_NUM or len(self.bounds) != 3 or len(self.thresholds) != 4
+                or any(len(row) != 3 for row in self.thresholds)):
             problems.append("parameter list lengths")
         if not 1 <= self.hard_iter <= 255 or not 0 <= self.soft_iter <= 255:
             problems.append("iteration limits")
         if not 0 <= self.chan_weight <= 3:
             problems.append("channel weight")
-        if any(not 0 <= t <= 15 for t in self.thresholds):
+        if any(not 0 <= t <= 15 for row in self.thresholds for t in row):
             problems.append("thresholds")
         if any(not 0 <= b < 8192 for b in self.bounds):
             problems.append("band bounds")
@@ -177,7 +179,7 @@ class Code:
             "hard_iter": self.hard_iter,
             "offsets": list(self.offsets),
             "bounds": list(self.bounds),
-            "thresholds": list(self.thresholds),
+            "thresholds": [list(row) for row in self.thresholds],
             "chan_weight": self.chan_weight,
             "valid": bool(self.valid),
             "edges_layer": [list(e) for e in self.edges_layer],

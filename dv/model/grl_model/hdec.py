@@ -38,6 +38,9 @@ class _Schedule:
         # read: rot(s_r, Z - a); write: rot(f_c, a)
         self.read_index = [(lanes - shift) % z for _, _, shift in self.edges]
         self.write_index = [(lanes + shift) % z for _, _, shift in self.edges]
+        weights = np.bincount([col for _, col, _ in self.edges], minlength=code.nb)
+        # threshold class of each column: weight 2, 3, 4 and more
+        self.weight_class = np.minimum(weights, 4) - 2
         pinned = np.zeros(code.n, dtype=bool)
         pinned[:code.shorten] = True
         self.free = ~pinned.reshape(code.nb, z)
@@ -50,8 +53,9 @@ def _weight_band(code, weight):
 def _iterate(code, sched, s, x, y):
     """One iteration on a batch: s (B, M, Z), x and y (B, N_b, Z)."""
     batch = s.shape[0]
-    threshold = np.array([code.thresholds[_weight_band(code, int(w))]
-                          for w in s.reshape(batch, -1).sum(axis=1)], dtype=np.int16)[:, None]
+    table = np.array(code.thresholds, dtype=np.int16)
+    bands = [_weight_band(code, int(w)) for w in s.reshape(batch, -1).sum(axis=1)]
+    threshold = table[bands][:, sched.weight_class]
     u = np.zeros((batch, code.z), dtype=np.int16)
     flips = np.zeros_like(x)
     slot_count = len(sched.slots)
@@ -62,7 +66,7 @@ def _iterate(code, sched, s, x, y):
                 u += s[:, row, sched.read_index[e]]
                 if sched.last[e]:
                     energy = u + code.chan_weight * (x[:, col] ^ y[:, col])
-                    flip = ((energy >= threshold) & sched.free[col]).astype(np.uint8)
+                    flip = ((energy >= threshold[:, col, None]) & sched.free[col]).astype(np.uint8)
                     x[:, col] ^= flip
                     flips[:, col] = flip
                     u[:] = 0

@@ -22,8 +22,9 @@ def record_words(code: Code) -> list:
         words[3 + i // 8] |= offset << (4 * (i % 8))
     words[5] = code.bounds[0] | (code.bounds[1] << 16)
     words[6] = code.bounds[2]
-    for b, threshold in enumerate(code.thresholds):
-        words[7] |= threshold << (4 * b)
+    for b, (weight2, weight3, weight4) in enumerate(code.thresholds):
+        words[7] |= (weight3 << (4 * b)) | (weight2 << (16 + 4 * b))
+        words[6] |= weight4 << (16 + 4 * b)
     return words
 
 
@@ -75,7 +76,8 @@ def decode_record(words) -> dict:
         "chan_weight": (words[2] >> 16) & 0x3,
         "offsets": [(words[3 + i // 8] >> (4 * (i % 8))) & 0x7 for i in range(16)],
         "bounds": [words[5] & 0x1FFF, (words[5] >> 16) & 0x1FFF, words[6] & 0x1FFF],
-        "thresholds": [(words[7] >> (4 * b)) & 0xF for b in range(4)],
+        "thresholds": [[(words[7] >> (16 + 4 * b)) & 0xF, (words[7] >> (4 * b)) & 0xF,
+                        (words[6] >> (16 + 4 * b)) & 0xF] for b in range(4)],
     }
     return fields
 

@@ -164,7 +164,8 @@ module tb_ct;
       ok = ok && got.offsets[i] == w[3][4*i+:3] && got.offsets[8+i] == w[4][4*i+:3];
     end
     for (int b = 0; b < 4; b++) begin
-      ok = ok && got.thresholds[b] == w[7][4*b+:4];
+      ok = ok && got.thresholds[b][0] == w[7][16+4*b+:4] && got.thresholds[b][1] == w[7][4*b+:4]
+          && got.thresholds[b][2] == w[6][16+4*b+:4];
     end
     if (!ok) begin
       fail($sformatf("%s: record of bank %0d code %0d differs", where, bank, code));

@@ -148,7 +148,10 @@ module tb_hdec_smoke;
     code_rec[id].soft_iter_max = 8'd10;
     code_rec[id].chan_weight = CHAN_WEIGHT_W'(chan_weight);
     for (int b = 0; b < 3; b++) code_rec[id].band_bounds[b] = SYN_WEIGHT_W'(bounds[b]);
-    for (int b = 0; b < 4; b++) code_rec[id].thresholds[b] = THRESH_W'(thresholds[b]);
+    // one threshold per band for every column weight; test-hdec covers the weight classes
+    for (int b = 0; b < 4; b++) begin
+      for (int k = 0; k < THRESH_CLASSES; k++) code_rec[id].thresholds[b][k] = THRESH_W'(thresholds[b]);
+    end
   endfunction
 
   function automatic bit free_lane(int id, int c, int lane);
@@ -202,9 +205,10 @@ module tb_hdec_smoke;
     j.converged = (weight == 0);
     for (int i = 1; i <= rec.hard_iter_max && !j.converged; i++) begin
       int band = 0;
-      int threshold;
+      int col_weight[NB_MAX];
       for (int b = 0; b < 3; b++) if (weight >= rec.band_bounds[b]) band++;
-      threshold = rec.thresholds[band];
+      foreach (col_weight[c]) col_weight[c] = 0;
+      for (int e = 0; e < e_count; e++) col_weight[edge_col[id][e]]++;
       foreach (unsat[l]) unsat[l] = 0;
       for (int t = 0; t < slots + D; t++) begin
         column_t writes[M_MAX];
@@ -218,6 +222,7 @@ module tb_hdec_smoke;
               flips[c] = '0;
               for (int l = 0; l < z; l++) begin
                 int energy = unsat[l] + rec.chan_weight * (j.x[c][l] ^ j.y[c][l]);
+                int threshold = rec.thresholds[band][(col_weight[c] >= 4) ? 2 : col_weight[c] - 2];
                 flips[c][l] = (energy >= threshold) && free_lane(id, c, l);
                 unsat[l] = 0;
               end
