@@ -527,6 +527,32 @@ When a group ends, the combiner reports the number of ones of each sense and, fo
 
 A soft read is the job's last step. Its decode is always drained through the checker, and its decisions are written to the buffer address as the payload, whatever the outcome. The job then completes as OK when the check passes, CHECK_MISMATCH when the decode converged and the check failed, and UNCORRECTABLE when the decode did not converge. The completion's final weight is the checker's, and its iterations are the soft decode's. A start-at-soft job reports an initial weight of 0 and its soft center as the best offset.
 
+Statistics
+----------
+
+The statistics unit counts what the read path did since the last clear. Every counter is 32 bits and stops at 2^32 - 1 rather than wrapping. The statistics registers read a snapshot, so firmware sees one consistent set: writing ``STATS_CTRL`` with SNAPSHOT set copies every counter and every per-stream record into the snapshot in one cycle, and with CLEAR set zeroes the counters and records. When both are set, the snapshot takes the values from before the clear. An event that reaches the statistics unit in the few cycles around a snapshot or clear may be counted on either side of it, so a set taken while jobs complete is consistent but not tied to a particular completion. Reset clears the counters, the records and the snapshot.
+
+The counted events are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - event
+     - counted in
+   * - completion of a read job (every completion the sequencer queues, not those given at admission and not encode jobs)
+     - ``STATS_JOBS``; ``STATS_STATUS[status]``; its senses added to ``STATS_SENSES``; its corrected count added to ``STATS_CORRECTED``
+   * - a hard decode that ran (not stopped, and not a bank freed undecoded after an abort or a NAND error)
+     - ``STATS_W0_HIST[min(W_0 div 128, 15)]`` and ``STATS_HARD_ITER[min(iterations, 15)]``
+   * - a soft decode that ran (not stopped, and not freed undecoded)
+     - ``STATS_SOFT_ITER[min(iterations, 15)]``
+   * - a checker verdict
+     - ``STATS_CHECK_PASS`` when the step passed, ``STATS_CHECK_FAIL`` otherwise
+   * - the end of a soft read group on stream s with no sense in error
+     - the record of stream s and the group's page type p: the eight region counts of the group and a suggested offset
+
+The suggested offset follows the weakest regions. Let o be the group's center offset and t its soft step (the offset of position 1 minus that of position 0, both as sensed). Region 4 holds the bits within one step of the center that read 1 at the center (threshold voltage below it), and region 0 those that read 0. The suggestion is o + t when region 4 holds more bits than region 0, o - t when it holds fewer, and o when they are equal, in 8-bit two's complement.
+
 Registers
 ---------
 
@@ -650,7 +676,57 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - LLR[p][t][g]
      - RW
      - 
-     - LLR table of page type p, sense count t (0: 3 senses, 1: 7 senses) and wordline group g (enterprise build; the client build maps g = 0 only). Word w holds entries 4w to 4w + 3, entry e in bits 8(e mod 4) + 4 to 8(e mod 4), a 5-bit two's complement LLR. A write holding the value -16 in any entry is refused.
+     - LLR table of page type p, sense count t (0: 3 senses, 1: 7 senses) and wordline group g (enterprise build; the client build maps g = 0 only). Word w holds entries 4w to 4w + 3, entry e in bits 8(e mod 4) + 4 to 8(e mod 4), a 5-bit two's complement LLR. The other bits read as zero and ignore writes. A write holding the value -16 in any entry is refused.
+   * - 0x400
+     - STATS_CTRL
+     - WO
+     - 
+     - 0 SNAPSHOT: copy the counters and records into the snapshot; 1 CLEAR: zero the counters and records
+   * - 0x404
+     - STATS_JOBS
+     - RO
+     - 0
+     - read jobs completed
+   * - 0x408
+     - STATS_SENSES
+     - RO
+     - 0
+     - senses used by the read jobs completed
+   * - 0x40C
+     - STATS_CORRECTED
+     - RO
+     - 0
+     - corrected counts of the read jobs completed
+   * - 0x410, 0x414
+     - STATS_CHECK_PASS, _FAIL
+     - RO
+     - 0
+     - checker verdicts that passed and that failed
+   * - 0x440 + 4s
+     - STATS_STATUS[s]
+     - RO
+     - 0
+     - read jobs completed with status s, for s = 0 to 9
+   * - 0x480 + 4i
+     - STATS_W0_HIST[i]
+     - RO
+     - 0
+     - hard decodes with W_0 in bin i (i = 0 to 15)
+   * - 0x4C0 + 4i
+     - STATS_HARD_ITER[i]
+     - RO
+     - 0
+     - hard decodes that ran i iterations (bin 15: 15 or more)
+   * - 0x500 + 4i
+     - STATS_SOFT_ITER[i]
+     - RO
+     - 0
+     - soft decodes that ran i iterations (bin 15: 15 or more)
+   * - 0x600 + 0x80s + 0x20p + 4w
+     - STATS_REGION[s][p]
+     - RO
+     - 0
+     - record of stream s (enterprise build; the client build maps s = 0 only) and page type p: w = 0 to 3 hold region counts 2w in bits 15:0 and 2w + 1 in bits 31:16 of the last recorded soft read; w = 4 holds the suggested offset in 7:0 and, in bit 8, whether a soft read has been recorded
 
 Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or anything is in flight: a job, a fetched descriptor not yet admitted, an outstanding read, an unwritten completion or a payload write. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused.
 

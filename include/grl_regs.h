@@ -73,6 +73,34 @@
 #define GRL_SOFT_CFG_WIDE_SHIFT     16
 #define GRL_SOFT_CFG_WIDE_MASK      0x1FFFu
 
+/* llr tables: entry e of a table, in word e / 4; the client build maps wordline group 0 only */
+#define GRL_LLR_ENTRIES             8u
+#define GRL_LLR_WORD(e)             ((e) / 4u)
+#define GRL_LLR_SHIFT(e)            (8u * ((e) % 4u))
+#define GRL_LLR_MASK                0x1Fu
+#define GRL_LLR_REFUSED             0x10u
+#define GRL_LLR_FIELD(e, llr)       (((uint32_t)(llr) & GRL_LLR_MASK) << GRL_LLR_SHIFT(e))
+
+/* statistics: every counter reads its snapshot, taken by GRL_STATS_CTRL_SNAPSHOT */
+#define GRL_STATS_CTRL              0x400u
+#define GRL_STATS_CTRL_SNAPSHOT     (1u << 0)
+#define GRL_STATS_CTRL_CLEAR        (1u << 1)
+#define GRL_STATS_JOBS              0x404u
+#define GRL_STATS_SENSES            0x408u
+#define GRL_STATS_CORRECTED         0x40Cu
+#define GRL_STATS_CHECK_PASS        0x410u
+#define GRL_STATS_CHECK_FAIL        0x414u
+#define GRL_STATS_STATUS(status)    (0x440u + 4u * (status))
+#define GRL_STATS_W0_HIST(bin)      (0x480u + 4u * (bin))
+#define GRL_STATS_HARD_ITER(bin)    (0x4C0u + 4u * (bin))
+#define GRL_STATS_SOFT_ITER(bin)    (0x500u + 4u * (bin))
+#define GRL_STATS_BINS              16u
+#define GRL_STATS_W0_BIN_SHIFT      7
+#define GRL_STATS_REGION(stream, page_type, word) \
+  (0x600u + 0x80u * (stream) + 0x20u * (page_type) + 4u * (word))
+#define GRL_STATS_REGION_OFFSET_WORD 4u
+#define GRL_STATS_REGION_VALID      (1u << 8)
+
 /* opcodes and status codes */
 #define GRL_OP_READ     0x01u
 #define GRL_OP_ENCODE   0x02u

@@ -1,0 +1,22 @@
+TESTS += test-stats
+
+STATS_TB_BUILD := $(BUILD)/stats
+
+# one simulator per stream count, vectors from the model beside it
+$(STATS_TB_BUILD)/%/sim: dv/unit/stats/tb_grl_stats.sv $(wildcard rtl/stats/*.sv rtl/common/*.sv rtl/bind/grl_stats_bind.sv)
+	mkdir -p $(@D)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_grl_stats -GSTREAMS=$* -Mdir $(@D)/obj -o ../sim \
+		-f rtl/common.f -f rtl/stats/stats.f -f rtl/stats/sva.f dv/unit/stats/tb_grl_stats.sv \
+		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+$(STATS_TB_BUILD)/%/vectors.txt: dv/unit/stats/gen_vectors.py dv/model/grl_model/stats.py
+	$(PYTHON) dv/unit/stats/gen_vectors.py --streams $* --out $@
+
+test-stats: $(STATS_TB_BUILD)/1/sim $(STATS_TB_BUILD)/2/sim $(STATS_TB_BUILD)/1/vectors.txt $(STATS_TB_BUILD)/2/vectors.txt
+	@for streams in 1 2; do \
+		$(STATS_TB_BUILD)/$$streams/sim $(SIM_RUN_FLAGS) +vectors=$(STATS_TB_BUILD)/$$streams/vectors.txt \
+			> $(STATS_TB_BUILD)/$$streams/test.log 2>&1; status=$$?; \
+		grep -v 'Verilog \$$finish\|^- ' $(STATS_TB_BUILD)/$$streams/test.log | tail -n 12; \
+		test $$status -eq 0 && grep -qx PASS $(STATS_TB_BUILD)/$$streams/test.log || exit 1; \
+	done
+	@echo "PASS test-stats"

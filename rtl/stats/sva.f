@@ -1,0 +1,2 @@
+rtl/stats/grl_stats_sva.sv
+rtl/bind/grl_stats_bind.sv
