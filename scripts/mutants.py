@@ -59,6 +59,9 @@ UNITS = {
     "disp": "rtl/disp",
     "hdec": "rtl/hdec",
     "chk": "rtl/chk",
+    "sdec": "rtl/sdec",
+    "enc": "rtl/enc",
+    "stats": "rtl/stats",
 }
 
 
