@@ -1,4 +1,5 @@
 TESTS += test-model rank-check
+TESTS += test-model-sdec
 
 MODEL_BUILD := $(BUILD)/model
 
@@ -10,7 +11,13 @@ rank-check:
 	@mkdir -p $(MODEL_BUILD)
 	$(PYTHON) dv/model/rank_check.py
 
+test-model-sdec:
+	$(PYTHON) dv/model/test_sdec.py
+
 # figures only, not part of the test suite
 hdec-sweep:
 	$(PYTHON) dv/model/hdec_sweep.py --code default
 	$(PYTHON) dv/model/hdec_sweep.py --code z256
+
+sdec-sweep:
+	$(PYTHON) dv/model/sdec_sweep.py
