@@ -52,3 +52,8 @@ synth:
 
 synth-%:
 	scripts/synth.sh $*
+
+# the soft decoder core alone, in the client build's file list
+.PHONY: synth-sdec
+synth-sdec:
+	scripts/synth.sh client grl_sdec

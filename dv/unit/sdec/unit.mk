@@ -1,0 +1,52 @@
+TESTS += test-sdec test-sdec-b sdec-cycles
+TEST_PREBUILD += $(BUILD)/model/sdec/sim
+
+SDEC_TB_BUILD := $(BUILD)/model/sdec
+SDEC_TB_RTL := -f rtl/sdec/sdec.f -f rtl/sdec/sva.f
+SDEC_TB_FILES := -f rtl/common.f rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv \
+	rtl/bind/grl_common_bind.sv $(SDEC_TB_RTL) dv/unit/sdec/tb_grl_sdec.sv
+SDEC_TB_DEPS := dv/unit/sdec/gen_vectors.py $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
+
+# 2,000 random codewords in two halves that run side by side, the directed cases with the first
+$(SDEC_TB_BUILD)/vectors-a/cases.txt: $(SDEC_TB_DEPS)
+	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(SDEC_TB_BUILD)/vectors-a --seed 2026 --codewords 1000
+
+$(SDEC_TB_BUILD)/vectors-b/cases.txt: $(SDEC_TB_DEPS)
+	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(SDEC_TB_BUILD)/vectors-b --seed 2027 --codewords 1000 --no-directed
+
+$(SDEC_TB_BUILD)/vectors-cycles/cycles.txt: $(SDEC_TB_DEPS)
+	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(SDEC_TB_BUILD)/vectors-cycles --seed 2028 --cycles-only
+
+$(SDEC_TB_BUILD)/sim: dv/unit/sdec/tb_grl_sdec.sv $(wildcard rtl/sdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
+	mkdir -p $(SDEC_TB_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module tb_grl_sdec -Mdir $(SDEC_TB_BUILD)/obj \
+		-o ../sim $(SDEC_TB_FILES) > $(SDEC_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(SDEC_TB_BUILD)/build.log; exit 1)
+
+# the targets share one simulator, built under a lock; each writes its own vectors
+SDEC_TB_SIM = mkdir -p $(SDEC_TB_BUILD) && flock $(SDEC_TB_BUILD)/build.lock $(MAKE) --no-print-directory $(SDEC_TB_BUILD)/sim
+
+define SDEC_TB_RUN
+	$(SDEC_TB_SIM)
+	$(MAKE) --no-print-directory $(SDEC_TB_BUILD)/vectors-$(1)/cases.txt
+	$(SDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(SDEC_TB_BUILD)/vectors-$(1) +seed=1 \
+		+failures=$(SDEC_TB_BUILD)/failures-$(1).txt > $(SDEC_TB_BUILD)/test-$(1).log 2>&1; \
+		status=$$?; grep -v 'Verilog \$$finish' $(SDEC_TB_BUILD)/test-$(1).log | tail -n 40; \
+		test $$status -eq 0 && grep -qx PASS $(SDEC_TB_BUILD)/test-$(1).log
+endef
+
+test-sdec:
+	$(call SDEC_TB_RUN,a)
+	@echo "PASS test-sdec"
+
+test-sdec-b:
+	$(call SDEC_TB_RUN,b)
+	@echo "PASS test-sdec-b"
+
+sdec-cycles:
+	$(SDEC_TB_SIM)
+	$(MAKE) --no-print-directory $(SDEC_TB_BUILD)/vectors-cycles/cycles.txt
+	$(SDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(SDEC_TB_BUILD)/vectors-cycles +cases=cycles.txt +cycles \
+		> $(SDEC_TB_BUILD)/cycles.log 2>&1; \
+		status=$$?; grep -v 'Verilog \$$finish' $(SDEC_TB_BUILD)/cycles.log | tail -n 10; \
+		test $$status -eq 0 && grep -qx PASS $(SDEC_TB_BUILD)/cycles.log
+	@echo "PASS sdec-cycles"

@@ -1,0 +1,466 @@
+module grl_sdec
+  import grl_pkg::*;
+#(
+    parameter int unsigned CORE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // column loads
+    input  logic                        disp_sdec_load_valid,
+    input  sdec_load_t                  disp_sdec_load,
+    output logic                        sdec_disp_load_ready,
+    output logic       [SDEC_BANKS-1:0] sdec_disp_bank_free,
+
+    // results and commands
+    output logic       sdec_disp_done_valid,
+    output sdec_done_t sdec_disp_done,
+    input  logic       disp_sdec_done_ready,
+    input  logic       disp_sdec_cmd_valid,
+    input  sdec_cmd_t  disp_sdec_cmd,
+    output logic       sdec_disp_cmd_ready,
+
+    // drained columns
+    output logic       sdec_disp_drain_valid,
+    output drain_col_t sdec_disp_drain,
+    input  logic       disp_sdec_drain_ready,
+
+    // per-iteration summaries (event, no ready)
+    output logic       sdec_iter_valid,
+    output sdec_iter_t sdec_iter,
+
+    // code table
+    output logic          sdec_ct_load_valid,
+    output ct_load_req_t  sdec_ct_load_req,
+    input  logic          ct_sdec_load_ready,
+    input  logic          ct_sdec_beat_valid,
+    input  ct_load_beat_t ct_sdec_beat,
+    input  code_rec_t     ct_sdec_rec,
+    input  logic          ct_sdec_inval_valid,
+    input  logic          ct_sdec_inval_bank
+);
+
+  typedef enum logic [2:0] {
+    BANK_FREE,
+    BANK_LOADING,
+    BANK_QUEUED,
+    BANK_DECODING,
+    BANK_DONE,
+    BANK_DRAINING
+  } bank_state_e;
+
+  // bank state
+  logic alive_q;
+  bank_state_e [SDEC_BANKS-1:0] bank_state_q;
+  logic [SDEC_BANKS-1:0][TAG_W-1:0] bank_tag_q;
+  code_ref_t [SDEC_BANKS-1:0] bank_code_q;
+  geom_t [SDEC_BANKS-1:0] bank_geom_q;
+  sdec_done_t [SDEC_BANKS-1:0] bank_result_q;
+  logic [SDEC_BANKS-1:0] done_pending_q;
+  logic done_first_q;
+  logic queue_first_q;
+
+  // loads
+  logic load_fire;
+  logic [SDEC_BANKS-1:0] load_hit;
+  logic [SDEC_BANKS-1:0] load_claim;
+  logic [Z_MAX-1:0][POST_W-1:0] load_post;
+  logic [Z_MAX-1:0] load_sign;
+
+  // commands
+  logic cmd_fire;
+  logic [SDEC_BANKS-1:0] cmd_hit;
+  logic [SDEC_BANKS-1:0] cmd_stop_queued;
+  logic [SDEC_BANKS-1:0] cmd_drain;
+  logic [SDEC_BANKS-1:0] cmd_release;
+  logic core_stop;
+
+  // done report
+  logic done_bank;
+  logic done_fire;
+  logic [SDEC_BANKS-1:0] done_new;
+
+  // code copies
+  logic [SDEC_BANKS-1:0] bank_active;
+  logic [SDEC_BANKS-1:0] bank_copy_ready;
+  logic [SDEC_BANKS-1:0] bank_copy;
+  code_rec_t [1:0] copy_rec;
+  edge_t core_edge_entry;
+
+  // core
+  logic [SDEC_BANKS-1:0] bank_queued;
+  logic [SDEC_BANKS-1:0] bank_startable;
+  logic start_valid;
+  logic start_bank;
+  code_rec_t start_rec;
+  logic core_idle;
+  logic [SDEC_BANK_W-1:0] core_bank;
+  logic core_copy;
+  logic core_finish_valid;
+  logic core_finish_converged;
+  logic core_finish_stopped;
+  logic [ITER_W-1:0] core_finish_iterations;
+  logic [SYN_WEIGHT_W-1:0] core_finish_final_weight;
+  logic core_edge_read;
+  logic [EDGE_IDX_W-1:0] core_edge_index;
+  logic core_post_read;
+  logic [COL_W-1:0] core_post_read_col;
+  logic core_post_write;
+  logic [COL_W-1:0] core_post_write_col;
+  logic [SHIFT_W-1:0] core_post_write_shift;
+  logic [Z_MAX-1:0][POST_W-1:0] core_post_write_data;
+  logic core_read_bank_q;
+
+  // drain
+  logic [SDEC_BANKS-1:0] drain_waiting;
+  logic drain_start_valid;
+  logic drain_start_bank;
+  logic drain_active;
+  logic [SDEC_BANK_W-1:0] drain_bank;
+  logic drain_finish_valid;
+  logic drain_bank_read;
+  logic [COL_W-1:0] drain_bank_read_col;
+  logic drain_read_bank_q;
+
+  // bank arrays and rotation files
+  logic [SDEC_BANKS-1:0] ram_read_enable;
+  logic [SDEC_BANKS-1:0][COL_W-1:0] ram_read_col;
+  logic [SDEC_BANKS-1:0] ram_post_write;
+  logic [SDEC_BANKS-1:0][COL_W-1:0] ram_write_col;
+  logic [SDEC_BANKS-1:0][Z_MAX-1:0][POST_W-1:0] ram_post_write_data;
+  logic [SDEC_BANKS-1:0][Z_MAX-1:0][POST_W-1:0] ram_post_read_data;
+  logic [SDEC_BANKS-1:0][Z_MAX-1:0] ram_sign_read_data;
+  logic [SDEC_BANKS-1:0][NB_MAX-1:0][SHIFT_W-1:0] rotation_q;
+
+  // ports are closed during reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign sdec_disp_load_ready = alive_q;
+  assign sdec_disp_cmd_ready = alive_q;
+  assign load_fire = disp_sdec_load_valid && sdec_disp_load_ready;
+  assign cmd_fire = disp_sdec_cmd_valid && sdec_disp_cmd_ready;
+
+  always_comb begin
+    for (int b = 0; b < SDEC_BANKS; b++) begin
+      load_hit[b] = load_fire && (disp_sdec_load.bank == SDEC_BANK_W'(b));
+      load_claim[b] = load_hit[b] && disp_sdec_load.first;
+      cmd_hit[b] = cmd_fire && (disp_sdec_cmd.bank == SDEC_BANK_W'(b));
+      cmd_stop_queued[b] = cmd_hit[b] && (disp_sdec_cmd.cmd == BANK_CMD_STOP) &&
+          (bank_state_q[b] == BANK_QUEUED);
+      cmd_drain[b] = cmd_hit[b] && (disp_sdec_cmd.cmd == BANK_CMD_DRAIN) &&
+          (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
+      cmd_release[b] = cmd_hit[b] && (disp_sdec_cmd.cmd == BANK_CMD_RELEASE) &&
+          (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
+      bank_active[b] = (bank_state_q[b] == BANK_LOADING) || (bank_state_q[b] == BANK_QUEUED) ||
+          (bank_state_q[b] == BANK_DECODING);
+      bank_queued[b] = (bank_state_q[b] == BANK_QUEUED);
+      drain_waiting[b] = (bank_state_q[b] == BANK_DRAINING) &&
+          !(drain_active && drain_bank == SDEC_BANK_W'(b));
+      sdec_disp_bank_free[b] = (bank_state_q[b] == BANK_FREE);
+    end
+  end
+
+  assign core_stop = cmd_fire && (disp_sdec_cmd.cmd == BANK_CMD_STOP) &&
+      (bank_state_q[disp_sdec_cmd.bank] == BANK_DECODING) && (disp_sdec_cmd.bank == core_bank);
+
+  // decode start in load order, once the code copy is in place
+  always_comb begin
+    for (int b = 0; b < SDEC_BANKS; b++) begin
+      bank_startable[b] = bank_queued[b] && bank_copy_ready[b] && !cmd_stop_queued[b];
+    end
+    if (bank_queued[0] && bank_queued[1]) begin
+      start_bank = queue_first_q;
+    end else begin
+      start_bank = bank_queued[1];
+    end
+    start_valid = core_idle && bank_startable[start_bank];
+    start_rec   = copy_rec[bank_copy[start_bank]];
+  end
+
+  // drains run one at a time
+  assign drain_start_valid = !drain_active && (drain_waiting != '0);
+  assign drain_start_bank  = !drain_waiting[0];
+
+  // done reports in order of completion
+  always_comb begin
+    done_new = '0;
+    for (int b = 0; b < SDEC_BANKS; b++) begin
+      if (cmd_stop_queued[b]) begin
+        done_new[b] = 1'b1;
+      end
+      if (core_finish_valid && core_bank == SDEC_BANK_W'(b)) begin
+        done_new[b] = 1'b1;
+      end
+    end
+    if (done_pending_q[0] && done_pending_q[1]) begin
+      done_bank = done_first_q;
+    end else begin
+      done_bank = done_pending_q[1];
+    end
+  end
+
+  assign sdec_disp_done_valid = done_pending_q != '0;
+  assign sdec_disp_done = bank_result_q[done_bank];
+  assign done_fire = sdec_disp_done_valid && disp_sdec_done_ready;
+
+  // bank state machine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_state_q <= {SDEC_BANKS{BANK_FREE}};
+      bank_tag_q <= '0;
+      bank_code_q <= '0;
+      bank_geom_q <= '0;
+      bank_result_q <= '0;
+      done_pending_q <= '0;
+      done_first_q <= 1'b0;
+      queue_first_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < SDEC_BANKS; b++) begin
+        unique case (bank_state_q[b])
+          BANK_FREE: begin
+            if (load_claim[b]) begin
+              bank_state_q[b] <= disp_sdec_load.last ? BANK_QUEUED : BANK_LOADING;
+              bank_tag_q[b]   <= disp_sdec_load.tag;
+              bank_code_q[b]  <= disp_sdec_load.code;
+            end
+          end
+          BANK_LOADING: begin
+            if (load_hit[b] && disp_sdec_load.last) begin
+              bank_state_q[b] <= BANK_QUEUED;
+            end
+          end
+          BANK_QUEUED: begin
+            if (cmd_stop_queued[b]) begin
+              bank_state_q[b] <= BANK_DONE;
+              bank_result_q[b] <= '{
+                  bank: SDEC_BANK_W'(b),
+                  tag: bank_tag_q[b],
+                  converged: 1'b0,
+                  stopped: 1'b1,
+                  iterations: '0,
+                  final_weight: '0
+              };
+            end else if (start_valid && start_bank == 1'(b)) begin
+              bank_state_q[b] <= BANK_DECODING;
+              bank_geom_q[b] <= '{
+                  z512: start_rec.z512,
+                  n_cols: start_rec.n_cols,
+                  m_rows: start_rec.m_rows,
+                  shorten: start_rec.shorten
+              };
+            end
+          end
+          BANK_DECODING: begin
+            if (core_finish_valid && core_bank == SDEC_BANK_W'(b)) begin
+              bank_state_q[b] <= BANK_DONE;
+              bank_result_q[b] <= '{
+                  bank: SDEC_BANK_W'(b),
+                  tag: bank_tag_q[b],
+                  converged: core_finish_converged,
+                  stopped: core_finish_stopped,
+                  iterations: core_finish_iterations,
+                  final_weight: core_finish_final_weight
+              };
+            end
+          end
+          BANK_DONE: begin
+            if (cmd_drain[b]) begin
+              bank_state_q[b] <= BANK_DRAINING;
+            end else if (cmd_release[b]) begin
+              bank_state_q[b] <= BANK_FREE;
+            end
+          end
+          BANK_DRAINING: begin
+            if (drain_finish_valid && drain_bank == SDEC_BANK_W'(b)) begin
+              bank_state_q[b] <= BANK_FREE;
+            end
+          end
+          default: bank_state_q[b] <= BANK_FREE;
+        endcase
+      end
+
+      // load order of queued banks
+      for (int b = 0; b < SDEC_BANKS; b++) begin
+        if (load_hit[b] && disp_sdec_load.last && !bank_queued[1-b]) begin
+          queue_first_q <= 1'(b);
+        end
+      end
+
+      // completion order of done reports
+      for (int b = 0; b < SDEC_BANKS; b++) begin
+        if (done_new[b] && !(done_pending_q[1-b] && !(done_fire && done_bank == 1'(1 - b)))) begin
+          done_first_q <= 1'(b);
+        end
+      end
+      for (int b = 0; b < SDEC_BANKS; b++) begin
+        if (done_new[b]) begin
+          done_pending_q[b] <= 1'b1;
+        end else if (done_fire && done_bank == 1'(b)) begin
+          done_pending_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  grl_sdec_copies #(
+      .CORE(CORE)
+  ) u_copies (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .bank_claim_valid   (load_claim),
+      .bank_claim_code    (disp_sdec_load.code),
+      .bank_active        (bank_active),
+      .bank_copy_ready    (bank_copy_ready),
+      .bank_copy          (bank_copy),
+      .core_edge_read     (core_edge_read),
+      .core_edge_copy     (core_copy),
+      .core_edge_index    (core_edge_index),
+      .core_edge          (core_edge_entry),
+      .copy_rec           (copy_rec),
+      .sdec_ct_load_valid (sdec_ct_load_valid),
+      .sdec_ct_load_req   (sdec_ct_load_req),
+      .ct_sdec_load_ready (ct_sdec_load_ready),
+      .ct_sdec_beat_valid (ct_sdec_beat_valid),
+      .ct_sdec_beat       (ct_sdec_beat),
+      .ct_sdec_rec        (ct_sdec_rec),
+      .ct_sdec_inval_valid(ct_sdec_inval_valid),
+      .ct_sdec_inval_bank (ct_sdec_inval_bank)
+  );
+
+  grl_sdec_core u_core (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start_valid        (start_valid),
+      .start_bank         (start_bank),
+      .start_copy         (bank_copy[start_bank]),
+      .start_tag          (bank_tag_q[start_bank]),
+      .start_rec          (start_rec),
+      .stop               (core_stop),
+      .core_idle          (core_idle),
+      .core_bank          (core_bank),
+      .core_copy          (core_copy),
+      .finish_valid       (core_finish_valid),
+      .finish_converged   (core_finish_converged),
+      .finish_stopped     (core_finish_stopped),
+      .finish_iterations  (core_finish_iterations),
+      .finish_final_weight(core_finish_final_weight),
+      .sdec_iter_valid    (sdec_iter_valid),
+      .sdec_iter          (sdec_iter),
+      .edge_read          (core_edge_read),
+      .edge_index         (core_edge_index),
+      .edge_entry         (core_edge_entry),
+      .rotation           (rotation_q[core_bank]),
+      .post_read          (core_post_read),
+      .post_read_col      (core_post_read_col),
+      .post_read_data     (ram_post_read_data[core_read_bank_q]),
+      .post_write         (core_post_write),
+      .post_write_col     (core_post_write_col),
+      .post_write_shift   (core_post_write_shift),
+      .post_write_data    (core_post_write_data)
+  );
+
+  grl_sdec_drain u_drain (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start_valid          (drain_start_valid),
+      .start_bank           (drain_start_bank),
+      .start_tag            (bank_tag_q[drain_start_bank]),
+      .start_code           (bank_code_q[drain_start_bank]),
+      .start_geom           (bank_geom_q[drain_start_bank]),
+      .drain_active         (drain_active),
+      .drain_bank           (drain_bank),
+      .finish_valid         (drain_finish_valid),
+      .rotation             (rotation_q[drain_bank]),
+      .bank_read            (drain_bank_read),
+      .bank_read_col        (drain_bank_read_col),
+      .bank_post            (ram_post_read_data[drain_read_bank_q]),
+      .bank_sign            (ram_sign_read_data[drain_read_bank_q]),
+      .sdec_disp_drain_valid(sdec_disp_drain_valid),
+      .sdec_disp_drain      (sdec_disp_drain),
+      .disp_sdec_drain_ready(disp_sdec_drain_ready)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_read_bank_q  <= 1'b0;
+      drain_read_bank_q <= 1'b0;
+    end else begin
+      if (core_post_read) begin
+        core_read_bank_q <= core_bank;
+      end
+      if (drain_bank_read) begin
+        drain_read_bank_q <= drain_bank;
+      end
+    end
+  end
+
+  // loads write sign-extended channel llrs and the channel hard bits
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_load_lane
+    assign load_post[lane] = POST_W'($signed(disp_sdec_load.llr[lane]));
+    assign load_sign[lane] = disp_sdec_load.llr[lane][LLR_W-1];
+  end
+
+  // bank arrays: loads write the free bank, the core writes the decoding one, core or drain reads
+  always_comb begin
+    for (int b = 0; b < SDEC_BANKS; b++) begin
+      ram_post_write[b] = load_hit[b] || (core_post_write && core_bank == SDEC_BANK_W'(b));
+      ram_write_col[b] = load_hit[b] ? disp_sdec_load.col : core_post_write_col;
+      ram_post_write_data[b] = load_hit[b] ? load_post : core_post_write_data;
+      if (drain_active && drain_bank == SDEC_BANK_W'(b)) begin
+        ram_read_enable[b] = drain_bank_read;
+        ram_read_col[b] = drain_bank_read_col;
+      end else begin
+        ram_read_enable[b] = core_post_read && core_bank == SDEC_BANK_W'(b);
+        ram_read_col[b] = core_post_read_col;
+      end
+    end
+  end
+
+  // a column's rotation is that of its last write, zero once loaded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotation_q <= '0;
+    end else begin
+      for (int b = 0; b < SDEC_BANKS; b++) begin
+        if (ram_post_write[b]) begin
+          rotation_q[b][ram_write_col[b]] <= load_hit[b] ? '0 : core_post_write_shift;
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_bank
+    grl_ram_1r1w #(
+        .WIDTH(Z_MAX * POST_W),
+        .DEPTH(NB_MAX)
+    ) u_post_ram (
+        .clk         (clk),
+        .write_enable(ram_post_write[b]),
+        .write_addr  (ram_write_col[b]),
+        .write_data  (ram_post_write_data[b]),
+        .read_enable (ram_read_enable[b]),
+        .read_addr   (ram_read_col[b]),
+        .read_data   (ram_post_read_data[b])
+    );
+
+    grl_ram_1r1w #(
+        .WIDTH(Z_MAX),
+        .DEPTH(NB_MAX)
+    ) u_sign_ram (
+        .clk         (clk),
+        .write_enable(load_hit[b]),
+        .write_addr  (disp_sdec_load.col),
+        .write_data  (load_sign),
+        .read_enable (ram_read_enable[b]),
+        .read_addr   (ram_read_col[b]),
+        .read_data   (ram_sign_read_data[b])
+    );
+  end
+
+endmodule

@@ -1,0 +1,66 @@
+package grl_sdec_pkg;
+
+  import grl_pkg::*;
+
+  // lanes and slices
+  localparam int unsigned SLICE_LANES = 64;
+  localparam int unsigned SLICES = Z_MAX / SLICE_LANES;
+
+  // message and state widths
+  localparam int unsigned MAG_W = C2V_W - 1;
+  localparam int unsigned MAG_MAX = (1 << MAG_W) - 1;
+  localparam int unsigned K_W = $clog2(ROW_WEIGHT_MAX);
+  localparam int unsigned LAYER_SLOTS = 2;
+  localparam int unsigned OPEN_LAYERS_MAX = LAYER_SLOTS + 1;
+  localparam int unsigned OPEN_W = $clog2(OPEN_LAYERS_MAX + 1);
+
+  // message fifo: the largest layer plus the pipeline ahead of phase b
+  localparam int unsigned MSG_DEPTH = 72;
+  localparam int unsigned MSG_PTR_W = $clog2(MSG_DEPTH);
+  localparam int unsigned MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
+  localparam int unsigned MSG_LANE_W = POST_W + 1;
+
+  // pinned lanes of a column: none, all, or natural lanes 0 to 255 of a z = 512 column
+  typedef enum logic [1:0] {
+    PIN_NONE = 2'd0,
+    PIN_ALL  = 2'd1,
+    PIN_LOW  = 2'd2
+  } pin_e;
+
+  // row state per lane, magnitudes after the offset
+  typedef struct packed {
+    logic [MAG_W-1:0] min1;
+    logic [MAG_W-1:0] min2;
+    logic [K_W-1:0]   idx;
+    logic             sign;
+  } row_state_t;
+
+  localparam int unsigned ROW_STATE_W = $bits(row_state_t);
+
+  // an edge as it travels through the layer pipeline
+  typedef struct packed {
+    logic [ITER_W-1:0]     iter;
+    logic                  iter_first;
+    logic                  iter_last;
+    logic [ROW_W-1:0]      row;
+    logic [COL_W-1:0]      col;
+    logic [SHIFT_W-1:0]    shift;
+    pin_e                  pin;
+    logic [EDGE_IDX_W-1:0] index;
+    logic [K_W-1:0]        k;
+    logic                  first;
+    logic                  last;
+  } sdec_edge_t;
+
+  localparam int unsigned EDGE_META_W = $bits(sdec_edge_t);
+
+  // layer waiting for or in phase b
+  typedef struct packed {
+    logic [ITER_W-1:0] iter;
+    logic              iter_first;
+    logic [ROW_W-1:0]  row;
+    logic [K_W:0]      edges;
+    logic              check_any;
+  } sdec_layer_t;
+
+endpackage

@@ -1,0 +1,271 @@
+module grl_sdec_sva
+  import grl_pkg::*;
+  import grl_sdec_pkg::*;
+#(
+    localparam int unsigned STATE_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ports
+    input logic         disp_sdec_load_valid,
+    input sdec_load_t   disp_sdec_load,
+    input logic         sdec_disp_load_ready,
+    input logic         sdec_disp_done_valid,
+    input sdec_done_t   sdec_disp_done,
+    input logic         disp_sdec_done_ready,
+    input logic         disp_sdec_cmd_valid,
+    input sdec_cmd_t    disp_sdec_cmd,
+    input logic         sdec_disp_cmd_ready,
+    input logic         sdec_disp_drain_valid,
+    input drain_col_t   sdec_disp_drain,
+    input logic         disp_sdec_drain_ready,
+    input logic         sdec_ct_load_valid,
+    input ct_load_req_t sdec_ct_load_req,
+    input logic         ct_sdec_load_ready,
+
+    // bank state
+    input logic      [SDEC_BANKS*STATE_W-1:0] bank_state,
+    input logic      [        SDEC_BANKS-1:0] done_pending,
+    input logic      [        SDEC_BANKS-1:0] bank_copy_ready,
+    input logic                               start_valid,
+    input logic                               start_bank,
+    input code_rec_t                          start_rec,
+    input logic                               core_idle,
+    input logic      [       SDEC_BANK_W-1:0] core_bank,
+    input logic                               drain_active,
+    input logic      [       SDEC_BANK_W-1:0] drain_bank,
+
+    // issue and scoreboard
+    input logic                   post_read,
+    input logic [      COL_W-1:0] post_read_col,
+    input logic [     NB_MAX-1:0] scoreboard,
+    input logic                   post_write,
+    input logic [      COL_W-1:0] post_write_col,
+    input logic [MSG_COUNT_W-1:0] msg_alloc,
+    input logic [     OPEN_W-1:0] open_layers,
+
+    // message fifo and layers
+    input logic                  msg_write,
+    input logic                  msg_pop,
+    input logic                  squash,
+    input logic                  a4_valid,
+    input logic                  a4_first,
+    input logic                  a4_last,
+    input logic                  acc_ready,
+    input logic                  move,
+    input logic                  commit,
+    input logic [     ROW_W-1:0] commit_row,
+    input logic                  row_read,
+    input logic [     ROW_W-1:0] row_read_row,
+    input logic                  sign_write,
+    input logic [EDGE_IDX_W-1:0] sign_write_index,
+    input logic                  sign_read,
+    input logic [EDGE_IDX_W-1:0] sign_read_index
+);
+
+  // encodings of the bank states in grl_sdec
+  localparam logic [STATE_W-1:0] FREE = 3'd0;
+  localparam logic [STATE_W-1:0] LOADING = 3'd1;
+  localparam logic [STATE_W-1:0] QUEUED = 3'd2;
+  localparam logic [STATE_W-1:0] DECODING = 3'd3;
+  localparam logic [STATE_W-1:0] DONE = 3'd4;
+  localparam logic [STATE_W-1:0] DRAINING = 3'd5;
+
+  // handshakes
+  grl_hs_sva #(
+      .WIDTH($bits(sdec_load_t))
+  ) u_load_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_sdec_load_valid),
+      .ready  (sdec_disp_load_ready),
+      .payload(disp_sdec_load)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(sdec_done_t))
+  ) u_done_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sdec_disp_done_valid),
+      .ready  (disp_sdec_done_ready),
+      .payload(sdec_disp_done)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(sdec_cmd_t))
+  ) u_cmd_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (disp_sdec_cmd_valid),
+      .ready  (sdec_disp_cmd_ready),
+      .payload(disp_sdec_cmd)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(drain_col_t))
+  ) u_drain_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sdec_disp_drain_valid),
+      .ready  (disp_sdec_drain_ready),
+      .payload(sdec_disp_drain)
+  );
+
+  grl_hs_sva #(
+      .WIDTH($bits(ct_load_req_t))
+  ) u_ct_load_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sdec_ct_load_valid),
+      .ready  (ct_sdec_load_ready),
+      .payload(sdec_ct_load_req)
+  );
+
+  code_list_is_layer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sdec_ct_load_valid |-> sdec_ct_load_req.list == LIST_LAYER);
+
+  // bank state transitions
+  for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_bank
+    logic [STATE_W-1:0] state;
+    logic [STATE_W-1:0] last_state_q;
+    assign state = bank_state[b*STATE_W+:STATE_W];
+
+    always_ff @(posedge clk) begin
+      last_state_q <= state;
+    end
+
+    state_known :
+    assert property (@(posedge clk) disable iff (!rst_n) state <= DRAINING);
+
+    free_moves_to_loading_or_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == FREE |-> state inside {FREE, LOADING, QUEUED});
+
+    loading_moves_to_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == LOADING |-> state inside {LOADING, QUEUED});
+
+    queued_moves_to_decoding_or_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == QUEUED |-> state inside {QUEUED, DECODING, DONE});
+
+    decoding_moves_to_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == DECODING |-> state inside {DECODING, DONE});
+
+    done_moves_to_draining_or_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == DONE |-> state inside {DONE, DRAINING, FREE});
+
+    draining_moves_to_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q == DRAINING |-> state inside {DRAINING, FREE});
+
+    done_reported_once_done :
+    assert property (@(posedge clk) disable iff (!rst_n) done_pending[b] |-> state == DONE);
+
+    load_first_into_free_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      disp_sdec_load_valid && disp_sdec_load.bank == SDEC_BANK_W'(b) && disp_sdec_load.first
+      |-> state == FREE);
+
+    drain_or_release_after_done_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      disp_sdec_cmd_valid && disp_sdec_cmd.bank == SDEC_BANK_W'(b) &&
+      disp_sdec_cmd.cmd inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE}
+      |-> state == DONE && !done_pending[b]);
+  end
+
+  decode_starts_on_loaded_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_valid |-> bank_copy_ready[start_bank] &&
+                    bank_state[start_bank*STATE_W+:STATE_W] == QUEUED);
+
+  // at least four rows, so a row's state is stored before the row is read again
+  code_has_four_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    start_valid && core_idle |-> start_rec.m_rows >= 4'd4);
+
+  posteriors_written_only_while_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_write |-> bank_state[core_bank*STATE_W+:STATE_W] == DECODING);
+
+  drain_only_from_draining_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drain_active |-> bank_state[drain_bank*STATE_W+:STATE_W] == DRAINING);
+
+  done_reports_done_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sdec_disp_done_valid |-> bank_state[sdec_disp_done.bank*STATE_W+:STATE_W] == DONE);
+
+  // scoreboard: a read meets no write in flight of its column, except one landing now
+  read_waits_for_column_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_read && scoreboard[post_read_col] |-> post_write && post_write_col == post_read_col);
+
+  write_has_scoreboard_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) post_write |-> scoreboard[post_write_col]);
+
+  // message fifo: never over its depth, never popped past what was written
+  logic [MSG_COUNT_W-1:0] msg_filled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_filled_q <= '0;
+    end else if (squash || (start_valid && core_idle)) begin
+      msg_filled_q <= '0;
+    end else begin
+      msg_filled_q <= msg_filled_q + MSG_COUNT_W'(msg_write) - MSG_COUNT_W'(msg_pop);
+    end
+  end
+
+  message_fifo_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_alloc <= MSG_COUNT_W'(MSG_DEPTH));
+
+  message_fifo_pops_written_entries :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_pop |-> msg_filled_q != '0);
+
+  open_layers_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) open_layers <= OPEN_W'(OPEN_LAYERS_MAX));
+
+  // the min update of a finished layer is kept until it moves to a slot
+  layer_state_kept_until_moved :
+  assert property (@(posedge clk) disable iff (!rst_n) a4_valid && a4_first && acc_ready |-> move);
+
+  row_has_two_edges :
+  assert property (@(posedge clk) disable iff (!rst_n) a4_valid |-> !(a4_first && a4_last));
+
+  // a row's state and an edge's signs are stored before they are read again
+  row_state_not_read_while_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit && row_read |-> commit_row != row_read_row);
+
+  edge_signs_not_read_while_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sign_write && sign_read |-> sign_write_index != sign_read_index);
+
+  // squash: nothing of the squashed work is written until the next decode starts
+  logic ended_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= 1'b0;
+    end else if (start_valid && core_idle) begin
+      ended_q <= 1'b0;
+    end else if (squash) begin
+      ended_q <= 1'b1;
+    end
+  end
+
+  squash_clears_fifo_and_scoreboard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    squash |=> msg_alloc == '0 && scoreboard == '0 && msg_filled_q == '0);
+
+  no_write_after_squash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ended_q || squash |-> !post_write && !commit && !sign_write && !msg_pop);
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/sdec/grl_sdec_sva.sv
+rtl/bind/grl_sdec_bind.sv
