@@ -22,8 +22,13 @@ module grl_comb_bind;
       .queue_count         (queue_count),
       .head_tag            (queue_head.tag),
       .head_beats          (queue_head.beats),
+      .head_position       (queue_head.position),
+      .head_group_size     (queue_head.group_size),
       .beat_count          (beat_q),
-      .head_is_soft        (queue_head.is_soft)
+      .head_is_soft        (queue_head.is_soft),
+      .table_latched       (table_q),
+      .col_push_valid      (col_push_valid),
+      .col_push_ready      (col_push_ready)
   );
 
 endmodule

@@ -6,6 +6,7 @@ module grl_comb_sva
   import grl_pkg::*;
 #(
     parameter  int unsigned QUEUE_DEPTH   = 16,
+    parameter  int unsigned DONE_LATENCY  = 6,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
@@ -26,18 +27,123 @@ module grl_comb_sva
     input comb_col_t   comb_disp_col,
     input logic        disp_comb_col_ready,
 
-    input logic [QUEUE_COUNT_W-1:0] queue_count,
-    input logic [        TAG_W-1:0] head_tag,
-    input logic [  PAGE_BEAT_W-1:0] head_beats,
-    input logic [  PAGE_BEAT_W-1:0] beat_count,
-    input logic                     head_is_soft
+    input logic       [QUEUE_COUNT_W-1:0] queue_count,
+    input logic       [        TAG_W-1:0] head_tag,
+    input logic       [  PAGE_BEAT_W-1:0] head_beats,
+    input logic       [  SENSE_POS_W-1:0] head_position,
+    input logic       [  SENSE_POS_W-1:0] head_group_size,
+    input logic       [  PAGE_BEAT_W-1:0] beat_count,
+    input logic                           head_is_soft,
+    input llr_table_t                     table_latched,
+    input logic                           col_push_valid,
+    input logic                           col_push_ready
 );
+
+  localparam logic [LLR_W-1:0] LLR_REFUSED = 5'b10000;
+
+  typedef struct packed {
+    logic valid;
+    logic [TAG_W-1:0] tag;
+    logic group_last;
+    logic error;
+    logic [31:0] positions;
+  } ended_t;
 
   logic sense_take;
   logic beat_take;
+  logic beat_final;
+  logic head_center;
+  logic head_final;
+  logic beat_fault;
+  logic sense_fault_q;
+  logic group_fault_q;
+  logic expected_error;
+  logic in_group_q;
+  logic table_latch;
+  logic prev_valid_q;
+  logic prev_soft_q;
+  logic [TAG_W-1:0] prev_tag_q;
+  logic [SENSE_POS_W-1:0] prev_position_q;
+  logic [SENSE_POS_W-1:0] prev_group_size_q;
+  logic [31:0] region_sum;
+  logic llr_refused_seen;
+  ended_t ended_now;
+  ended_t [DONE_LATENCY-1:0] ended;
 
   assign sense_take = seq_comb_sense_valid && comb_seq_sense_ready;
-  assign beat_take  = nand_data_valid && nand_data_ready;
+  assign beat_take = nand_data_valid && nand_data_ready;
+  assign beat_final = beat_take && (beat_count == head_beats - PAGE_BEAT_W'(1));
+  assign head_center = head_is_soft && (head_position == '0);
+  assign head_final = !head_is_soft || (head_position == head_group_size - SENSE_POS_W'(1));
+  assign table_latch = beat_take && head_center && (beat_count == '0);
+
+  // fault view of the data port, from the port alone
+  assign beat_fault = nand_data.error || (nand_data.tag != head_tag)
+      || (nand_data.last != (beat_count == head_beats - PAGE_BEAT_W'(1)));
+  assign expected_error = beat_fault || sense_fault_q
+      || (head_is_soft && (head_position != '0) && group_fault_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sense_fault_q <= 1'b0;
+      group_fault_q <= 1'b0;
+      in_group_q <= 1'b0;
+      prev_valid_q <= 1'b0;
+      prev_soft_q <= 1'b0;
+      prev_tag_q <= '0;
+      prev_position_q <= '0;
+      prev_group_size_q <= '0;
+    end else begin
+      if (beat_take) begin
+        sense_fault_q <= !beat_final && (sense_fault_q || beat_fault);
+      end
+      if (beat_final) begin
+        group_fault_q <= !head_final && expected_error;
+      end
+      if (table_latch) begin
+        in_group_q <= 1'b1;
+      end else if (beat_final && head_final) begin
+        in_group_q <= 1'b0;
+      end
+      if (sense_take) begin
+        prev_valid_q <= 1'b1;
+        prev_soft_q <= seq_comb_sense.is_soft;
+        prev_tag_q <= seq_comb_sense.req.tag;
+        prev_position_q <= seq_comb_sense.req.position;
+        prev_group_size_q <= seq_comb_sense.req.group_size;
+      end
+    end
+  end
+
+  // sense ends seen at the data port, delayed to the done event
+  assign ended_now = '{
+          valid: beat_final,
+          tag: head_tag,
+          group_last: head_final,
+          error: expected_error,
+          positions: (head_is_soft && head_final) ? 32'(head_beats) * NAND_BEAT_W : '0
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended <= '0;
+    end else begin
+      ended <= {ended[DONE_LATENCY-2:0], ended_now};
+    end
+  end
+
+  always_comb begin
+    region_sum = '0;
+    for (int unsigned region = 0; region < REGIONS; region++) begin
+      region_sum = region_sum + 32'(comb_seq_done.regions[region]);
+    end
+    llr_refused_seen = 1'b0;
+    for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+      if (comb_disp_col.llr[lane] == LLR_REFUSED) begin
+        llr_refused_seen = 1'b1;
+      end
+    end
+  end
 
   // handshakes
   grl_hs_sva #(
@@ -81,15 +187,32 @@ module grl_comb_sva
   );
 
   // sense requests
-  soft_sense_not_built :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_comb_sense_valid |-> !seq_comb_sense.is_soft);
-
   hard_sense_alone_in_group :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_comb_sense_valid && !seq_comb_sense.is_soft
     |-> seq_comb_sense.req.group_size == SENSE_POS_W'(1)
         && seq_comb_sense.req.position == '0);
+
+  soft_group_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_comb_sense_valid && seq_comb_sense.is_soft
+    |-> (seq_comb_sense.req.group_size == SENSE_POS_W'(3)
+         || seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_MAX))
+        && seq_comb_sense.req.position < seq_comb_sense.req.group_size);
+
+  // a group may be cut short by an abort, but never interleaved or reordered
+  soft_group_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sense_take && seq_comb_sense.is_soft && seq_comb_sense.req.position != '0
+    |-> prev_valid_q && prev_soft_q && prev_tag_q == seq_comb_sense.req.tag
+        && prev_group_size_q == seq_comb_sense.req.group_size
+        && prev_position_q == seq_comb_sense.req.position - SENSE_POS_W'(1));
+
+  // the region buffer is written one cycle after its read, so a pass needs two beats
+  soft_sense_two_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_comb_sense_valid && seq_comb_sense.is_soft
+    |-> seq_comb_sense.req.beats >= PAGE_BEAT_W'(2));
 
   sense_beats_match_geometry :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,15 +229,21 @@ module grl_comb_sva
   data_only_when_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) nand_data_valid |-> queue_count != '0);
 
-  data_for_hard_sense :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> !head_is_soft);
-
-  data_tag_echoed :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> nand_data.tag == head_tag);
-
-  data_last_on_final_beat :
+  // every sense ends a fixed time after its final beat, with every fault of it or of its group
+  done_after_final_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-    beat_take |-> nand_data.last == (beat_count == head_beats - PAGE_BEAT_W'(1)));
+    comb_seq_done_valid == ended[DONE_LATENCY-1].valid);
+
+  done_reports_faults :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_done_valid
+    |-> comb_seq_done.error == ended[DONE_LATENCY-1].error
+        && comb_seq_done.tag == ended[DONE_LATENCY-1].tag
+        && comb_seq_done.group_last == ended[DONE_LATENCY-1].group_last);
+
+  regions_cover_final_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_done_valid |-> region_sum == ended[DONE_LATENCY-1].positions);
 
   done_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(comb_seq_done_valid));
@@ -124,10 +253,17 @@ module grl_comb_sva
       comb_seq_done
   ));
 
-  // columns
-  column_is_hard :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    comb_disp_col_valid |-> !comb_disp_col.is_soft);
+  // table and columns
+  table_stable_in_group :
+  assert property (@(posedge clk) disable iff (!rst_n) in_group_q && !table_latch |=> $stable(
+      table_latched
+  ));
+
+  column_room :
+  assert property (@(posedge clk) disable iff (!rst_n) col_push_valid |-> col_push_ready);
+
+  column_llr_symmetric :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid |-> !llr_refused_seen);
 
 endmodule
 // verilator lint_on SYNCASYNCNET

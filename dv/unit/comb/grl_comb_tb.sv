@@ -5,6 +5,10 @@ module grl_comb_tb;
   localparam int unsigned QUEUE_DEPTH = 16;
   localparam logic [LLR_W-1:0] LLR_ONE = 5'b10001;
   localparam logic [LLR_W-1:0] LLR_ZERO = 5'b01111;
+  localparam logic [TAG_W-1:0] TAG_FLIP = 6'h15;
+
+  typedef logic [NAND_BEAT_W*LLR_W-1:0] llr_beat_t;
+  typedef llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] llr_tables_t;
 
   typedef struct {
     logic z512;
@@ -12,14 +16,57 @@ module grl_comb_tb;
     int   shorten;
   } shape_t;
 
+  // fault kinds of a sense
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_ERROR_ONE,
+    FAULT_ERROR_LAST,
+    FAULT_ERROR_FEW,
+    FAULT_TAG,
+    FAULT_LAST_EARLY,
+    FAULT_LAST_MISSING,
+    FAULT_KINDS
+  } fault_e;
+
+  // one soft read group from the vector file, expected values from the mapper model
+  class group_c;
+    shape_t shape;
+    int g;
+    int page_type;
+    int wl_group;
+    llr_table_t entries;
+    logic [NAND_BEAT_W-1:0] sense_beat[SENSES_MAX][];
+    llr_beat_t llr_beat[];
+    int regions[REGIONS];
+
+    function int set_index();
+      return (g == SENSES_MAX) ? 1 : 0;
+    endfunction
+  endclass
+
   class sense_c;
     sense_req_t sense;
     logic [NAND_BEAT_W-1:0] beat[];
     bit error[];
+    bit tag_bad[];
+    bit last_bad[];
     int next_col;
+    group_c group;
+    bit final_sense;
+    bit prior_fault;
+    bit write_during;
 
     function int first_col_index();
       return (int'(sense.geom.shorten) * 256) / (sense.geom.z512 ? 512 : 256);
+    endfunction
+
+    function bit fault_of(int b);
+      return error[b] || tag_bad[b] || last_bad[b];
+    endfunction
+
+    function bit any_fault();
+      foreach (beat[b]) if (fault_of(b)) return 1'b1;
+      return 1'b0;
     endfunction
   endclass
 
@@ -31,6 +78,7 @@ module grl_comb_tb;
   logic comb_seq_sense_ready;
   logic comb_seq_done_valid;
   sense_done_t comb_seq_done;
+  llr_tables_t hif_comb_llr = '0;
   logic nand_req_valid;
   logic nand_req_ready = 1'b0;
   nand_req_t nand_req;
@@ -49,6 +97,7 @@ module grl_comb_tb;
       .comb_seq_sense_ready(comb_seq_sense_ready),
       .comb_seq_done_valid (comb_seq_done_valid),
       .comb_seq_done       (comb_seq_done),
+      .hif_comb_llr        (hif_comb_llr),
       .nand_req_valid      (nand_req_valid),
       .nand_req_ready      (nand_req_ready),
       .nand_req            (nand_req),
@@ -67,8 +116,12 @@ module grl_comb_tb;
   int unsigned data_gap_pct = 0;
   int unsigned col_ready_pct = 100;
   int unsigned sense_gap_pct = 0;
+  int unsigned table_churn_pct = 0;
   bit hold_data_until_full = 1'b0;
   bit in_reset = 1'b1;
+
+  group_c groups[$];
+  int unsigned next_group = 0;
 
   sense_c plan_q[$];
   sense_c nand_q[$];
@@ -79,13 +132,24 @@ module grl_comb_tb;
   int unsigned errors = 0;
   int unsigned senses_taken = 0;
   int unsigned cols_checked = 0;
+  int unsigned soft_cols_checked = 0;
   int unsigned dones_checked = 0;
+  int unsigned soft_groups_checked[2];
   int unsigned error_cols_seen = 0;
+  int unsigned soft_error_groups = 0;
+  int unsigned faults_served[FAULT_KINDS];
+  int unsigned group_writes = 0;
   int unsigned stall_cycles = 0;
   int unsigned full_seen = 0;
   int unsigned outstanding = 0;
   int unsigned max_outstanding = 0;
   int unsigned cycle = 0;
+
+  // the table slot the data server is offering a center beat for, kept out of the churn
+  bit pin_valid = 1'b0;
+  int pin_page;
+  int pin_set;
+  int pin_group;
 
   function automatic void fail(string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
@@ -100,8 +164,108 @@ module grl_comb_tb;
     return shape.n_cols * (shape.z512 ? 2 : 1) - shape.shorten;
   endfunction
 
-  // errors: 0 none, 1 one random beat, 2 last beat only, 3 a few beats
-  function automatic sense_c make_sense(shape_t shape, int error_kind);
+  function automatic llr_table_t random_table();
+    llr_table_t entries;
+    for (int e = 0; e < REGIONS; e++) entries[e] = LLR_W'(int'($urandom_range(30)) - 15);
+    return entries;
+  endfunction
+
+  // vector file
+  task automatic load_groups(input string path);
+    int fd;
+    int r;
+    string word;
+    logic [NAND_BEAT_W-1:0] data;
+    llr_beat_t llr;
+    // scanned into locals first, because this simulator drops a scan into a class member's array
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s", path));
+      $fatal(1);
+    end
+    forever begin
+      group_c group;
+      int beats;
+      int fields[6];
+      int value;
+      int scanned;
+      int expected;
+      r = $fscanf(fd, "%s", word);
+      if (r != 1 || word == "end") break;
+      if (word != "group") begin
+        fail($sformatf("vector file: unexpected '%s'", word));
+        $fatal(1);
+      end
+      group   = new();
+      scanned = 0;
+      for (int f = 0; f < 6; f++) begin
+        scanned += $fscanf(fd, "%d", value);
+        fields[f] = value;
+      end
+      group.shape.z512 = 1'(fields[0]);
+      group.shape.n_cols = fields[1];
+      group.shape.shorten = fields[2];
+      group.g = fields[3];
+      group.page_type = fields[4];
+      group.wl_group = fields[5];
+      scanned += $fscanf(fd, "%s", word);
+      for (int e = 0; e < REGIONS; e++) begin
+        scanned += $fscanf(fd, "%d", value);
+        group.entries[e] = LLR_W'(value);
+      end
+      beats = beats_of(group.shape);
+      for (int p = 0; p < group.g; p++) begin
+        group.sense_beat[p] = new[beats];
+        for (int b = 0; b < beats; b++) begin
+          scanned += $fscanf(fd, "%h", data);
+          group.sense_beat[p][b] = data;
+        end
+      end
+      group.llr_beat = new[beats];
+      for (int b = 0; b < beats; b++) begin
+        scanned += $fscanf(fd, "%h", llr);
+        group.llr_beat[b] = llr;
+      end
+      scanned += $fscanf(fd, "%s", word);
+      for (int e = 0; e < REGIONS; e++) begin
+        scanned += $fscanf(fd, "%d", value);
+        group.regions[e] = value;
+      end
+      expected = 6 + 1 + REGIONS + (group.g + 1) * beats + 1 + REGIONS;
+      if (scanned != expected || word != "regions") begin
+        fail($sformatf(
+             "vector file: group %0d scanned %0d of %0d items", groups.size(), scanned, expected));
+        $fatal(1);
+      end
+      groups.push_back(group);
+    end
+    $fclose(fd);
+    if (groups.size() == 0) begin
+      fail("vector file holds no group");
+      $fatal(1);
+    end
+  endtask
+
+  function automatic void add_faults(sense_c s, fault_e kind);
+    int beats = s.beat.size();
+    case (kind)
+      FAULT_ERROR_ONE: s.error[$urandom%beats] = 1'b1;
+      FAULT_ERROR_LAST: s.error[beats-1] = 1'b1;
+      FAULT_ERROR_FEW: for (int k = 0; k < 3; k++) s.error[$urandom%beats] = 1'b1;
+      FAULT_TAG: s.tag_bad[$urandom%beats] = 1'b1;
+      FAULT_LAST_EARLY: s.last_bad[$urandom%(beats-1)] = 1'b1;
+      FAULT_LAST_MISSING: s.last_bad[beats-1] = 1'b1;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic fault_e random_fault(int unsigned fault_pct, bit channel_only);
+    if (!chance(fault_pct)) return FAULT_NONE;
+    if (channel_only) return fault_e'(FAULT_TAG + $urandom % 3);
+    return fault_e'(FAULT_ERROR_ONE + $urandom % (FAULT_KINDS - 1));
+  endfunction
+
+  function automatic sense_c new_sense(shape_t shape);
     sense_c s = new();
     int beats = beats_of(shape);
     s.sense = '0;
@@ -122,26 +286,68 @@ module grl_comb_tb;
     s.sense.is_soft = 1'b0;
     s.beat = new[beats];
     s.error = new[beats];
-    for (int b = 0; b < beats; b++) begin
+    s.tag_bad = new[beats];
+    s.last_bad = new[beats];
+    foreach (s.error[b]) begin
+      s.error[b] = 1'b0;
+      s.tag_bad[b] = 1'b0;
+      s.last_bad[b] = 1'b0;
+    end
+    s.next_col = s.first_col_index();
+    s.group = null;
+    s.final_sense = 1'b1;
+    s.prior_fault = 1'b0;
+    s.write_during = 1'b0;
+    return s;
+  endfunction
+
+  function automatic sense_c make_sense(shape_t shape, fault_e kind);
+    sense_c s = new_sense(shape);
+    for (int b = 0; b < s.beat.size(); b++) begin
       for (int w = 0; w < NAND_BEAT_W / 32; w++) begin
         s.beat[b][32*w+:32] = $urandom;
       end
-      s.error[b] = 1'b0;
     end
     // a few pages of all ones or all zeros to reach the count limits
     if ($urandom % 16 == 0) begin
       logic fill = 1'($urandom);
-      for (int b = 0; b < beats; b++) s.beat[b] = {NAND_BEAT_W{fill}};
+      for (int b = 0; b < s.beat.size(); b++) s.beat[b] = {NAND_BEAT_W{fill}};
     end
-    case (error_kind)
-      1: s.error[$urandom%beats] = 1'b1;
-      2: s.error[beats-1] = 1'b1;
-      3: for (int k = 0; k < 3; k++) s.error[$urandom%beats] = 1'b1;
-      default: ;
-    endcase
-    s.next_col = s.first_col_index();
+    add_faults(s, kind);
     return s;
   endfunction
+
+  // a whole group, its senses in position order, each with its own faults
+  task automatic plan_group(int unsigned fault_pct, bit channel_only);
+    group_c group = groups[next_group%groups.size()];
+    sense_c first;
+    bit fault_so_far = 1'b0;
+    next_group++;
+    for (int p = 0; p < group.g; p++) begin
+      sense_c s = new_sense(group.shape);
+      if (p == 0) begin
+        first = s;
+      end else begin
+        s.sense.req.tag = first.sense.req.tag;
+        s.sense.code = first.sense.code;
+        s.sense.geom.m_rows = first.sense.geom.m_rows;
+        s.sense.req.page_addr = first.sense.req.page_addr;
+      end
+      s.sense.req.page_type = PAGE_TYPE_W'(group.page_type);
+      s.sense.req.wl_group = WL_GROUP_W'(group.wl_group);
+      s.sense.req.position = SENSE_POS_W'(p);
+      s.sense.req.group_size = SENSE_POS_W'(group.g);
+      s.sense.is_soft = 1'b1;
+      foreach (s.beat[b]) s.beat[b] = group.sense_beat[p][b];
+      s.group = group;
+      s.final_sense = (p == group.g - 1);
+      s.prior_fault = fault_so_far;
+      s.write_during = chance(50);
+      add_faults(s, random_fault(fault_pct, channel_only));
+      fault_so_far = fault_so_far || s.any_fault();
+      plan_q.push_back(s);
+    end
+  endtask
 
   function automatic int z_of(sense_c s);
     return s.sense.geom.z512 ? 512 : 256;
@@ -151,27 +357,35 @@ module grl_comb_tb;
     return int'(s.sense.geom.shorten) * 256;
   endfunction
 
-  // reference column built from the page bits and the shortening rule
+  // reference column: page bits or the model's llrs, and the shortening rule
   task automatic expected_column(input sense_c s, input int c, output logic [Z_MAX-1:0] hard,
-                                 output bit error, output bit first, output bit last);
+                                 output logic [Z_MAX-1:0][LLR_W-1:0] llr, output bit error,
+                                 output bit first, output bit last);
     int z = z_of(s);
     int shorten_bits = s_of(s);
     int n_cols = int'(s.sense.geom.n_cols);
     hard  = '0;
-    error = 1'b0;
+    llr   = '0;
+    error = s.prior_fault;
     for (int lane = 0; lane < z; lane++) begin
       int n = c * z + lane;
       if (n >= shorten_bits) begin
         int p = n - shorten_bits;
-        hard[lane] = s.beat[p/256][p%256];
-        if (s.error[p/256]) error = 1'b1;
+        if (s.group != null) begin
+          hard[lane] = s.group.sense_beat[0][p/256][p%256];
+          llr[lane]  = s.group.llr_beat[p/256][LLR_W*(p%256)+:LLR_W];
+        end else begin
+          hard[lane] = s.beat[p/256][p%256];
+          llr[lane]  = hard[lane] ? LLR_ONE : LLR_ZERO;
+        end
+        if (s.fault_of(p / 256)) error = 1'b1;
+      end else begin
+        llr[lane] = LLR_ZERO;
       end
     end
     first = (c == shorten_bits / z);
     last  = (c == n_cols - 1);
-    if (last) begin
-      foreach (s.error[b]) if (s.error[b]) error = 1'b1;
-    end
+    if (last && s.any_fault()) error = 1'b1;
   endtask
 
   function automatic int ones_of(sense_c s);
@@ -221,7 +435,7 @@ module grl_comb_tb;
         sense_c s;
         s = plan_q.pop_front();
         nand_q.push_back(s);
-        col_q.push_back(s);
+        if (s.final_sense) col_q.push_back(s);
         done_q.push_back(s);
         senses_taken++;
         outstanding++;
@@ -259,6 +473,21 @@ module grl_comb_tb;
     end
   end
 
+  // llr tables: random writes at any time, except to the slot whose center beat is on offer
+  always @(posedge clk) begin
+    if (!in_reset && chance(table_churn_pct)) begin
+      int page;
+      int set;
+      int group;
+      page  = $urandom % PAGE_TYPES;
+      set   = $urandom % LLR_SENSE_SETS;
+      group = $urandom % WL_GROUPS;
+      if (!(pin_valid && page == pin_page && set == pin_set && group == pin_group)) begin
+        hif_comb_llr[page][set][group] <= random_table();
+      end
+    end
+  end
+
   // nand data channel: serves each request's beats in order
   initial begin
     forever begin
@@ -277,9 +506,23 @@ module grl_comb_tb;
             nand_data_valid <= 1'b0;
             @(posedge clk);
           end else begin
+            bit center_first;
+            center_first = (s.group != null) && (s.sense.req.position == '0) && (b == 0);
+            if (center_first) begin
+              // the group's table is written no later than its first beat is offered
+              pin_valid = 1'b1;
+              pin_page  = s.group.page_type;
+              pin_set   = s.group.set_index();
+              pin_group = s.group.wl_group;
+              hif_comb_llr[pin_page][pin_set][pin_group] <= s.group.entries;
+            end else if (s.group != null && s.write_during && chance(10)) begin
+              hif_comb_llr[s.group.page_type][s.group.set_index()][s.group.wl_group]
+                  <= random_table();
+              group_writes++;
+            end
             nand_data_valid <= 1'b1;
-            nand_data.tag   <= s.sense.req.tag;
-            nand_data.last  <= (b == s.beat.size() - 1);
+            nand_data.tag   <= s.tag_bad[b] ? s.sense.req.tag ^ TAG_FLIP : s.sense.req.tag;
+            nand_data.last  <= (b == s.beat.size() - 1) ^ s.last_bad[b];
             nand_data.error <= s.error[b];
             nand_data.data  <= s.beat[b];
             do begin
@@ -290,6 +533,11 @@ module grl_comb_tb;
               end
               @(posedge clk);
             end while (!taken && !in_reset);
+            pin_valid = 1'b0;
+            if (s.error[b]) faults_served[FAULT_ERROR_ONE]++;
+            if (s.tag_bad[b]) faults_served[FAULT_TAG]++;
+            if (s.last_bad[b] && b < s.beat.size() - 1) faults_served[FAULT_LAST_EARLY]++;
+            if (s.last_bad[b] && b == s.beat.size() - 1) faults_served[FAULT_LAST_MISSING]++;
             b++;
           end
         end
@@ -315,6 +563,7 @@ module grl_comb_tb;
 
   task automatic check_column();
     logic [Z_MAX-1:0] hard;
+    logic [Z_MAX-1:0][LLR_W-1:0] llr;
     bit error;
     bit first;
     bit last;
@@ -324,15 +573,16 @@ module grl_comb_tb;
       return;
     end
     s = col_q[0];
-    expected_column(s, s.next_col, hard, error, first, last);
+    expected_column(s, s.next_col, hard, llr, error, first, last);
     if (comb_disp_col.tag != s.sense.req.tag || comb_disp_col.code != s.sense.code
-        || comb_disp_col.is_soft || comb_disp_col.col != COL_W'(s.next_col)
+        || comb_disp_col.is_soft != s.sense.is_soft || comb_disp_col.col != COL_W'(s.next_col)
         || comb_disp_col.first != first || comb_disp_col.last != last
         || comb_disp_col.error != error) begin
       fail($sformatf(
-           "column %0d of tag %0d: got col %0d first %0b last %0b error %0b, expected first %0b last %0b error %0b",
+           "column %0d of tag %0d soft %0b: got col %0d first %0b last %0b error %0b, expected first %0b last %0b error %0b",
            s.next_col,
            s.sense.req.tag,
+           s.sense.is_soft,
            comb_disp_col.col,
            comb_disp_col.first,
            comb_disp_col.last,
@@ -346,19 +596,21 @@ module grl_comb_tb;
       fail($sformatf("column %0d of tag %0d: hard bits differ", s.next_col, s.sense.req.tag));
     end
     for (int lane = 0; lane < Z_MAX; lane++) begin
-      logic [LLR_W-1:0] llr = (lane >= z_of(s)) ? '0 : (hard[lane] ? LLR_ONE : LLR_ZERO);
-      if (comb_disp_col.llr[lane] !== llr) begin
+      if (comb_disp_col.llr[lane] !== llr[lane]) begin
         fail($sformatf(
-             "column %0d of tag %0d: llr of lane %0d is %b",
+             "column %0d of tag %0d soft %0b: llr of lane %0d is %b, expected %b",
              s.next_col,
              s.sense.req.tag,
+             s.sense.is_soft,
              lane,
-             comb_disp_col.llr[lane]
+             comb_disp_col.llr[lane],
+             llr[lane]
              ));
         break;
       end
     end
     if (error) error_cols_seen++;
+    if (s.sense.is_soft) soft_cols_checked++;
     cols_checked++;
     if (last) void'(col_q.pop_front());
     else s.next_col++;
@@ -371,24 +623,37 @@ module grl_comb_tb;
       end else begin
         sense_c s;
         bit error;
+        bit regions_ok;
         s = done_q.pop_front();
-        error = 1'b0;
-        foreach (s.error[b]) if (s.error[b]) error = 1'b1;
-        if (comb_seq_done.tag != s.sense.req.tag || comb_seq_done.group_last != 1'b1
+        error = s.prior_fault || s.any_fault();
+        regions_ok = 1'b1;
+        for (int e = 0; e < REGIONS; e++) begin
+          int expected;
+          expected = (s.group != null && s.final_sense) ? s.group.regions[e] : 0;
+          if (int'(comb_seq_done.regions[e]) != expected) regions_ok = 1'b0;
+        end
+        if (comb_seq_done.tag != s.sense.req.tag || comb_seq_done.group_last != s.final_sense
             || comb_seq_done.error != error || int'(comb_seq_done.ones) != ones_of(
                 s
-            )) begin
+            ) || !regions_ok) begin
           fail($sformatf(
-               "done of tag %0d: got group_last %0b error %0b ones %0d, expected error %0b ones %0d",
+               "done of tag %0d position %0d: got group_last %0b error %0b ones %0d regions %p, expected group_last %0b error %0b ones %0d",
                s.sense.req.tag,
+               s.sense.req.position,
                comb_seq_done.group_last,
                comb_seq_done.error,
                comb_seq_done.ones,
+               comb_seq_done.regions,
+               s.final_sense,
                error,
                ones_of(
                    s
                )
                ));
+        end
+        if (s.group != null && s.final_sense) begin
+          soft_groups_checked[s.group.set_index()]++;
+          if (error) soft_error_groups++;
         end
         dones_checked++;
       end
@@ -421,11 +686,16 @@ module grl_comb_tb;
     repeat (10) @(posedge clk);
   endtask
 
-  task automatic plan(int count, int error_pct);
+  // hard senses and soft groups mixed
+  task automatic plan(int count, int error_pct, int soft_pct = 0);
     for (int i = 0; i < count; i++) begin
-      int kind = 0;
-      if (chance(error_pct)) kind = 1 + $urandom % 3;
-      plan_q.push_back(make_sense(random_shape(), kind));
+      if (chance(soft_pct)) begin
+        plan_group(error_pct / 4, 1'b0);
+      end else begin
+        fault_e kind = FAULT_NONE;
+        if (chance(error_pct)) kind = fault_e'(FAULT_ERROR_ONE + $urandom % 3);
+        plan_q.push_back(make_sense(random_shape(), kind));
+      end
     end
   endtask
 
@@ -440,10 +710,23 @@ module grl_comb_tb;
     done_q.delete();
     outstanding = 0;
     hold_data_until_full = 1'b0;
+    pin_valid = 1'b0;
     rst_n <= 1'b1;
   endtask
 
   initial begin
+    string vectors;
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $display("FAIL test-comb: no +vectors= file");
+      $fatal(1);
+    end
+    load_groups(vectors);
+    for (int p = 0; p < PAGE_TYPES; p++) begin
+      for (int t = 0; t < LLR_SENSE_SETS; t++) begin
+        for (int g = 0; g < WL_GROUPS; g++) hif_comb_llr[p][t][g] = random_table();
+      end
+    end
+
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -455,6 +738,7 @@ module grl_comb_tb;
     data_gap_pct = 30;
     col_ready_pct = 60;
     sense_gap_pct = 20;
+    table_churn_pct = 20;
     hold_data_until_full = 1'b1;
     plan(40, 40);
     wait_drained("random");
@@ -462,11 +746,24 @@ module grl_comb_tb;
       fail("the sense queue never filled");
     end
 
+    // soft groups of 3 and 7 senses between hard reads, tables written at random
+    plan(40, 0, 50);
+    wait_drained("soft");
+
     // heavy column backpressure
     col_ready_pct = 10;
     data_gap_pct  = 5;
-    plan(8, 30);
+    plan(8, 30, 40);
     wait_drained("backpressure");
+
+    // nand errors inside soft groups, tag and last flag faults on hard and soft senses
+    col_ready_pct = 70;
+    data_gap_pct  = 10;
+    for (int i = 0; i < 12; i++) plan_group(30, 1'b0);
+    for (int i = 0; i < 12; i++) plan_group(30, 1'b1);
+    for (int i = 0; i < 18; i++)
+    plan_q.push_back(make_sense(random_shape(), fault_e'(FAULT_TAG + i % 3)));
+    wait_drained("faults");
 
     // full rate: one beat per cycle, no stall
     req_ready_pct = 100;
@@ -474,7 +771,8 @@ module grl_comb_tb;
     col_ready_pct = 100;
     sense_gap_pct = 0;
     stall_cycles  = 0;
-    for (int i = 0; i < 6; i++) plan_q.push_back(make_sense(shapes[i%shapes.size()], 0));
+    for (int i = 0; i < 6; i++) plan_q.push_back(make_sense(shapes[i%shapes.size()], FAULT_NONE));
+    for (int i = 0; i < 6; i++) plan_group(0, 1'b0);
     wait_drained("full rate");
     if (stall_cycles != 0) begin
       fail($sformatf("full rate: data channel stalled for %0d cycles", stall_cycles));
@@ -484,19 +782,33 @@ module grl_comb_tb;
     req_ready_pct = 80;
     data_gap_pct  = 20;
     col_ready_pct = 70;
-    plan(6, 30);
+    plan(6, 30, 50);
     repeat (300) @(posedge clk);
     apply_reset(4);
     plan(1, 0);
     in_reset = 1'b0;
     @(posedge clk);
-    plan(6, 30);
+    plan(6, 30, 50);
     wait_drained("after reset");
 
-    $display("senses %0d, columns %0d, done events %0d, error columns %0d, deepest queue %0d",
-             senses_taken, cols_checked, dones_checked, error_cols_seen, max_outstanding);
-    if (error_cols_seen == 0) begin
-      fail("no column carried the error flag");
+    $display(
+        "senses %0d, columns %0d (soft %0d), done events %0d, error columns %0d, deepest queue %0d",
+        senses_taken, cols_checked, soft_cols_checked, dones_checked, error_cols_seen,
+        max_outstanding);
+    $display("soft groups of 3: %0d, of 7: %0d, with errors: %0d, table writes inside a group: %0d",
+             soft_groups_checked[0], soft_groups_checked[1], soft_error_groups, group_writes);
+    $display("error beats %0d, tag faults %0d, early last %0d, missing last %0d",
+             faults_served[FAULT_ERROR_ONE], faults_served[FAULT_TAG],
+             faults_served[FAULT_LAST_EARLY], faults_served[FAULT_LAST_MISSING]);
+    if (error_cols_seen == 0) fail("no column carried the error flag");
+    if (soft_groups_checked[0] == 0 || soft_groups_checked[1] == 0) begin
+      fail("soft groups of both sizes were not checked");
+    end
+    if (soft_error_groups == 0) fail("no soft group ended with an error");
+    if (group_writes == 0) fail("no table write fell inside a group");
+    if (faults_served[FAULT_TAG] == 0 || faults_served[FAULT_LAST_EARLY] == 0
+        || faults_served[FAULT_LAST_MISSING] == 0) begin
+      fail("a channel fault kind was never served");
     end
     if (errors != 0) begin
       $display("FAIL test-comb: %0d errors", errors);
@@ -507,7 +819,7 @@ module grl_comb_tb;
   end
 
   initial begin
-    #(64'd10 * TIMEOUT_CYCLES * 4);
+    #(64'd10 * TIMEOUT_CYCLES * 8);
     $display("FAIL test-comb: global time-out");
     $fatal(1);
   end
