@@ -7,8 +7,8 @@ module grl_hif_bind;
     .jobs(jobs),
     .admit_pass(admit_pass),
     .admit_tag(admit_tag),
-    .cpl_accept(cpl_accept),
-    .cpl_accept_tag(seq_hif_cpl.tag),
+    .cpl_accept(job_cpl_accept),
+    .cpl_accept_tag(job_cpl.tag),
     .fail_valid(fail_valid),
     .release_valid(release_valid),
     .release_tag(release_tag),
@@ -30,7 +30,12 @@ module grl_hif_bind;
     .cq_mask(cq_mask),
     .cq_head(cq_head),
     .cq_tail(cq_tail),
+    .enc_col_valid(hif_enc_col_valid),
+    .enc_col_ready(enc_hif_col_ready),
     .offers({
+      hif_enc_job_valid,
+      hif_enc_col_valid,
+      hif_enc_out_ready,
       hif_seq_job_valid,
       hif_seq_cpl_ready,
       hif_disp_wr_cmd_ready,
@@ -61,6 +66,31 @@ module grl_hif_bind;
     .issue          (issue),
     .r_fire         (r_fire),
     .r_id           (m_axi_rid)
+  );
+
+  bind grl_hif_enc grl_hif_enc_sva u_enc_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .active     (active_q),
+    .abort_taken(abort_taken),
+    .abort_tag  (abort_tag),
+    .offer_load (offer_load),
+    .done_tag   (done_tag),
+    .ar_valid   (ar_valid),
+    .ar_ready   (ar_ready),
+    .ar_stop    (u_rd.stop),
+    .write_push (write_push),
+    .write_room (write_room),
+    .r_valid    (r_valid),
+    .r_hold     (r_hold),
+    .burst_valid(u_rd.burst_valid),
+    .burst_stop (u_rd.burst.stop),
+    .write_start(u_wr.start),
+    .write_tag  (u_wr.info.tag),
+    .out_valid  (enc_hif_out_valid),
+    .out        (enc_hif_out),
+    .b_valid    (b_valid),
+    .track_valid(u_wr.track_valid)
   );
 
   bind grl_hif_cpl grl_hif_cpl_sva u_cpl_sva (
@@ -100,6 +130,56 @@ module grl_hif_bind;
     .valid  (seq_hif_cpl_valid),
     .ready  (hif_seq_cpl_ready),
     .payload(seq_hif_cpl)
+  );
+
+  bind grl_hif grl_hs_sva #(
+    .WIDTH($bits(grl_pkg::enc_job_t))
+  ) u_enc_job_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (hif_enc_job_valid),
+    .ready  (enc_hif_job_ready),
+    .payload(hif_enc_job)
+  );
+
+  bind grl_hif grl_hs_sva #(
+    .WIDTH($bits(grl_pkg::enc_out_t))
+  ) u_enc_out_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (enc_hif_out_valid),
+    .ready  (hif_enc_out_ready),
+    .payload(enc_hif_out)
+  );
+
+  bind grl_hif grl_hs_sva #(
+    .WIDTH($bits(grl_pkg::cpl_req_t))
+  ) u_enc_cpl_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (enc_cpl_valid),
+    .ready  (enc_cpl_ready),
+    .payload(enc_cpl)
+  );
+
+  bind grl_hif grl_hs_sva #(
+    .WIDTH(grl_pkg::AXI_ADDR_W + grl_pkg::AXI_LEN_W)
+  ) u_enc_aw_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (enc_aw_valid),
+    .ready  (enc_aw_ready),
+    .payload({enc_aw_addr, enc_aw_len})
+  );
+
+  bind grl_hif grl_hs_sva #(
+    .WIDTH(grl_pkg::AXI_DATA_W + grl_pkg::AXI_STRB_W)
+  ) u_enc_w_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (enc_w_valid),
+    .ready  (enc_w_ready),
+    .payload({enc_w_data, enc_w_strb})
   );
 
   bind grl_hif grl_hs_sva #(

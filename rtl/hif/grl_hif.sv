@@ -2,8 +2,8 @@ module grl_hif
   import grl_pkg::*;
   import grl_hif_pkg::*;
 #(
-  parameter bit ENTERPRISE = 1'b0,
-  localparam int unsigned STREAMS = ENTERPRISE ? 2 : 1
+    parameter bit ENTERPRISE = 1'b0,
+    localparam int unsigned STREAMS = ENTERPRISE ? 2 : 1
 ) (
   input logic clk,
   input logic rst_n,
@@ -72,6 +72,9 @@ module grl_hif
   output logic                       hif_seq_cpl_ready,
   output page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
 
+  // llr tables to the combiners
+  output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+
   // payload writes
   input  logic     disp_hif_wr_cmd_valid,
   input  wr_cmd_t  disp_hif_wr_cmd,
@@ -82,6 +85,20 @@ module grl_hif
   output logic     hif_wr_done_valid,
   output wr_done_t hif_wr_done,
 
+  // encoder
+  output logic     hif_enc_job_valid,
+  output enc_job_t hif_enc_job,
+  input  logic     enc_hif_job_ready,
+  output logic     hif_enc_col_valid,
+  output enc_col_t hif_enc_col,
+  // the encoder takes every column of a job holding a set, the bound checker holds it to that
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic     enc_hif_col_ready,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic     enc_hif_out_valid,
+  input  enc_out_t enc_hif_out,
+  output logic     hif_enc_out_ready,
+
   // code table
   output logic                       hif_ct_reg_valid,
   output logic                       hif_ct_reg_write,
@@ -90,6 +107,15 @@ module grl_hif
   input  logic                       ct_hif_reg_ready,
   input  logic      [APB_DATA_W-1:0] ct_hif_reg_rdata,
   input  logic                       ct_hif_reg_error,
+
+  // statistics register bus
+  output logic                  hif_stats_reg_valid,
+  output logic                  hif_stats_reg_write,
+  output logic [APB_ADDR_W-1:0] hif_stats_reg_addr,
+  output logic [APB_DATA_W-1:0] hif_stats_reg_wdata,
+  input  logic                  stats_hif_reg_ready,
+  input  logic [APB_DATA_W-1:0] stats_hif_reg_rdata,
+  input  logic                  stats_hif_reg_error,
   output logic      [          15:0] hif_ct_sq_head,
   output logic      [          15:0] hif_ct_sq_tail,
   input  logic                       ct_hif_active_bank,
@@ -124,6 +150,8 @@ module grl_hif
   logic cpl_busy;
   logic wr_busy;
   logic axi_wr_busy;
+  logic axi_rd_busy;
+  logic enc_busy;
 
   // fetch and admission
   logic desc_valid;
@@ -138,11 +166,26 @@ module grl_hif
   logic fail_room;
   logic fail_valid;
   cpl_item_t fail_item;
+  logic enc_admit_valid;
+  enc_entry_t enc_admit_job;
+  logic enc_admit_room;
+
+  // job completions from the sequencer and the encode path
+  logic enc_cpl_valid;
+  cpl_req_t enc_cpl;
+  logic enc_cpl_ready;
+  logic job_cpl_valid;
+  cpl_req_t job_cpl;
+  logic job_cpl_ready;
+  logic job_cpl_accept;
+  logic grant_enc_cpl;
+  logic prefer_enc_cpl_q;
 
   // tags and abort
   logic abort_valid;
   logic [TAG_W-1:0] abort_tag;
   logic abort_ignored;
+  logic enc_abort_taken;
   logic cpl_accept;
   logic release_valid;
   logic [TAG_W-1:0] release_tag;
@@ -167,12 +210,37 @@ module grl_hif
   logic pay_aw_ready;
   logic pay_b_valid;
   logic [1:0] b_resp;
+  logic enc_aw_valid;
+  logic [AXI_ADDR_W-1:0] enc_aw_addr;
+  logic [AXI_LEN_W-1:0] enc_aw_len;
+  logic enc_aw_ready;
+  logic enc_w_valid;
+  logic [AXI_DATA_W-1:0] enc_w_data;
+  logic [AXI_STRB_W-1:0] enc_w_strb;
+  logic enc_w_ready;
+  logic enc_b_valid;
+
+  // read clients
+  logic [AXI_ID_W-1:0] fetch_ar_id;
+  logic [AXI_ADDR_W-1:0] fetch_ar_addr;
+  logic [AXI_LEN_W-1:0] fetch_ar_len;
+  logic fetch_ar_valid;
+  logic fetch_ar_ready;
+  logic fetch_r_ready;
+  logic fetch_r_valid;
+  logic enc_ar_valid;
+  logic [AXI_ADDR_W-1:0] enc_ar_addr;
+  logic [AXI_LEN_W-1:0] enc_ar_len;
+  logic enc_ar_ready;
+  logic enc_r_hold;
+  logic enc_r_valid;
 
   // protection bits carry no meaning for this register file
   logic unused_pprot;
   assign unused_pprot = ^apb_pprot;
 
-  assign status_busy  = fetch_busy || cpl_busy || wr_busy || axi_wr_busy || (jobs != '0);
+  assign status_busy = fetch_busy || cpl_busy || wr_busy || axi_wr_busy || axi_rd_busy || enc_busy
+      || (jobs != '0);
 
   grl_hif_regs #(
     .STREAMS(STREAMS)
@@ -195,6 +263,13 @@ module grl_hif
     .ct_hif_reg_ready (ct_hif_reg_ready),
     .ct_hif_reg_rdata (ct_hif_reg_rdata),
     .ct_hif_reg_error (ct_hif_reg_error),
+    .hif_stats_reg_valid(hif_stats_reg_valid),
+    .hif_stats_reg_write(hif_stats_reg_write),
+    .hif_stats_reg_addr (hif_stats_reg_addr),
+    .hif_stats_reg_wdata(hif_stats_reg_wdata),
+    .stats_hif_reg_ready(stats_hif_reg_ready),
+    .stats_hif_reg_rdata(stats_hif_reg_rdata),
+    .stats_hif_reg_error(stats_hif_reg_error),
     .status_busy      (status_busy),
     .status_jobs      (jobs),
     .sq_head          (sq_head),
@@ -217,6 +292,7 @@ module grl_hif
     .abort_valid      (abort_valid),
     .abort_tag        (abort_tag),
     .hif_seq_page_cfg (hif_seq_page_cfg),
+    .hif_comb_llr     (hif_comb_llr),
     .irq              (irq)
   );
 
@@ -231,17 +307,17 @@ module grl_hif
     .sq_clear       (sq_clear),
     .jobs           (jobs),
     .admit          (admit),
-    .m_axi_arid     (m_axi_arid),
-    .m_axi_araddr   (m_axi_araddr),
-    .m_axi_arlen    (m_axi_arlen),
-    .m_axi_arvalid  (m_axi_arvalid),
-    .m_axi_arready  (m_axi_arready),
+    .m_axi_arid     (fetch_ar_id),
+    .m_axi_araddr   (fetch_ar_addr),
+    .m_axi_arlen    (fetch_ar_len),
+    .m_axi_arvalid  (fetch_ar_valid),
+    .m_axi_arready  (fetch_ar_ready),
     .m_axi_rid      (m_axi_rid),
     .m_axi_rdata    (m_axi_rdata),
     .m_axi_rresp    (m_axi_rresp),
     .m_axi_rlast    (m_axi_rlast),
-    .m_axi_rvalid   (m_axi_rvalid),
-    .m_axi_rready   (m_axi_rready),
+    .m_axi_rvalid   (fetch_r_valid),
+    .m_axi_rready   (fetch_r_ready),
     .desc_valid     (desc_valid),
     .desc           (desc),
     .desc_ready     (desc_ready),
@@ -274,8 +350,11 @@ module grl_hif
     .hif_seq_job_valid     (hif_seq_job_valid),
     .hif_seq_job           (hif_seq_job),
     .seq_hif_job_ready     (seq_hif_job_ready),
+    .enc_admit_valid       (enc_admit_valid),
+    .enc_admit_job         (enc_admit_job),
+    .enc_admit_room        (enc_admit_room),
     .fail_room             (fail_room),
-    .seq_hif_cpl_valid     (seq_hif_cpl_valid),
+    .seq_hif_cpl_valid     (job_cpl_valid),
     .fail_valid            (fail_valid),
     .fail_item             (fail_item)
   );
@@ -299,6 +378,7 @@ module grl_hif
     .release_tag        (release_tag),
     .abort_valid        (abort_valid),
     .abort_tag          (abort_tag),
+    .enc_abort_taken    (enc_abort_taken),
     .abort_ignored      (abort_ignored),
     .hif_seq_abort_valid(hif_seq_abort_valid),
     .hif_seq_abort_tag  (hif_seq_abort_tag),
@@ -320,10 +400,10 @@ module grl_hif
     .cq_clear            (cq_clear),
     .cq_tail             (cq_tail),
     .cq_phase            (cq_phase),
-    .seq_hif_cpl_valid   (seq_hif_cpl_valid),
-    .seq_hif_cpl         (seq_hif_cpl),
-    .hif_seq_cpl_ready   (hif_seq_cpl_ready),
-    .cpl_accept          (cpl_accept),
+    .seq_hif_cpl_valid   (job_cpl_valid),
+    .seq_hif_cpl         (job_cpl),
+    .hif_seq_cpl_ready   (job_cpl_ready),
+    .cpl_accept          (job_cpl_accept),
     .fail_room           (fail_room),
     .fail_valid          (fail_valid),
     .fail_item           (fail_item),
@@ -378,6 +458,15 @@ module grl_hif
     .disp_hif_wr_beat      (disp_hif_wr_beat),
     .hif_disp_wr_beat_ready(hif_disp_wr_beat_ready),
     .pay_b_valid           (pay_b_valid),
+    .enc_aw_valid          (enc_aw_valid),
+    .enc_aw_addr           (enc_aw_addr),
+    .enc_aw_len            (enc_aw_len),
+    .enc_aw_ready          (enc_aw_ready),
+    .enc_w_valid           (enc_w_valid),
+    .enc_w_data            (enc_w_data),
+    .enc_w_strb            (enc_w_strb),
+    .enc_w_ready           (enc_w_ready),
+    .enc_b_valid           (enc_b_valid),
     .cpl_aw_valid          (cpl_aw_valid),
     .cpl_aw_addr           (cpl_aw_addr),
     .cpl_aw_ready          (cpl_aw_ready),
@@ -401,6 +490,93 @@ module grl_hif
     .m_axi_bresp           (m_axi_bresp),
     .m_axi_bvalid          (m_axi_bvalid),
     .m_axi_bready          (m_axi_bready)
+  );
+
+  // job completions: the sequencer and the encode path take turns
+  assign grant_enc_cpl = enc_cpl_valid && (prefer_enc_cpl_q || !seq_hif_cpl_valid);
+  assign job_cpl_valid = seq_hif_cpl_valid || enc_cpl_valid;
+  assign job_cpl = grant_enc_cpl ? enc_cpl : seq_hif_cpl;
+  assign hif_seq_cpl_ready = job_cpl_ready && !grant_enc_cpl;
+  assign enc_cpl_ready = job_cpl_ready && grant_enc_cpl;
+  assign cpl_accept = seq_hif_cpl_valid && hif_seq_cpl_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_enc_cpl_q <= 1'b0;
+    end else if (job_cpl_accept) begin
+      prefer_enc_cpl_q <= !grant_enc_cpl;
+    end
+  end
+
+  grl_hif_enc u_enc (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .admit_valid      (enc_admit_valid),
+    .admit_job        (enc_admit_job),
+    .admit_room       (enc_admit_room),
+    .abort_valid      (abort_valid),
+    .abort_tag        (abort_tag),
+    .abort_taken      (enc_abort_taken),
+    .hif_enc_job_valid(hif_enc_job_valid),
+    .hif_enc_job      (hif_enc_job),
+    .enc_hif_job_ready(enc_hif_job_ready),
+    .hif_enc_col_valid(hif_enc_col_valid),
+    .hif_enc_col      (hif_enc_col),
+    .enc_hif_out_valid(enc_hif_out_valid),
+    .enc_hif_out      (enc_hif_out),
+    .hif_enc_out_ready(hif_enc_out_ready),
+    .ar_valid         (enc_ar_valid),
+    .ar_addr          (enc_ar_addr),
+    .ar_len           (enc_ar_len),
+    .ar_ready         (enc_ar_ready),
+    .r_valid          (enc_r_valid),
+    .r_data           (m_axi_rdata),
+    .r_resp           (m_axi_rresp),
+    .r_last           (m_axi_rlast),
+    .r_hold           (enc_r_hold),
+    .aw_valid         (enc_aw_valid),
+    .aw_addr          (enc_aw_addr),
+    .aw_len           (enc_aw_len),
+    .aw_ready         (enc_aw_ready),
+    .w_valid          (enc_w_valid),
+    .w_data           (enc_w_data),
+    .w_strb           (enc_w_strb),
+    .w_ready          (enc_w_ready),
+    .w_port_fire      (m_axi_wvalid && m_axi_wready),
+    .b_valid          (enc_b_valid),
+    .b_resp           (b_resp),
+    .cpl_valid        (enc_cpl_valid),
+    .cpl              (enc_cpl),
+    .cpl_ready        (enc_cpl_ready),
+    .busy             (enc_busy)
+  );
+
+  grl_hif_axi_rd u_axi_rd (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .fetch_ar_id   (fetch_ar_id),
+    .fetch_ar_addr (fetch_ar_addr),
+    .fetch_ar_len  (fetch_ar_len),
+    .fetch_ar_valid(fetch_ar_valid),
+    .fetch_ar_ready(fetch_ar_ready),
+    .fetch_r_ready (fetch_r_ready),
+    .fetch_r_valid (fetch_r_valid),
+    .enc_ar_addr   (enc_ar_addr),
+    .enc_ar_len    (enc_ar_len),
+    .enc_ar_valid  (enc_ar_valid),
+    .enc_ar_ready  (enc_ar_ready),
+    .enc_r_hold    (enc_r_hold),
+    .enc_r_valid   (enc_r_valid),
+    .busy          (axi_rd_busy),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_rlast   (m_axi_rlast),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready)
   );
 
   // fixed burst attributes

@@ -39,7 +39,12 @@ module grl_hif_admit
   output seq_job_t hif_seq_job,
   input  logic     seq_hif_job_ready,
 
-  // immediate completions, after sequencer completions of the same cycle
+  // encode jobs
+  output logic       enc_admit_valid,
+  output enc_entry_t enc_admit_job,
+  input  logic       enc_admit_room,
+
+  // immediate completions, after job completions of the same cycle
   input  logic      fail_room,
   input  logic      seq_hif_cpl_valid,
   output logic      fail_valid,
@@ -53,6 +58,7 @@ module grl_hif_admit
   logic [RING_IDX_W-1:0] sq_head_q;
 
   logic tag_in_use;
+  logic is_encode;
   logic invalid;
   logic bad_code;
   logic pass;
@@ -60,10 +66,12 @@ module grl_hif_admit
   logic load_s1;
   status_e fail_status;
 
-  // checks in the order of the specification
+  // checks in the order of the specification; an encode job has no stream, retries or budget
   assign tag_in_use = tag_busy[desc_s1.tag];
-  assign invalid = (desc_s1.opcode != OP_READ) || (32'(desc_s1.stream) >= STREAMS)
-      || (desc_s1.retries > RETRY_W'(RETRY_MAX)) || (desc_s1.budget == '0)
+  assign is_encode = (desc_s1.opcode == OP_ENCODE);
+  assign invalid = ((desc_s1.opcode != OP_READ) && !is_encode)
+      || (!is_encode && ((32'(desc_s1.stream) >= STREAMS)
+      || (desc_s1.retries > RETRY_W'(RETRY_MAX)) || (desc_s1.budget == '0)))
       || (desc_s1.buf_addr[4:0] != '0);
   assign bad_code = !ct_hif_rec.valid;
   assign pass = !tag_in_use && !invalid && !bad_code;
@@ -79,7 +87,8 @@ module grl_hif_admit
   end
 
   assign job_slot_free = !job_valid_s2 || seq_hif_job_ready;
-  assign admit = desc_valid_s1 && (pass ? job_slot_free : (fail_room && !seq_hif_cpl_valid));
+  assign admit = desc_valid_s1
+      && (pass ? (is_encode ? enc_admit_room : job_slot_free) : (fail_room && !seq_hif_cpl_valid));
   assign admit_pass = admit && pass;
   assign load_s1 = !desc_valid_s1 || admit;
   assign desc_ready = load_s1;
@@ -115,12 +124,12 @@ module grl_hif_admit
     if (!rst_n) begin
       job_valid_s2 <= 1'b0;
     end else if (job_slot_free) begin
-      job_valid_s2 <= admit_pass;
+      job_valid_s2 <= admit_pass && !is_encode;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (admit_pass) begin
+    if (admit_pass && !is_encode) begin
       job_s2.tag <= desc_s1.tag;
       job_s2.code <= hif_ct_rec_ref;
       job_s2.stream <= desc_s1.stream;
@@ -149,6 +158,15 @@ module grl_hif_admit
   end
 
   assign fail_valid = admit && !pass;
+
+  assign enc_admit_valid = admit_pass && is_encode;
+  assign enc_admit_job.tag = desc_s1.tag;
+  assign enc_admit_job.code = hif_ct_rec_ref;
+  assign enc_admit_job.geom.z512 = ct_hif_rec.z512;
+  assign enc_admit_job.geom.n_cols = ct_hif_rec.n_cols;
+  assign enc_admit_job.geom.m_rows = ct_hif_rec.m_rows;
+  assign enc_admit_job.geom.shorten = ct_hif_rec.shorten;
+  assign enc_admit_job.buf_base = desc_s1.buf_addr[AXI_ADDR_W-1:5];
 
   assign hif_ct_rec_ref.bank = ct_hif_active_bank;
   assign hif_ct_rec_ref.code = desc_s1.code;

@@ -18,6 +18,17 @@ module grl_hif_axi_wr
   output logic                      hif_disp_wr_beat_ready,
   output logic                      pay_b_valid,
 
+  // crc and parity bursts of encode jobs
+  input  logic                  enc_aw_valid,
+  input  logic [AXI_ADDR_W-1:0] enc_aw_addr,
+  input  logic [ AXI_LEN_W-1:0] enc_aw_len,
+  output logic                  enc_aw_ready,
+  input  logic                  enc_w_valid,
+  input  logic [AXI_DATA_W-1:0] enc_w_data,
+  input  logic [AXI_STRB_W-1:0] enc_w_strb,
+  output logic                  enc_w_ready,
+  output logic                  enc_b_valid,
+
   // completion entries
   input  logic                  cpl_aw_valid,
   input  logic [AXI_ADDR_W-1:0] cpl_aw_addr,
@@ -51,7 +62,7 @@ module grl_hif_axi_wr
 
   logic run_q;
   logic [OUT_CNT_W-1:0] writes_q;
-  logic prefer_cpl_q;
+  wr_src_e last_src_q;
   logic awvalid_q;
   logic [AXI_ID_W-1:0] awid_q;
   logic [AXI_ADDR_W-1:0] awaddr_q;
@@ -59,6 +70,7 @@ module grl_hif_axi_wr
   wr_src_e aw_src_q;
   logic wvalid_q;
   logic [AXI_DATA_W-1:0] wdata_q;
+  logic [AXI_STRB_W-1:0] wstrb_q;
   logic wlast_q;
   logic [AXI_LEN_W-1:0] beat_q;
 
@@ -66,6 +78,8 @@ module grl_hif_axi_wr
   logic aw_open;
   logic grant_cpl;
   logic grant_pay;
+  logic grant_enc;
+  logic grant_any;
   logic aw_fire;
   logic b_fire;
   w_token_t token_push;
@@ -79,15 +93,44 @@ module grl_hif_axi_wr
   logic w_slot;
   logic pay_beat;
   logic cpl_beat;
+  logic enc_beat;
+  logic data_beat;
   logic burst_end;
 
-  // address arbitration, round robin between the two clients
+  // address arbitration, round robin over payload, completion and encode in that order
   assign aw_slot = !awvalid_q || m_axi_awready;
   assign aw_open = run_q && aw_slot && (writes_q != OUT_CNT_W'(AXI_OUTSTANDING));
-  assign grant_cpl = aw_open && cpl_aw_valid && (prefer_cpl_q || !pay_aw_valid);
-  assign grant_pay = aw_open && pay_aw_valid && !grant_cpl;
+
+  always_comb begin
+    grant_pay = 1'b0;
+    grant_cpl = 1'b0;
+    grant_enc = 1'b0;
+    unique case (last_src_q)
+      WR_SRC_PAYLOAD: begin
+        grant_cpl = cpl_aw_valid;
+        grant_enc = enc_aw_valid && !cpl_aw_valid;
+        grant_pay = pay_aw_valid && !cpl_aw_valid && !enc_aw_valid;
+      end
+      WR_SRC_CPL: begin
+        grant_enc = enc_aw_valid;
+        grant_pay = pay_aw_valid && !enc_aw_valid;
+        grant_cpl = cpl_aw_valid && !enc_aw_valid && !pay_aw_valid;
+      end
+      default: begin
+        grant_pay = pay_aw_valid;
+        grant_cpl = cpl_aw_valid && !pay_aw_valid;
+        grant_enc = enc_aw_valid && !pay_aw_valid && !cpl_aw_valid;
+      end
+    endcase
+    grant_pay = grant_pay && aw_open;
+    grant_cpl = grant_cpl && aw_open;
+    grant_enc = grant_enc && aw_open;
+  end
+
+  assign grant_any = grant_pay || grant_cpl || grant_enc;
   assign cpl_aw_ready = grant_cpl;
   assign pay_aw_ready = grant_pay;
+  assign enc_aw_ready = grant_enc;
   assign aw_fire = awvalid_q && m_axi_awready;
   assign b_fire = m_axi_bvalid && run_q;
 
@@ -95,13 +138,11 @@ module grl_hif_axi_wr
     if (!rst_n) begin
       run_q <= 1'b0;
       writes_q <= '0;
-      prefer_cpl_q <= 1'b0;
       awvalid_q <= 1'b0;
     end else begin
       run_q <= 1'b1;
-      writes_q <= writes_q + OUT_CNT_W'(grant_cpl || grant_pay) - OUT_CNT_W'(b_fire);
-      if (grant_cpl || grant_pay) begin
-        prefer_cpl_q <= grant_pay;
+      writes_q <= writes_q + OUT_CNT_W'(grant_any) - OUT_CNT_W'(b_fire);
+      if (grant_any) begin
         awvalid_q <= 1'b1;
       end else if (m_axi_awready) begin
         awvalid_q <= 1'b0;
@@ -120,6 +161,23 @@ module grl_hif_axi_wr
       awaddr_q <= pay_aw_addr;
       awlen_q  <= pay_aw_len;
       aw_src_q <= WR_SRC_PAYLOAD;
+    end else if (grant_enc) begin
+      awid_q   <= AXI_ID_ENC_CODEWORD;
+      awaddr_q <= enc_aw_addr;
+      awlen_q  <= enc_aw_len;
+      aw_src_q <= WR_SRC_ENC;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_src_q <= WR_SRC_ENC;
+    end else if (grant_pay) begin
+      last_src_q <= WR_SRC_PAYLOAD;
+    end else if (grant_cpl) begin
+      last_src_q <= WR_SRC_CPL;
+    end else if (grant_enc) begin
+      last_src_q <= WR_SRC_ENC;
     end
   end
 
@@ -145,21 +203,24 @@ module grl_hif_axi_wr
   assign w_slot = !wvalid_q || m_axi_wready;
   assign hif_disp_wr_beat_ready = w_slot && token_valid && (token_head.src == WR_SRC_PAYLOAD);
   assign cpl_w_ready = w_slot && token_valid && (token_head.src == WR_SRC_CPL);
+  assign enc_w_ready = w_slot && token_valid && (token_head.src == WR_SRC_ENC);
   assign pay_beat = disp_hif_wr_beat_valid && hif_disp_wr_beat_ready;
   assign cpl_beat = cpl_w_valid && cpl_w_ready;
-  assign burst_end = cpl_beat || (pay_beat && (beat_q == token_head.len));
+  assign enc_beat = enc_w_valid && enc_w_ready;
+  assign data_beat = pay_beat || enc_beat;
+  assign burst_end = cpl_beat || (data_beat && (beat_q == token_head.len));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wvalid_q <= 1'b0;
       beat_q   <= '0;
     end else begin
-      if (pay_beat || cpl_beat) begin
+      if (data_beat || cpl_beat) begin
         wvalid_q <= 1'b1;
       end else if (m_axi_wready) begin
         wvalid_q <= 1'b0;
       end
-      if (pay_beat) begin
+      if (data_beat) begin
         beat_q <= burst_end ? '0 : beat_q + 1'b1;
       end
     end
@@ -168,9 +229,15 @@ module grl_hif_axi_wr
   always_ff @(posedge clk) begin
     if (pay_beat) begin
       wdata_q <= disp_hif_wr_beat.data;
+      wstrb_q <= '1;
+      wlast_q <= burst_end;
+    end else if (enc_beat) begin
+      wdata_q <= enc_w_data;
+      wstrb_q <= enc_w_strb;
       wlast_q <= burst_end;
     end else if (cpl_beat) begin
       wdata_q <= cpl_w_data;
+      wstrb_q <= '1;
       wlast_q <= 1'b1;
     end
   end
@@ -178,6 +245,7 @@ module grl_hif_axi_wr
   // responses: bready is held high, each client takes one response per cycle
   assign pay_b_valid = b_fire && (m_axi_bid == AXI_ID_DEC_PAYLOAD);
   assign cpl_b_valid = b_fire && (m_axi_bid == AXI_ID_COMPLETION);
+  assign enc_b_valid = b_fire && (m_axi_bid == AXI_ID_ENC_CODEWORD);
   assign b_resp = m_axi_bresp;
   assign busy = (writes_q != '0) || awvalid_q || wvalid_q;
 
@@ -186,7 +254,7 @@ module grl_hif_axi_wr
   assign m_axi_awlen = awlen_q;
   assign m_axi_awvalid = awvalid_q;
   assign m_axi_wdata = wdata_q;
-  assign m_axi_wstrb = '1;
+  assign m_axi_wstrb = wstrb_q;
   assign m_axi_wlast = wlast_q;
   assign m_axi_wvalid = wvalid_q;
   assign m_axi_bready = run_q;

@@ -57,9 +57,10 @@ package grl_hif_pkg;
     logic cmd_last;
   } wr_track_t;
 
-  typedef enum logic {
-    WR_SRC_PAYLOAD = 1'b0,
-    WR_SRC_CPL     = 1'b1
+  typedef enum logic [1:0] {
+    WR_SRC_PAYLOAD = 2'd0,
+    WR_SRC_CPL     = 2'd1,
+    WR_SRC_ENC     = 2'd2
   } wr_src_e;
 
   // write data order, one token per issued burst
@@ -67,6 +68,35 @@ package grl_hif_pkg;
     wr_src_e src;
     logic [AXI_LEN_W-1:0] len;
   } w_token_t;
+
+  // encode job from admission, and the figures its reads and writes need
+  localparam int unsigned ENC_QUEUE_DEPTH = 4;
+  localparam int unsigned ENC_BEAT_W = OUT_BEAT_W;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    code_ref_t code;
+    geom_t geom;
+    logic [BASE_W-1:0] buf_base;
+  } enc_entry_t;
+
+  // one read burst of an encode job, or the end of a job stopped before its last burst
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic z512;
+    logic upper_only;
+    logic [COL_W-1:0] first_col;
+    logic last;
+    logic stop;
+  } enc_burst_t;
+
+  // the crc and parity write of an encode job
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic z512;
+    logic [BASE_W-1:0] base;
+    logic [ENC_BEAT_W-1:0] beats;
+  } enc_write_t;
 
   // the source and bank of an item stay inside the block
   /* verilator lint_off UNUSEDSIGNAL */

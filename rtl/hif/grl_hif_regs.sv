@@ -27,6 +27,15 @@ module grl_hif_regs
   input  logic [APB_DATA_W-1:0] ct_hif_reg_rdata,
   input  logic                  ct_hif_reg_error,
 
+  // statistics register bus
+  output logic                  hif_stats_reg_valid,
+  output logic                  hif_stats_reg_write,
+  output logic [APB_ADDR_W-1:0] hif_stats_reg_addr,
+  output logic [APB_DATA_W-1:0] hif_stats_reg_wdata,
+  input  logic                  stats_hif_reg_ready,
+  input  logic [APB_DATA_W-1:0] stats_hif_reg_rdata,
+  input  logic                  stats_hif_reg_error,
+
   // state from the rest of the unit
   input logic                  status_busy,
   input logic [    JOBS_W-1:0] status_jobs,
@@ -53,7 +62,8 @@ module grl_hif_regs
   output logic [     TAG_W-1:0] abort_tag,
 
   output page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
-  output logic                       irq
+  output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+  output logic irq
 );
 
   // register offsets
@@ -76,11 +86,21 @@ module grl_hif_regs
   localparam logic [APB_ADDR_W-1:0] REG_ABORT_IGNORED = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_CT_FIRST = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_CT_LAST = 12'h08C;
+  // statistics window 0x400 to 0x7ff
+  localparam int unsigned STATS_WINDOW_W = 10;
+  localparam logic [APB_ADDR_W-STATS_WINDOW_W-1:0] STATS_WINDOW = 2'b01;
   localparam logic [3:0] PAGE_CFG_PAGE = 4'h1;
   localparam logic [3:0] PAGE_CFG_SOFT = 4'd9;
   localparam int unsigned RING_ORDER_W = 4;
   localparam logic [RING_ORDER_W-1:0] RING_ORDER_MAX = 4'd12;
   localparam int unsigned INT_W = 2;
+  localparam logic [3:0] LLR_PAGE = 4'h2;
+  localparam logic [LLR_W-1:0] LLR_REFUSED = 5'b10000;
+  localparam int unsigned LLR_WORD_ENTRIES = 4;
+  localparam int unsigned LLR_ENTRY_STRIDE = 8;
+  // the client build keeps one table per page type and sense count, seen by every wordline group
+  localparam int unsigned WL_TABLES = (STREAMS > 1) ? WL_GROUPS : 1;
+  localparam int unsigned WL_TABLE_W = (WL_TABLES > 1) ? $clog2(WL_TABLES) : 1;
 
   typedef enum logic [1:0] {
     APB_IDLE,
@@ -94,6 +114,10 @@ module grl_hif_regs
   logic [APB_DATA_W-1:0] apb_prdata_q;
 
   logic ct_valid_q;
+  logic ext_stats_q;
+  logic ext_ready;
+  logic ext_error;
+  logic [APB_DATA_W-1:0] ext_rdata;
   logic ct_write_q;
   logic [APB_ADDR_W-1:0] ct_addr_q;
   logic [APB_DATA_W-1:0] ct_wdata_q;
@@ -115,14 +139,23 @@ module grl_hif_regs
   logic abort_valid_q;
   logic [TAG_W-1:0] abort_tag_q;
   page_cfg_t [PAGE_TYPES-1:0] page_cfg_q;
+  llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_TABLES-1:0] llr_q;
 
   // access decode
   logic access_start;
   logic is_ct;
+  logic is_stats;
   logic full_strobes;
   logic is_page_cfg;
   logic [PAGE_TYPE_W-1:0] cfg_page;
   logic [3:0] cfg_index;
+  logic is_llr;
+  logic [PAGE_TYPE_W-1:0] llr_page;
+  logic llr_set;
+  logic [WL_GROUP_W-1:0] llr_group;
+  logic [WL_TABLE_W-1:0] llr_table;
+  logic llr_word;
+  logic llr_value_refused;
   logic mapped;
   logic read_only;
   logic refused;
@@ -135,9 +168,30 @@ module grl_hif_regs
   assign access_start = (apb_state_q == APB_IDLE) && apb_psel && apb_penable;
   assign full_strobes = (apb_pstrb == 4'hF);
   assign is_ct = (apb_paddr >= REG_CT_FIRST) && (apb_paddr <= REG_CT_LAST) && (apb_paddr[1:0] == 2'b00);
+  assign is_stats = (apb_paddr[APB_ADDR_W-1:STATS_WINDOW_W] == STATS_WINDOW) && (apb_paddr[1:0] == 2'b00);
+
+  // code table and statistics answer on their own buses
+  assign ext_ready = ext_stats_q ? stats_hif_reg_ready : ct_hif_reg_ready;
+  assign ext_error = ext_stats_q ? stats_hif_reg_error : ct_hif_reg_error;
+  assign ext_rdata = ext_stats_q ? stats_hif_reg_rdata : ct_hif_reg_rdata;
   assign is_page_cfg = (apb_paddr[11:8] == PAGE_CFG_PAGE);
   assign cfg_page = apb_paddr[7:6];
   assign cfg_index = apb_paddr[5:2];
+  assign is_llr = (apb_paddr[11:8] == LLR_PAGE);
+  assign llr_page = apb_paddr[7:6];
+  assign llr_set = apb_paddr[5];
+  assign llr_group = apb_paddr[4:3];
+  assign llr_table = WL_TABLE_W'(llr_group);
+  assign llr_word = apb_paddr[2];
+
+  always_comb begin
+    llr_value_refused = 1'b0;
+    for (int unsigned entry = 0; entry < LLR_WORD_ENTRIES; entry++) begin
+      if (apb_pwdata[LLR_ENTRY_STRIDE*entry+:LLR_W] == LLR_REFUSED) begin
+        llr_value_refused = 1'b1;
+      end
+    end
+  end
   assign config_locked = ctrl_enable_q || status_busy;
   assign order_ok = (apb_pwdata[APB_DATA_W-1:RING_ORDER_W] == '0) && (apb_pwdata[RING_ORDER_W-1:0] != '0)
       && (apb_pwdata[RING_ORDER_W-1:0] <= RING_ORDER_MAX);
@@ -166,6 +220,16 @@ module grl_hif_regs
       end else begin
         mapped = 1'b0;
       end
+    end else if (is_llr) begin
+      if ((WL_TABLES > 1) || (llr_group == '0)) begin
+        refused = llr_value_refused;
+        for (int unsigned entry = 0; entry < LLR_WORD_ENTRIES; entry++) begin
+          read_value[LLR_ENTRY_STRIDE*entry+:LLR_W] =
+              llr_q[llr_page][llr_set][llr_table][LLR_WORD_ENTRIES*llr_word+entry];
+        end
+      end else begin
+        mapped = 1'b0;
+      end
     end else begin
       unique case (apb_paddr)
         REG_ID: begin
@@ -173,6 +237,7 @@ module grl_hif_regs
           read_value[31:16] = ID_MAGIC;
           read_value[15:8] = VERSION;
           read_value[5:4] = 2'(STREAMS);
+          read_value[3:1] = 3'(STREAMS);
           read_value[0] = (STREAMS > 1);
         end
         REG_CTRL: read_value[0] = ctrl_enable_q;
@@ -237,7 +302,7 @@ module grl_hif_regs
   end
 
   assign access_error = !mapped || (apb_pwrite && (!full_strobes || read_only || refused));
-  assign write_ok = access_start && !is_ct && apb_pwrite && !access_error;
+  assign write_ok = access_start && !is_ct && !is_stats && apb_pwrite && !access_error;
 
   // apb sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -250,22 +315,22 @@ module grl_hif_regs
       unique case (apb_state_q)
         APB_IDLE: begin
           if (access_start) begin
-            if (is_ct && !(apb_pwrite && !full_strobes)) begin
+            if ((is_ct || is_stats) && !(apb_pwrite && !full_strobes)) begin
               apb_state_q <= APB_CT;
               ct_valid_q  <= 1'b1;
             end else begin
               apb_state_q   <= APB_DONE;
               apb_pready_q  <= 1'b1;
-              apb_pslverr_q <= is_ct || access_error;
+              apb_pslverr_q <= is_ct || is_stats || access_error;
             end
           end
         end
         APB_CT: begin
-          if (ct_hif_reg_ready) begin
+          if (ext_ready) begin
             apb_state_q <= APB_DONE;
             ct_valid_q <= 1'b0;
             apb_pready_q <= 1'b1;
-            apb_pslverr_q <= ct_hif_reg_error;
+            apb_pslverr_q <= ext_error;
           end
         end
         default: begin
@@ -280,12 +345,13 @@ module grl_hif_regs
   // read data and the code table request are qualified by pready and ct_valid_q
   always_ff @(posedge clk) begin
     if (access_start) begin
-      apb_prdata_q <= (apb_pwrite || access_error || is_ct) ? '0 : read_value;
+      apb_prdata_q <= (apb_pwrite || access_error || is_ct || is_stats) ? '0 : read_value;
+      ext_stats_q <= is_stats;
       ct_write_q <= apb_pwrite;
       ct_addr_q <= apb_paddr;
       ct_wdata_q <= apb_pwdata;
-    end else if ((apb_state_q == APB_CT) && ct_hif_reg_ready) begin
-      apb_prdata_q <= ct_write_q ? '0 : ct_hif_reg_rdata;
+    end else if ((apb_state_q == APB_CT) && ext_ready) begin
+      apb_prdata_q <= ct_write_q ? '0 : ext_rdata;
     end
   end
 
@@ -377,11 +443,35 @@ module grl_hif_regs
     end
   end
 
+  // llr tables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_q <= '0;
+    end else if (write_ok && is_llr) begin
+      for (int unsigned entry = 0; entry < LLR_WORD_ENTRIES; entry++) begin
+        llr_q[llr_page][llr_set][llr_table][LLR_WORD_ENTRIES*llr_word+entry] <=
+            apb_pwdata[LLR_ENTRY_STRIDE*entry+:LLR_W];
+      end
+    end
+  end
+
+  for (genvar page = 0; page < PAGE_TYPES; page++) begin : g_llr_page
+    for (genvar set = 0; set < LLR_SENSE_SETS; set++) begin : g_llr_set
+      for (genvar group = 0; group < WL_GROUPS; group++) begin : g_llr_group
+        assign hif_comb_llr[page][set][group] = llr_q[page][set][group%WL_TABLES];
+      end
+    end
+  end
+
   assign apb_prdata = apb_prdata_q;
   assign apb_pready = apb_pready_q;
   assign apb_pslverr = apb_pslverr_q;
 
-  assign hif_ct_reg_valid = ct_valid_q;
+  assign hif_ct_reg_valid = ct_valid_q && !ext_stats_q;
+  assign hif_stats_reg_valid = ct_valid_q && ext_stats_q;
+  assign hif_stats_reg_write = ct_write_q;
+  assign hif_stats_reg_addr = ct_addr_q;
+  assign hif_stats_reg_wdata = ct_wdata_q;
   assign hif_ct_reg_write = ct_write_q;
   assign hif_ct_reg_addr = ct_addr_q;
   assign hif_ct_reg_wdata = ct_wdata_q;

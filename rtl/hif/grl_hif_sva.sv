@@ -32,7 +32,9 @@ module grl_hif_sva
   input logic [RING_IDX_W-1:0] cq_mask,
   input logic [RING_IDX_W-1:0] cq_head,
   input logic [RING_IDX_W-1:0] cq_tail,
-  input logic [          15:0] offers
+  input logic                  enc_col_valid,
+  input logic                  enc_col_ready,
+  input logic [          18:0] offers
 );
 
   localparam int unsigned CMD_W = 8;
@@ -111,6 +113,10 @@ module grl_hif_sva
   cq_pointers_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cq_head & ~cq_mask) == '0 && (cq_tail & ~cq_mask) == '0);
+
+  // a job's columns only go to an encoder set that takes them at once
+  encode_column_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_col_valid |-> enc_col_ready);
 
   job_handshake_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_valid, job_ready}));

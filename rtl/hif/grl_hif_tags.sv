@@ -28,6 +28,7 @@ module grl_hif_tags
   // abort
   input  logic             abort_valid,
   input  logic [TAG_W-1:0] abort_tag,
+  input  logic             enc_abort_taken,
   output logic             abort_ignored,
   output logic             hif_seq_abort_valid,
   output logic [TAG_W-1:0] hif_seq_abort_tag,
@@ -88,7 +89,8 @@ module grl_hif_tags
   // an offered completion can't be withdrawn, so an abort reaching the sequencer then is
   // dropped here and counted; apb never decides two aborts in adjacent cycles
   assign abort_blocked = abort_valid_q && cpl_offer && (cpl_accept_tag == abort_tag_q);
-  assign abort_ignored = (abort_valid && !abort_forward && !abort_offered) || abort_blocked;
+  assign abort_ignored = (abort_valid && !abort_forward && !abort_offered && !enc_abort_taken)
+      || abort_blocked;
   assign held_send = held_ready_q && !abort_forward;
 
   always_ff @(posedge clk or negedge rst_n) begin

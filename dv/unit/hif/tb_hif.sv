@@ -101,6 +101,17 @@ module tb_hif;
   logic hif_wr_done_valid;
   wr_done_t hif_wr_done;
 
+  // no encode job is admitted here, so the encoder side stays idle
+  logic hif_enc_job_valid;
+  enc_job_t hif_enc_job;
+  logic enc_hif_job_ready = 1'b0;
+  logic hif_enc_col_valid;
+  enc_col_t hif_enc_col;
+  logic enc_hif_col_ready = 1'b1;
+  logic enc_hif_out_valid = 1'b0;
+  enc_out_t enc_hif_out = '0;
+  logic hif_enc_out_ready;
+
   logic hif_ct_reg_valid;
   logic hif_ct_reg_write;
   logic [APB_ADDR_W-1:0] hif_ct_reg_addr;
@@ -108,6 +119,13 @@ module tb_hif;
   logic ct_hif_reg_ready = 1'b0;
   logic [APB_DATA_W-1:0] ct_hif_reg_rdata = '0;
   logic ct_hif_reg_error = 1'b0;
+  logic hif_stats_reg_valid;
+  logic hif_stats_reg_write;
+  logic [APB_ADDR_W-1:0] hif_stats_reg_addr;
+  logic [APB_DATA_W-1:0] hif_stats_reg_wdata;
+  logic stats_hif_reg_ready = 1'b0;
+  logic [APB_DATA_W-1:0] stats_hif_reg_rdata = '0;
+  logic stats_hif_reg_error = 1'b0;
   logic [15:0] hif_ct_sq_head;
   logic [15:0] hif_ct_sq_tail;
   logic ct_hif_active_bank;
@@ -188,6 +206,15 @@ module tb_hif;
     .hif_disp_wr_beat_ready(hif_disp_wr_beat_ready),
     .hif_wr_done_valid     (hif_wr_done_valid),
     .hif_wr_done           (hif_wr_done),
+    .hif_enc_job_valid     (hif_enc_job_valid),
+    .hif_enc_job           (hif_enc_job),
+    .enc_hif_job_ready     (enc_hif_job_ready),
+    .hif_enc_col_valid     (hif_enc_col_valid),
+    .hif_enc_col           (hif_enc_col),
+    .enc_hif_col_ready     (enc_hif_col_ready),
+    .enc_hif_out_valid     (enc_hif_out_valid),
+    .enc_hif_out           (enc_hif_out),
+    .hif_enc_out_ready     (hif_enc_out_ready),
     .hif_ct_reg_valid      (hif_ct_reg_valid),
     .hif_ct_reg_write      (hif_ct_reg_write),
     .hif_ct_reg_addr       (hif_ct_reg_addr),
@@ -195,6 +222,13 @@ module tb_hif;
     .ct_hif_reg_ready      (ct_hif_reg_ready),
     .ct_hif_reg_rdata      (ct_hif_reg_rdata),
     .ct_hif_reg_error      (ct_hif_reg_error),
+    .hif_stats_reg_valid   (hif_stats_reg_valid),
+    .hif_stats_reg_write   (hif_stats_reg_write),
+    .hif_stats_reg_addr    (hif_stats_reg_addr),
+    .hif_stats_reg_wdata   (hif_stats_reg_wdata),
+    .stats_hif_reg_ready   (stats_hif_reg_ready),
+    .stats_hif_reg_rdata   (stats_hif_reg_rdata),
+    .stats_hif_reg_error   (stats_hif_reg_error),
     .hif_ct_sq_head        (hif_ct_sq_head),
     .hif_ct_sq_tail        (hif_ct_sq_tail),
     .ct_hif_active_bank    (ct_hif_active_bank),
@@ -411,6 +445,17 @@ module tb_hif;
   assign ct_hif_active_bank = bank_of_idx[hif_ct_sq_head[11:0]];
   assign ct_hif_rec = rec_tab[hif_ct_rec_ref.bank][hif_ct_rec_ref.code];
 
+  // statistics window stand-in: reads answer with their address, writes and 0x7f0 are refused
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_hif_reg_ready <= 1'b0;
+    end else begin
+      stats_hif_reg_ready <= hif_stats_reg_valid && !stats_hif_reg_ready;
+      stats_hif_reg_rdata <= 32'h5A00_0000 | 32'(hif_stats_reg_addr);
+      stats_hif_reg_error <= hif_stats_reg_write || hif_stats_reg_addr == 12'h7F0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ct_hif_reg_ready <= 1'b0;
@@ -467,7 +512,9 @@ module tb_hif;
   function automatic status_e model_check(desc_t desc, logic bank, output bit pass);
     pass = 1'b0;
     if (fw_busy[desc.tag]) return ST_TAG_IN_USE;
-    if (desc.opcode != OP_READ || int'(desc.stream) >= STREAMS || desc.retries > 8
+    if (desc.opcode == OP_ENCODE) begin
+      if (desc.buf_addr[4:0] != 0) return ST_INVALID_DESC;
+    end else if (desc.opcode != OP_READ || int'(desc.stream) >= STREAMS || desc.retries > 8
         || desc.budget == 0 || desc.buf_addr[4:0] != 0) begin
       return ST_INVALID_DESC;
     end

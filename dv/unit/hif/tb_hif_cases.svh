@@ -91,7 +91,13 @@ function automatic desc_t kind_desc(int unsigned tag, int unsigned kind, output 
   desc = make_desc(tag, buf_for(tag));
   bank = 1'($urandom);
   unique case (kind)
-    1: desc.opcode = OP_ENCODE;
+    1: begin
+      // an encode descriptor is checked for its buffer alignment only
+      desc.opcode = OP_ENCODE;
+      desc.stream = 1'b1;
+      desc.budget = 0;
+      desc.buf_addr[4:0] = 5'(rnd(1, 31));
+    end
     2: desc.opcode = 8'(chance(50) ? 0 : rnd(3, 255));
     3: desc.stream = 1'b1;
     4: desc.retries = RETRY_W'(rnd(9, 15));
@@ -224,7 +230,7 @@ task automatic reset_with_access();
   @(negedge clk);
   rst_n = 1'b1;
   apb_access(0, A_ID, 0, 0, data, err, 1);
-  if (err || data != 32'h4C44_0110)
+  if (err || data != 32'h4C44_0112)
     fail($sformatf("first access after reset: %h err %0d", data, err));
 endtask
 
@@ -271,7 +277,7 @@ task automatic case_registers();
       12'h128,
       12'h13C,
       12'h168,
-      12'h200,
+      12'h208,
       12'h7F0,
       12'hFFC,
       12'h006,
@@ -317,7 +323,7 @@ task automatic case_registers();
 
   // read-only registers
   foreach (read_only[i]) wr(read_only[i], 32'hFFFF_FFFF, 1);
-  rd_check(A_ID, 32'h4C44_0110);
+  rd_check(A_ID, 32'h4C44_0112);
   rd_check(A_STATUS, 0);
   rd_check(A_SQ_HEAD, 0);
   rd_check(A_CQ_TAIL, 0);
