@@ -1,7 +1,8 @@
 module grl_disp_bind;
 
   bind grl_disp grl_disp_sva #(
-      .STREAMS(STREAMS)
+      .STREAMS(STREAMS),
+      .CORES  (CORES)
   ) u_disp_sva (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -21,6 +22,19 @@ module grl_disp_bind;
       .hdec_disp_drain_valid (hdec_disp_drain_valid),
       .hdec_disp_drain       (hdec_disp_drain),
       .disp_hdec_drain_ready (disp_hdec_drain_ready),
+      .disp_sdec_load_valid  (disp_sdec_load_valid),
+      .disp_sdec_load        (disp_sdec_load),
+      .sdec_disp_load_ready  (sdec_disp_load_ready),
+      .sdec_disp_bank_free   (sdec_disp_bank_free),
+      .sdec_disp_done_valid  (sdec_disp_done_valid),
+      .sdec_disp_done        (sdec_disp_done),
+      .disp_sdec_done_ready  (disp_sdec_done_ready),
+      .disp_sdec_cmd_valid   (disp_sdec_cmd_valid),
+      .disp_sdec_cmd         (disp_sdec_cmd),
+      .sdec_disp_cmd_ready   (sdec_disp_cmd_ready),
+      .sdec_disp_drain_valid (sdec_disp_drain_valid),
+      .sdec_disp_drain       (sdec_disp_drain),
+      .disp_sdec_drain_ready (disp_sdec_drain_ready),
       .disp_chk_col_valid    (disp_chk_col_valid),
       .disp_chk_col          (disp_chk_col),
       .chk_disp_col_ready    (chk_disp_col_ready),
@@ -39,9 +53,12 @@ module grl_disp_bind;
       .hif_wr_done_valid     (hif_wr_done_valid),
       .hif_wr_done           (hif_wr_done),
       .load_grant_valid      (load_grant_valid),
+      .load_grant_dec        (load_grant_dec),
       .load_grant_bank       (load_grant_bank),
       .bank_state            (bank_state),
       .bank_tag              (bank_tag),
+      .dec_bank_free         (dec_bank_free),
+      .drain_src             (drain_src_q),
       .obuf_state            (obuf_state),
       .obuf_tag              (obuf_tag),
       .drain_busy            (drain_busy),
@@ -56,14 +73,16 @@ module grl_disp_bind;
   );
 
   bind grl_disp_load grl_disp_load_sva #(
-      .STREAMS(STREAMS)
+      .STREAMS(STREAMS),
+      .DEC_W  (DEC_W)
   ) u_disp_load_sva (
       .clk       (clk),
       .rst_n     (rst_n),
       .active    (active_q),
+      .dec       (dec_q),
       .bank      (bank_q),
       .head_valid(in_pop_valid),
-      .grant_req (grant_req)
+      .head      (in_pop_data)
   );
 
   bind grl_disp_obuf grl_disp_obuf_sva u_disp_obuf_sva (

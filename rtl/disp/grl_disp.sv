@@ -2,7 +2,10 @@ module grl_disp
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1
+  parameter int unsigned STREAMS = 1,
+  parameter int unsigned CORES = 1,
+  localparam int unsigned DECODERS = 1 + CORES,
+  localparam int unsigned DEC_W = $clog2(DECODERS)
 ) (
   input logic clk,
   input logic rst_n,
@@ -26,6 +29,21 @@ module grl_disp
   input  logic                        hdec_disp_drain_valid,
   input  drain_col_t                  hdec_disp_drain,
   output logic                        disp_hdec_drain_ready,
+
+  // soft decoder cores
+  output logic       [CORES-1:0]                 disp_sdec_load_valid,
+  output sdec_load_t [CORES-1:0]                 disp_sdec_load,
+  input  logic       [CORES-1:0]                 sdec_disp_load_ready,
+  input  logic       [CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free,
+  input  logic       [CORES-1:0]                 sdec_disp_done_valid,
+  input  sdec_done_t [CORES-1:0]                 sdec_disp_done,
+  output logic       [CORES-1:0]                 disp_sdec_done_ready,
+  output logic       [CORES-1:0]                 disp_sdec_cmd_valid,
+  output sdec_cmd_t  [CORES-1:0]                 disp_sdec_cmd,
+  input  logic       [CORES-1:0]                 sdec_disp_cmd_ready,
+  input  logic       [CORES-1:0]                 sdec_disp_drain_valid,
+  input  drain_col_t [CORES-1:0]                 sdec_disp_drain,
+  output logic       [CORES-1:0]                 disp_sdec_drain_ready,
 
   // checker
   output logic         disp_chk_col_valid,
@@ -59,23 +77,52 @@ module grl_disp
 
   logic port_enable_q;
 
-  logic [HDEC_BANKS-1:0] bank_grantable;
+  logic [DECODERS-1:0][DEC_BANKS-1:0] bank_grantable;
   logic load_grant_valid;
-  logic [HDEC_BANK_W-1:0] load_grant_bank;
+  logic [DEC_W-1:0] load_grant_dec;
+  logic [DEC_BANK_W-1:0] load_grant_bank;
   logic [TAG_W-1:0] load_grant_tag;
   logic load_grant_abort;
-  logic load_sent_valid;
-  logic [HDEC_BANK_W-1:0] load_sent_bank;
-  logic load_sent_last;
-  logic load_sent_error;
+  logic [DECODERS-1:0] load_sent_valid;
+  logic [DECODERS-1:0][DEC_BANK_W-1:0] load_sent_bank;
+  logic [DECODERS-1:0] load_sent_last;
+  logic [DECODERS-1:0] load_sent_error;
 
   logic [STREAMS-1:0] stream_head_valid;
   logic [STREAMS-1:0][TAG_W-1:0] stream_head_tag;
   logic [STREAMS-1:0] stream_tail_valid;
   logic [STREAMS-1:0][TAG_W-1:0] stream_tail_tag;
 
-  bank_state_e [HDEC_BANKS-1:0] bank_state;
-  logic [HDEC_BANKS-1:0][TAG_W-1:0] bank_tag;
+  // every decoder's ports in one set of arrays, the hard decoder first
+  logic [DECODERS-1:0][DEC_BANKS-1:0] dec_bank_free;
+  logic [DECODERS-1:0] dec_done_valid;
+  dec_done_t [DECODERS-1:0] dec_done;
+  logic [DECODERS-1:0] dec_done_ready;
+  logic [DECODERS-1:0] dec_cmd_valid;
+  dec_cmd_t [DECODERS-1:0] dec_cmd;
+  logic [DECODERS-1:0] dec_cmd_ready;
+  logic [DECODERS-1:0] dec_drain_valid;
+  drain_col_t [DECODERS-1:0] dec_drain;
+  logic [DECODERS-1:0] dec_drain_ready;
+
+  bank_state_e [DECODERS-1:0][DEC_BANKS-1:0] bank_state;
+  logic [DECODERS-1:0][DEC_BANKS-1:0][TAG_W-1:0] bank_tag;
+  logic [DECODERS-1:0] done_drain;
+  decode_res_t [DECODERS-1:0] done_report;
+
+  logic [DECODERS-1:0] done_cand;
+  logic done_any;
+  logic [DEC_W-1:0] done_pick;
+  logic [DEC_W-1:0] done_ptr_q;
+  logic done_take;
+  logic obuf_any;
+  logic [OUT_BUF_W-1:0] obuf_pick;
+  logic [DEC_W-1:0] drain_src_q;
+  logic drain_valid;
+  drain_col_t drain_col;
+  logic drain_ready;
+  logic decode_valid_q;
+  decode_res_t decode_q;
 
   logic drain_busy;
   logic drain_end_valid;
@@ -97,6 +144,10 @@ module grl_disp
   logic [OUT_BUFS-1:0][TAG_W-1:0] obuf_tag;
   logic [OUT_BUFS-1:0] obuf_free;
 
+  function automatic logic [DEC_W-1:0] next_dec(input logic [DEC_W-1:0] index);
+    return (index == DEC_W'(DECODERS - 1)) ? '0 : index + 1'b1;
+  endfunction
+
   // no port takes or offers a transfer before the first cycle out of reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,8 +157,53 @@ module grl_disp
     end
   end
 
+  // hard decoder ports
+  assign dec_bank_free[DEC_HARD] = hdec_disp_bank_free;
+  assign dec_done_valid[DEC_HARD] = hdec_disp_done_valid;
+  assign dec_done[DEC_HARD] = '{
+          bank: hdec_disp_done.bank,
+          tag: hdec_disp_done.tag,
+          converged: hdec_disp_done.converged,
+          stopped: hdec_disp_done.stopped,
+          iterations: hdec_disp_done.iterations,
+          initial_weight: hdec_disp_done.initial_weight,
+          final_weight: hdec_disp_done.final_weight
+      };
+  assign disp_hdec_done_ready = dec_done_ready[DEC_HARD];
+  assign disp_hdec_cmd_valid = dec_cmd_valid[DEC_HARD];
+  assign disp_hdec_cmd = '{bank: dec_cmd[DEC_HARD].bank, cmd: dec_cmd[DEC_HARD].cmd};
+  assign dec_cmd_ready[DEC_HARD] = hdec_disp_cmd_ready;
+  assign dec_drain_valid[DEC_HARD] = hdec_disp_drain_valid;
+  assign dec_drain[DEC_HARD] = hdec_disp_drain;
+  assign disp_hdec_drain_ready = dec_drain_ready[DEC_HARD];
+
+  // soft core ports
+  for (genvar k = 0; k < CORES; k++) begin : g_core
+    localparam int unsigned D = DEC_SOFT + k;
+
+    assign dec_bank_free[D] = sdec_disp_bank_free[k];
+    assign dec_done_valid[D] = sdec_disp_done_valid[k];
+    assign dec_done[D] = '{
+            bank: sdec_disp_done[k].bank,
+            tag: sdec_disp_done[k].tag,
+            converged: sdec_disp_done[k].converged,
+            stopped: sdec_disp_done[k].stopped,
+            iterations: sdec_disp_done[k].iterations,
+            initial_weight: '0,
+            final_weight: sdec_disp_done[k].final_weight
+        };
+    assign disp_sdec_done_ready[k] = dec_done_ready[D];
+    assign disp_sdec_cmd_valid[k] = dec_cmd_valid[D];
+    assign disp_sdec_cmd[k] = '{bank: dec_cmd[D].bank, cmd: dec_cmd[D].cmd};
+    assign dec_cmd_ready[D] = sdec_disp_cmd_ready[k];
+    assign dec_drain_valid[D] = sdec_disp_drain_valid[k];
+    assign dec_drain[D] = sdec_disp_drain[k];
+    assign disp_sdec_drain_ready[k] = dec_drain_ready[D];
+  end
+
   grl_disp_load #(
-      .STREAMS(STREAMS)
+      .STREAMS(STREAMS),
+      .CORES  (CORES)
   ) u_load (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -118,10 +214,14 @@ module grl_disp
       .disp_hdec_load_valid(disp_hdec_load_valid),
       .disp_hdec_load      (disp_hdec_load),
       .hdec_disp_load_ready(hdec_disp_load_ready),
+      .disp_sdec_load_valid(disp_sdec_load_valid),
+      .disp_sdec_load      (disp_sdec_load),
+      .sdec_disp_load_ready(sdec_disp_load_ready),
       .seq_disp_abort_valid(seq_disp_abort_valid),
       .seq_disp_abort_tag  (seq_disp_abort_tag),
       .bank_grantable      (bank_grantable),
       .load_grant_valid    (load_grant_valid),
+      .load_grant_dec      (load_grant_dec),
       .load_grant_bank     (load_grant_bank),
       .load_grant_tag      (load_grant_tag),
       .load_grant_abort    (load_grant_abort),
@@ -135,39 +235,112 @@ module grl_disp
       .stream_tail_tag     (stream_tail_tag)
   );
 
-  grl_disp_bank u_bank (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .port_enable          (port_enable_q),
-      .hdec_disp_bank_free  (hdec_disp_bank_free),
-      .bank_grantable       (bank_grantable),
-      .load_grant_valid     (load_grant_valid),
-      .load_grant_bank      (load_grant_bank),
-      .load_grant_tag       (load_grant_tag),
-      .load_grant_abort     (load_grant_abort),
-      .load_sent_valid      (load_sent_valid),
-      .load_sent_bank       (load_sent_bank),
-      .load_sent_last       (load_sent_last),
-      .load_sent_error      (load_sent_error),
-      .seq_disp_abort_valid (seq_disp_abort_valid),
-      .seq_disp_abort_tag   (seq_disp_abort_tag),
-      .hdec_disp_done_valid (hdec_disp_done_valid),
-      .hdec_disp_done       (hdec_disp_done),
-      .disp_hdec_done_ready (disp_hdec_done_ready),
-      .disp_hdec_cmd_valid  (disp_hdec_cmd_valid),
-      .disp_hdec_cmd        (disp_hdec_cmd),
-      .hdec_disp_cmd_ready  (hdec_disp_cmd_ready),
-      .drain_busy           (drain_busy),
-      .obuf_free            (obuf_free),
-      .drain_end_valid      (drain_end_valid),
-      .drain_start_valid    (drain_start_valid),
-      .drain_start_buf      (drain_start_buf),
-      .drain_start_tag      (drain_start_tag),
-      .disp_seq_decode_valid(disp_seq_decode_valid),
-      .disp_seq_decode      (disp_seq_decode),
-      .bank_state           (bank_state),
-      .bank_tag             (bank_tag)
-  );
+  for (genvar d = 0; d < DECODERS; d++) begin : g_dec
+    grl_disp_bank #(
+        .SOFT(d != DEC_HARD)
+    ) u_bank (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .dec_bank_free       (dec_bank_free[d]),
+        .bank_grantable      (bank_grantable[d]),
+        .load_grant_valid    (load_grant_valid && load_grant_dec == DEC_W'(d)),
+        .load_grant_bank     (load_grant_bank),
+        .load_grant_tag      (load_grant_tag),
+        .load_grant_abort    (load_grant_abort),
+        .load_sent_valid     (load_sent_valid[d]),
+        .load_sent_bank      (load_sent_bank[d]),
+        .load_sent_last      (load_sent_last[d]),
+        .load_sent_error     (load_sent_error[d]),
+        .seq_disp_abort_valid(seq_disp_abort_valid),
+        .seq_disp_abort_tag  (seq_disp_abort_tag),
+        .dec_done_valid      (dec_done_valid[d]),
+        .dec_done            (dec_done[d]),
+        .done_drain          (done_drain[d]),
+        .done_take           (done_take && done_pick == DEC_W'(d)),
+        .done_report         (done_report[d]),
+        .dec_cmd_valid       (dec_cmd_valid[d]),
+        .dec_cmd             (dec_cmd[d]),
+        .dec_cmd_ready       (dec_cmd_ready[d]),
+        .drain_end_valid     (drain_end_valid),
+        .bank_state          (bank_state[d]),
+        .bank_tag            (bank_tag[d])
+    );
+
+    // a result that needs a drain waits for the drain path and a buffer
+    assign done_cand[d] = port_enable_q && dec_done_valid[d] &&
+        (!done_drain[d] || (!drain_busy && obuf_any));
+    assign dec_done_ready[d] = done_take && done_pick == DEC_W'(d);
+    assign dec_drain_ready[d] = drain_ready && drain_src_q == DEC_W'(d);
+  end
+
+  always_comb begin
+    obuf_any  = 1'b0;
+    obuf_pick = '0;
+    for (int i = OUT_BUFS - 1; i >= 0; i--) begin
+      if (obuf_free[i]) begin
+        obuf_any  = 1'b1;
+        obuf_pick = OUT_BUF_W'(i);
+      end
+    end
+  end
+
+  // one result taken per cycle, decoders in turn
+  // A converged result stays in its decoder until a drain can start, so the
+  // decode report and the drain start together.
+  always_comb begin
+    logic [DEC_W-1:0] index;
+    done_any = 1'b0;
+    done_pick = done_ptr_q;
+    index = done_ptr_q;
+    for (int k = 0; k < DECODERS; k++) begin
+      if (!done_any && done_cand[index]) begin
+        done_any  = 1'b1;
+        done_pick = index;
+      end
+      index = next_dec(index);
+    end
+  end
+
+  assign done_take = done_any;
+  assign drain_start_valid = done_take && done_drain[done_pick];
+  assign drain_start_buf = obuf_pick;
+  assign drain_start_tag = done_report[done_pick].tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ptr_q  <= '0;
+      drain_src_q <= '0;
+    end else begin
+      if (done_take) begin
+        done_ptr_q <= next_dec(done_pick);
+      end
+      if (drain_start_valid) begin
+        drain_src_q <= done_pick;
+      end
+    end
+  end
+
+  // decode report
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_valid_q <= 1'b0;
+    end else begin
+      decode_valid_q <= done_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_take) begin
+      decode_q <= done_report[done_pick];
+    end
+  end
+
+  assign disp_seq_decode_valid = decode_valid_q;
+  assign disp_seq_decode = decode_q;
+
+  // drain source, fixed from the drain start to the verdict
+  assign drain_valid = dec_drain_valid[drain_src_q];
+  assign drain_col = dec_drain[drain_src_q];
 
   grl_disp_drain u_drain (
       .clk                   (clk),
@@ -175,9 +348,9 @@ module grl_disp
       .port_enable           (port_enable_q),
       .drain_start_valid     (drain_start_valid),
       .drain_start_buf       (drain_start_buf),
-      .hdec_disp_drain_valid (hdec_disp_drain_valid),
-      .hdec_disp_drain       (hdec_disp_drain),
-      .disp_hdec_drain_ready (disp_hdec_drain_ready),
+      .dec_drain_valid       (drain_valid),
+      .dec_drain             (drain_col),
+      .dec_drain_ready       (drain_ready),
       .disp_chk_col_valid    (disp_chk_col_valid),
       .disp_chk_col          (disp_chk_col),
       .chk_disp_col_ready    (chk_disp_col_ready),
@@ -230,12 +403,14 @@ module grl_disp
       .obuf_free             (obuf_free)
   );
 
-  // tags holding a bank, an output buffer or a column waiting here
+  // tags holding a bank of any decoder, an output buffer or a column waiting here
   always_comb begin
     disp_seq_tag_busy = '0;
-    for (int b = 0; b < HDEC_BANKS; b++) begin
-      if (bank_state[b] != BANK_FREE) begin
-        disp_seq_tag_busy[bank_tag[b]] = 1'b1;
+    for (int d = 0; d < DECODERS; d++) begin
+      for (int b = 0; b < DEC_BANKS; b++) begin
+        if (bank_state[d][b] != BANK_FREE) begin
+          disp_seq_tag_busy[bank_tag[d][b]] = 1'b1;
+        end
       end
     end
     for (int i = 0; i < OUT_BUFS; i++) begin

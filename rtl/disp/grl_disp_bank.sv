@@ -1,141 +1,119 @@
 module grl_disp_bank
   import grl_pkg::*;
   import grl_disp_pkg::*;
-(
+#(
+  parameter bit SOFT = 1'b0
+) (
   input logic clk,
   input logic rst_n,
-  input logic port_enable,
 
-  input  logic [HDEC_BANKS-1:0] hdec_disp_bank_free,
-  output logic [HDEC_BANKS-1:0] bank_grantable,
+  input  logic [DEC_BANKS-1:0] dec_bank_free,
+  output logic [DEC_BANKS-1:0] bank_grantable,
 
-  input logic                   load_grant_valid,
-  input logic [HDEC_BANK_W-1:0] load_grant_bank,
-  input logic [      TAG_W-1:0] load_grant_tag,
-  input logic                   load_grant_abort,
+  input logic                  load_grant_valid,
+  input logic [DEC_BANK_W-1:0] load_grant_bank,
+  input logic [     TAG_W-1:0] load_grant_tag,
+  input logic                  load_grant_abort,
 
-  input logic                   load_sent_valid,
-  input logic [HDEC_BANK_W-1:0] load_sent_bank,
-  input logic                   load_sent_last,
-  input logic                   load_sent_error,
+  input logic                  load_sent_valid,
+  input logic [DEC_BANK_W-1:0] load_sent_bank,
+  input logic                  load_sent_last,
+  input logic                  load_sent_error,
 
   input logic             seq_disp_abort_valid,
   input logic [TAG_W-1:0] seq_disp_abort_tag,
 
-  input  logic       hdec_disp_done_valid,
   // the echoed tag is compared with the bank's own record by assertion only
+  input  logic        dec_done_valid,
   // verilator lint_off UNUSEDSIGNAL
-  input  hdec_done_t hdec_disp_done,
+  input  dec_done_t   dec_done,
   // verilator lint_on UNUSEDSIGNAL
-  output logic       disp_hdec_done_ready,
+  output logic        done_drain,
+  input  logic        done_take,
+  output decode_res_t done_report,
 
-  output logic      disp_hdec_cmd_valid,
-  output hdec_cmd_t disp_hdec_cmd,
-  input  logic      hdec_disp_cmd_ready,
+  output logic     dec_cmd_valid,
+  output dec_cmd_t dec_cmd,
+  input  logic     dec_cmd_ready,
 
-  input logic                drain_busy,
-  input logic [OUT_BUFS-1:0] obuf_free,
-  input logic                drain_end_valid,
+  input logic drain_end_valid,
 
-  output logic                 drain_start_valid,
-  output logic [OUT_BUF_W-1:0] drain_start_buf,
-  output logic [    TAG_W-1:0] drain_start_tag,
-
-  output logic        disp_seq_decode_valid,
-  output decode_res_t disp_seq_decode,
-
-  output bank_state_e [HDEC_BANKS-1:0]            bank_state,
-  output logic        [HDEC_BANKS-1:0][TAG_W-1:0] bank_tag
+  output bank_state_e [DEC_BANKS-1:0]            bank_state,
+  output logic        [DEC_BANKS-1:0][TAG_W-1:0] bank_tag
 );
 
-  bank_state_e [HDEC_BANKS-1:0] state_q;
-  logic [HDEC_BANKS-1:0][TAG_W-1:0] tag_q;
-  logic [HDEC_BANKS-1:0] abort_q;
-  logic [HDEC_BANKS-1:0] error_q;
-  logic [HDEC_BANKS-1:0] stop_pend_q;
-  logic [HDEC_BANKS-1:0] release_pend_q;
-  logic [HDEC_BANKS-1:0] drain_pend_q;
+  bank_state_e [DEC_BANKS-1:0] state_q;
+  logic [DEC_BANKS-1:0][TAG_W-1:0] tag_q;
+  logic [DEC_BANKS-1:0] abort_q;
+  logic [DEC_BANKS-1:0] error_q;
+  logic [DEC_BANKS-1:0] stop_pend_q;
+  logic [DEC_BANKS-1:0] release_pend_q;
+  logic [DEC_BANKS-1:0] drain_pend_q;
 
-  logic [HDEC_BANKS-1:0] abort_hit;
-  logic [HDEC_BANKS-1:0] grant_hit;
-  logic [HDEC_BANKS-1:0] sent_hit;
-  logic [HDEC_BANKS-1:0] done_shown;
-  logic [HDEC_BANKS-1:0] done_hit;
-  logic [HDEC_BANKS-1:0] cmd_load_hit;
-  logic [HDEC_BANKS-1:0] cmd_release_hit;
+  logic [DEC_BANKS-1:0] abort_hit;
+  logic [DEC_BANKS-1:0] grant_hit;
+  logic [DEC_BANKS-1:0] sent_hit;
+  logic [DEC_BANKS-1:0] done_shown;
+  logic [DEC_BANKS-1:0] done_hit;
+  logic [DEC_BANKS-1:0] cmd_load_hit;
+  logic [DEC_BANKS-1:0] cmd_release_hit;
 
-  logic [HDEC_BANK_W-1:0] done_bank;
+  logic [DEC_BANK_W-1:0] done_bank;
   logic done_abort_now;
   logic done_discard;
-  logic done_drain;
-  logic done_take;
-  logic obuf_any;
-  logic [OUT_BUF_W-1:0] obuf_pick;
 
   logic cmd_valid_q;
-  hdec_cmd_t cmd_q;
+  dec_cmd_t cmd_q;
   logic cmd_sel_valid;
-  hdec_cmd_t cmd_sel;
+  dec_cmd_t cmd_sel;
   logic cmd_load;
-
-  logic decode_valid_q;
-  decode_res_t decode_q;
 
   assign bank_state = state_q;
   assign bank_tag = tag_q;
 
   // done decision
-  assign done_bank = hdec_disp_done.bank;
+  // A soft decode is drained whether it converged or reached its limit.
+  assign done_bank = dec_done.bank;
   assign done_abort_now = seq_disp_abort_valid && tag_q[done_bank] == seq_disp_abort_tag;
-  assign done_discard = hdec_disp_done.stopped || abort_q[done_bank] || error_q[done_bank] ||
+  assign done_discard = dec_done.stopped || abort_q[done_bank] || error_q[done_bank] ||
       done_abort_now;
-  assign done_drain = hdec_disp_done.converged && !done_discard;
+  assign done_drain = (SOFT || dec_done.converged) && !done_discard;
 
-  always_comb begin
-    obuf_any  = 1'b0;
-    obuf_pick = '0;
-    for (int i = OUT_BUFS - 1; i >= 0; i--) begin
-      if (obuf_free[i]) begin
-        obuf_any  = 1'b1;
-        obuf_pick = OUT_BUF_W'(i);
-      end
-    end
-  end
-
-  // A converged result stays in the decoder until a drain can start, so the
-  // decode report and the drain start together.
-  assign disp_hdec_done_ready = port_enable && (!done_drain || (!drain_busy && obuf_any));
-  assign done_take = hdec_disp_done_valid && disp_hdec_done_ready;
-
-  assign drain_start_valid = done_take && done_drain;
-  assign drain_start_buf = obuf_pick;
-  assign drain_start_tag = tag_q[done_bank];
+  assign done_report = '{
+          tag: tag_q[done_bank],
+          is_soft: SOFT,
+          converged: dec_done.converged && !done_discard,
+          discarded: done_discard,
+          iterations: dec_done.iterations,
+          initial_weight: dec_done.initial_weight,
+          final_weight: dec_done.final_weight
+      };
 
   // command select
   always_comb begin
     cmd_sel_valid = 1'b0;
     cmd_sel = '{bank: '0, cmd: BANK_CMD_STOP};
-    for (int b = HDEC_BANKS - 1; b >= 0; b--) begin
+    for (int b = DEC_BANKS - 1; b >= 0; b--) begin
       if (stop_pend_q[b]) begin
         cmd_sel_valid = 1'b1;
-        cmd_sel = '{bank: HDEC_BANK_W'(b), cmd: BANK_CMD_STOP};
+        cmd_sel = '{bank: DEC_BANK_W'(b), cmd: BANK_CMD_STOP};
       end
     end
-    for (int b = HDEC_BANKS - 1; b >= 0; b--) begin
+    for (int b = DEC_BANKS - 1; b >= 0; b--) begin
       if (drain_pend_q[b]) begin
         cmd_sel_valid = 1'b1;
-        cmd_sel = '{bank: HDEC_BANK_W'(b), cmd: BANK_CMD_DRAIN};
+        cmd_sel = '{bank: DEC_BANK_W'(b), cmd: BANK_CMD_DRAIN};
       end
     end
-    for (int b = HDEC_BANKS - 1; b >= 0; b--) begin
+    for (int b = DEC_BANKS - 1; b >= 0; b--) begin
       if (release_pend_q[b]) begin
         cmd_sel_valid = 1'b1;
-        cmd_sel = '{bank: HDEC_BANK_W'(b), cmd: BANK_CMD_RELEASE};
+        cmd_sel = '{bank: DEC_BANK_W'(b), cmd: BANK_CMD_RELEASE};
       end
     end
   end
 
-  assign cmd_load = !cmd_valid_q && cmd_sel_valid && port_enable;
+  assign cmd_load = !cmd_valid_q && cmd_sel_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,26 +122,26 @@ module grl_disp_bank
     end else if (cmd_load) begin
       cmd_valid_q <= 1'b1;
       cmd_q <= cmd_sel;
-    end else if (cmd_valid_q && hdec_disp_cmd_ready) begin
+    end else if (cmd_valid_q && dec_cmd_ready) begin
       cmd_valid_q <= 1'b0;
     end
   end
 
-  assign disp_hdec_cmd_valid = cmd_valid_q;
-  assign disp_hdec_cmd = cmd_q;
+  assign dec_cmd_valid = cmd_valid_q;
+  assign dec_cmd = cmd_q;
 
   // bank table
-  for (genvar b = 0; b < HDEC_BANKS; b++) begin : g_bank
+  for (genvar b = 0; b < DEC_BANKS; b++) begin : g_bank
     assign abort_hit[b] = seq_disp_abort_valid && state_q[b] != BANK_FREE &&
         tag_q[b] == seq_disp_abort_tag;
-    assign grant_hit[b] = load_grant_valid && load_grant_bank == HDEC_BANK_W'(b);
-    assign sent_hit[b] = load_sent_valid && load_sent_bank == HDEC_BANK_W'(b);
-    assign done_shown[b] = hdec_disp_done_valid && done_bank == HDEC_BANK_W'(b);
-    assign done_hit[b] = done_take && done_bank == HDEC_BANK_W'(b);
-    assign cmd_load_hit[b] = cmd_load && cmd_sel.bank == HDEC_BANK_W'(b);
-    assign cmd_release_hit[b] = cmd_valid_q && hdec_disp_cmd_ready &&
-        cmd_q.cmd == BANK_CMD_RELEASE && cmd_q.bank == HDEC_BANK_W'(b);
-    assign bank_grantable[b] = state_q[b] == BANK_FREE && hdec_disp_bank_free[b];
+    assign grant_hit[b] = load_grant_valid && load_grant_bank == DEC_BANK_W'(b);
+    assign sent_hit[b] = load_sent_valid && load_sent_bank == DEC_BANK_W'(b);
+    assign done_shown[b] = dec_done_valid && done_bank == DEC_BANK_W'(b);
+    assign done_hit[b] = done_take && done_bank == DEC_BANK_W'(b);
+    assign cmd_load_hit[b] = cmd_load && cmd_sel.bank == DEC_BANK_W'(b);
+    assign cmd_release_hit[b] = cmd_valid_q && dec_cmd_ready &&
+        cmd_q.cmd == BANK_CMD_RELEASE && cmd_q.bank == DEC_BANK_W'(b);
+    assign bank_grantable[b] = state_q[b] == BANK_FREE && dec_bank_free[b];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -243,31 +221,5 @@ module grl_disp_bank
       end
     end
   end
-
-  // decode report
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      decode_valid_q <= 1'b0;
-    end else begin
-      decode_valid_q <= done_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (done_take) begin
-      decode_q <= '{
-          tag: tag_q[done_bank],
-          is_soft: 1'b0,
-          converged: done_drain,
-          discarded: done_discard,
-          iterations: hdec_disp_done.iterations,
-          initial_weight: hdec_disp_done.initial_weight,
-          final_weight: hdec_disp_done.final_weight
-      };
-    end
-  end
-
-  assign disp_seq_decode_valid = decode_valid_q;
-  assign disp_seq_decode = decode_q;
 
 endmodule

@@ -11,9 +11,9 @@ module grl_disp_drain
   input logic                 drain_start_valid,
   input logic [OUT_BUF_W-1:0] drain_start_buf,
 
-  input  logic       hdec_disp_drain_valid,
-  input  drain_col_t hdec_disp_drain,
-  output logic       disp_hdec_drain_ready,
+  input  logic       dec_drain_valid,
+  input  drain_col_t dec_drain,
+  output logic       dec_drain_ready,
 
   output logic       disp_chk_col_valid,
   output drain_col_t disp_chk_col,
@@ -82,9 +82,8 @@ module grl_disp_drain
 
   // A column with both halves to keep holds the upper one back a cycle,
   // because the output buffer takes one 256-bit word per cycle.
-  assign disp_hdec_drain_ready = port_enable && busy_q && !cols_done_q && chk_push_ready &&
-      !pend_valid_q;
-  assign take = hdec_disp_drain_valid && disp_hdec_drain_ready;
+  assign dec_drain_ready = port_enable && busy_q && !cols_done_q && chk_push_ready && !pend_valid_q;
+  assign take = dec_drain_valid && dec_drain_ready;
 
   grl_fifo #(
       .WIDTH($bits(drain_col_t)),
@@ -94,7 +93,7 @@ module grl_disp_drain
       .rst_n     (rst_n),
       .push_valid(take),
       .push_ready(chk_push_ready),
-      .push_data (hdec_disp_drain),
+      .push_data (dec_drain),
       .pop_valid (disp_chk_col_valid),
       .pop_ready (chk_disp_col_ready),
       .pop_data  (disp_chk_col),
@@ -102,19 +101,18 @@ module grl_disp_drain
   );
 
   // payload word index
-  assign info_cols = hdec_disp_drain.geom.n_cols - COL_W'(hdec_disp_drain.geom.m_rows);
-  assign is_info = hdec_disp_drain.col < info_cols;
-  assign raw_lo = hdec_disp_drain.geom.z512 ? {hdec_disp_drain.col, 1'b0} :
-      {1'b0, hdec_disp_drain.col};
+  assign info_cols = dec_drain.geom.n_cols - COL_W'(dec_drain.geom.m_rows);
+  assign is_info = dec_drain.col < info_cols;
+  assign raw_lo = dec_drain.geom.z512 ? {dec_drain.col, 1'b0} : {1'b0, dec_drain.col};
   assign raw_hi = {raw_lo[RAW_W-1:1], 1'b1};
-  assign shorten = RAW_W'(hdec_disp_drain.geom.shorten);
+  assign shorten = RAW_W'(dec_drain.geom.shorten);
   assign write_lo = is_info && raw_lo >= shorten;
-  assign write_hi = is_info && hdec_disp_drain.geom.z512 && raw_hi >= shorten;
+  assign write_hi = is_info && dec_drain.geom.z512 && raw_hi >= shorten;
   assign addr_lo = raw_lo - shorten;
   assign addr_hi = raw_hi - shorten;
-  assign beats = hdec_disp_drain.geom.z512 ?
-      OUT_BEAT_W'({info_cols, 1'b0}) - OUT_BEAT_W'(hdec_disp_drain.geom.shorten) :
-      OUT_BEAT_W'(info_cols) - OUT_BEAT_W'(hdec_disp_drain.geom.shorten);
+  assign beats = dec_drain.geom.z512 ?
+      OUT_BEAT_W'({info_cols, 1'b0}) - OUT_BEAT_W'(dec_drain.geom.shorten) :
+      OUT_BEAT_W'(info_cols) - OUT_BEAT_W'(dec_drain.geom.shorten);
 
   // drain control
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,15 +128,15 @@ module grl_disp_drain
       if (chk_disp_verdict_valid) begin
         busy_q <= 1'b0;
       end
-      if (take && hdec_disp_drain.last) begin
+      if (take && dec_drain.last) begin
         cols_done_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take && hdec_disp_drain.last) begin
-      corrected_q <= hdec_disp_drain.corrected;
+    if (take && dec_drain.last) begin
+      corrected_q <= dec_drain.corrected;
     end
   end
 
@@ -156,17 +154,17 @@ module grl_disp_drain
   always_ff @(posedge clk) begin
     if (take && write_lo && write_hi) begin
       pend_addr_q <= addr_hi[OBUF_ADDR_W-1:0];
-      pend_data_q <= hdec_disp_drain.bits[Z_HALF+:Z_HALF];
+      pend_data_q <= dec_drain.bits[Z_HALF+:Z_HALF];
     end
     if (pend_valid_q) begin
       write_addr_s1 <= pend_addr_q;
       write_data_s1 <= pend_data_q;
     end else if (take && write_lo) begin
       write_addr_s1 <= addr_lo[OBUF_ADDR_W-1:0];
-      write_data_s1 <= hdec_disp_drain.bits[0+:Z_HALF];
+      write_data_s1 <= dec_drain.bits[0+:Z_HALF];
     end else if (take && write_hi) begin
       write_addr_s1 <= addr_hi[OBUF_ADDR_W-1:0];
-      write_data_s1 <= hdec_disp_drain.bits[Z_HALF+:Z_HALF];
+      write_data_s1 <= dec_drain.bits[Z_HALF+:Z_HALF];
     end
   end
 
@@ -175,13 +173,13 @@ module grl_disp_drain
       beats_valid_s1 <= 1'b0;
       end_valid_s1   <= 1'b0;
     end else begin
-      beats_valid_s1 <= take && hdec_disp_drain.first;
-      end_valid_s1   <= take && hdec_disp_drain.last;
+      beats_valid_s1 <= take && dec_drain.first;
+      end_valid_s1   <= take && dec_drain.last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take && hdec_disp_drain.first) begin
+    if (take && dec_drain.first) begin
       beats_s1 <= beats;
     end
   end

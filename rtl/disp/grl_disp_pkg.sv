@@ -2,21 +2,52 @@ package grl_disp_pkg;
 
   import grl_pkg::*;
 
-  // stream column as held inside the dispatcher, soft inputs dropped
+  // decoders: the hard decoder, then the soft cores
+  localparam int unsigned DEC_HARD = 0;
+  localparam int unsigned DEC_SOFT = 1;
+  localparam int unsigned DEC_BANKS = HDEC_BANKS;
+  localparam int unsigned DEC_BANK_W = HDEC_BANK_W;
+
+  // stream column as held inside the dispatcher
+  // A hard column keeps its bits in the low Z_MAX bits of the llr field.
+  localparam int unsigned COL_DATA_W = Z_MAX * LLR_W;
+
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     code_ref_t code;
+    logic is_soft;
     logic first;
     logic last;
     logic error;
     logic [COL_W-1:0] col;
-    logic [Z_MAX-1:0] hard;
+    logic [COL_DATA_W-1:0] data;
   } stream_col_t;
 
   typedef struct packed {
     hdec_load_t load;
     logic error;
   } load_entry_t;
+
+  typedef struct packed {
+    sdec_load_t load;
+    logic error;
+  } soft_entry_t;
+
+  // decode result of either decoder kind
+  typedef struct packed {
+    logic [DEC_BANK_W-1:0] bank;
+    logic [TAG_W-1:0] tag;
+    logic converged;
+    logic stopped;
+    logic [ITER_W-1:0] iterations;
+    logic [SYN_WEIGHT_W-1:0] initial_weight;
+    logic [SYN_WEIGHT_W-1:0] final_weight;
+  } dec_done_t;
+
+  typedef struct packed {
+    logic [DEC_BANK_W-1:0] bank;
+    bank_cmd_e cmd;
+  } dec_cmd_t;
 
   typedef enum logic [2:0] {
     BANK_FREE    = 3'd0,

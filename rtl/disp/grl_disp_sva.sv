@@ -2,7 +2,10 @@ module grl_disp_sva
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1
+  parameter int unsigned STREAMS = 1,
+  parameter int unsigned CORES = 1,
+  localparam int unsigned DECODERS = 1 + CORES,
+  localparam int unsigned DEC_W = $clog2(DECODERS)
 ) (
   input logic clk,
   input logic rst_n,
@@ -24,6 +27,20 @@ module grl_disp_sva
   input logic                        hdec_disp_drain_valid,
   input drain_col_t                  hdec_disp_drain,
   input logic                        disp_hdec_drain_ready,
+
+  input logic       [CORES-1:0]                 disp_sdec_load_valid,
+  input sdec_load_t [CORES-1:0]                 disp_sdec_load,
+  input logic       [CORES-1:0]                 sdec_disp_load_ready,
+  input logic       [CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free,
+  input logic       [CORES-1:0]                 sdec_disp_done_valid,
+  input sdec_done_t [CORES-1:0]                 sdec_disp_done,
+  input logic       [CORES-1:0]                 disp_sdec_done_ready,
+  input logic       [CORES-1:0]                 disp_sdec_cmd_valid,
+  input sdec_cmd_t  [CORES-1:0]                 disp_sdec_cmd,
+  input logic       [CORES-1:0]                 sdec_disp_cmd_ready,
+  input logic       [CORES-1:0]                 sdec_disp_drain_valid,
+  input drain_col_t [CORES-1:0]                 sdec_disp_drain,
+  input logic       [CORES-1:0]                 disp_sdec_drain_ready,
 
   input logic         disp_chk_col_valid,
   input drain_col_t   disp_chk_col,
@@ -48,21 +65,24 @@ module grl_disp_sva
   input wr_done_t hif_wr_done,
   // verilator lint_on UNUSEDSIGNAL
 
-  input logic                                     load_grant_valid,
-  input logic        [HDEC_BANK_W-1:0]            load_grant_bank,
-  input bank_state_e [ HDEC_BANKS-1:0]            bank_state,
-  input logic        [ HDEC_BANKS-1:0][TAG_W-1:0] bank_tag,
-  input obuf_state_e [   OUT_BUFS-1:0]            obuf_state,
-  input logic        [   OUT_BUFS-1:0][TAG_W-1:0] obuf_tag,
-  input logic                                     drain_busy,
-  input logic                                     drain_start_valid,
-  input logic                                     obuf_write_valid,
-  input logic        [  OUT_BUF_W-1:0]            obuf_write_buf,
-  input logic        [OBUF_ADDR_W-1:0]            obuf_write_addr,
-  input logic                                     obuf_beats_valid,
-  input logic        [ OUT_BEAT_W-1:0]            obuf_beats,
-  input logic                                     obuf_checked_valid,
-  input logic        [  OUT_BUF_W-1:0]            obuf_checked_buf
+  input logic                                                    load_grant_valid,
+  input logic        [      DEC_W-1:0]                           load_grant_dec,
+  input logic        [ DEC_BANK_W-1:0]                           load_grant_bank,
+  input bank_state_e [   DECODERS-1:0][DEC_BANKS-1:0]            bank_state,
+  input logic        [   DECODERS-1:0][DEC_BANKS-1:0][TAG_W-1:0] bank_tag,
+  input logic        [   DECODERS-1:0][DEC_BANKS-1:0]            dec_bank_free,
+  input logic        [      DEC_W-1:0]                           drain_src,
+  input obuf_state_e [   OUT_BUFS-1:0]                           obuf_state,
+  input logic        [   OUT_BUFS-1:0][    TAG_W-1:0]            obuf_tag,
+  input logic                                                    drain_busy,
+  input logic                                                    drain_start_valid,
+  input logic                                                    obuf_write_valid,
+  input logic        [  OUT_BUF_W-1:0]                           obuf_write_buf,
+  input logic        [OBUF_ADDR_W-1:0]                           obuf_write_addr,
+  input logic                                                    obuf_beats_valid,
+  input logic        [ OUT_BEAT_W-1:0]                           obuf_beats,
+  input logic                                                    obuf_checked_valid,
+  input logic        [  OUT_BUF_W-1:0]                           obuf_checked_buf
 );
 
   // handshakes
@@ -77,9 +97,6 @@ module grl_disp_sva
         .payload(comb_disp_col[s])
     );
 
-    no_soft_column :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      comb_disp_col_valid[s] |-> !comb_disp_col[s].is_soft);
   end
 
   grl_hs_sva #(
@@ -162,47 +179,145 @@ module grl_disp_sva
       .payload(disp_hif_wr_beat)
   );
 
+  for (genvar k = 0; k < CORES; k++) begin : g_core_hs
+    grl_hs_sva #(
+        .WIDTH($bits(sdec_load_t))
+    ) u_load_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (disp_sdec_load_valid[k]),
+        .ready  (sdec_disp_load_ready[k]),
+        .payload(disp_sdec_load[k])
+    );
+
+    grl_hs_sva #(
+        .WIDTH($bits(sdec_done_t))
+    ) u_done_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (sdec_disp_done_valid[k]),
+        .ready  (disp_sdec_done_ready[k]),
+        .payload(sdec_disp_done[k])
+    );
+
+    grl_hs_sva #(
+        .WIDTH($bits(sdec_cmd_t))
+    ) u_cmd_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (disp_sdec_cmd_valid[k]),
+        .ready  (sdec_disp_cmd_ready[k]),
+        .payload(disp_sdec_cmd[k])
+    );
+
+    grl_hs_sva #(
+        .WIDTH($bits(drain_col_t))
+    ) u_drain_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (sdec_disp_drain_valid[k]),
+        .ready  (disp_sdec_drain_ready[k]),
+        .payload(sdec_disp_drain[k])
+    );
+  end
+
+  // every decoder's ports seen alike, the hard decoder first
+  logic [DECODERS-1:0] load_valid;
+  logic [DECODERS-1:0][DEC_BANK_W-1:0] load_bank;
+  logic [DECODERS-1:0][TAG_W-1:0] load_tag;
+  logic [DECODERS-1:0] done_valid;
+  logic [DECODERS-1:0][DEC_BANK_W-1:0] done_bank;
+  logic [DECODERS-1:0][TAG_W-1:0] done_tag;
+  logic [DECODERS-1:0] cmd_valid;
+  logic [DECODERS-1:0][DEC_BANK_W-1:0] cmd_bank;
+  bank_cmd_e [DECODERS-1:0] cmd_kind;
+  logic [DECODERS-1:0] drain_valid;
+
+  assign load_valid[0] = disp_hdec_load_valid;
+  assign load_bank[0] = disp_hdec_load.bank;
+  assign load_tag[0] = disp_hdec_load.tag;
+  assign done_valid[0] = hdec_disp_done_valid;
+  assign done_bank[0] = hdec_disp_done.bank;
+  assign done_tag[0] = hdec_disp_done.tag;
+  assign cmd_valid[0] = disp_hdec_cmd_valid;
+  assign cmd_bank[0] = disp_hdec_cmd.bank;
+  assign cmd_kind[0] = disp_hdec_cmd.cmd;
+  assign drain_valid[0] = hdec_disp_drain_valid;
+
+  for (genvar k = 0; k < CORES; k++) begin : g_core_view
+    assign load_valid[1+k] = disp_sdec_load_valid[k];
+    assign load_bank[1+k] = disp_sdec_load[k].bank;
+    assign load_tag[1+k] = disp_sdec_load[k].tag;
+    assign done_valid[1+k] = sdec_disp_done_valid[k];
+    assign done_bank[1+k] = sdec_disp_done[k].bank;
+    assign done_tag[1+k] = sdec_disp_done[k].tag;
+    assign cmd_valid[1+k] = disp_sdec_cmd_valid[k];
+    assign cmd_bank[1+k] = disp_sdec_cmd[k].bank;
+    assign cmd_kind[1+k] = disp_sdec_cmd[k].cmd;
+    assign drain_valid[1+k] = sdec_disp_drain_valid[k];
+  end
+
   // bank ownership
   grant_to_free_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_grant_valid |-> bank_state[load_grant_bank] == BANK_FREE &&
-                         hdec_disp_bank_free[load_grant_bank]);
+    load_grant_valid |-> 32'(load_grant_dec) < DECODERS &&
+                         bank_state[load_grant_dec][load_grant_bank] == BANK_FREE &&
+                         dec_bank_free[load_grant_dec][load_grant_bank]);
 
-  load_to_granted_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    disp_hdec_load_valid |-> bank_state[disp_hdec_load.bank] == BANK_FILL &&
-                             bank_tag[disp_hdec_load.bank] == disp_hdec_load.tag);
+  for (genvar d = 0; d < DECODERS; d++) begin : g_dec
+    load_to_granted_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      load_valid[d] |-> bank_state[d][load_bank[d]] == BANK_FILL &&
+                        bank_tag[d][load_bank[d]] == load_tag[d]);
 
-  done_for_decoding_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hdec_disp_done_valid |-> bank_state[hdec_disp_done.bank] == BANK_BUSY &&
-                             bank_tag[hdec_disp_done.bank] == hdec_disp_done.tag);
+    done_for_decoding_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid[d] |-> bank_state[d][done_bank[d]] == BANK_BUSY &&
+                        bank_tag[d][done_bank[d]] == done_tag[d]);
 
-  stop_for_decoding_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    disp_hdec_cmd_valid && disp_hdec_cmd.cmd == BANK_CMD_STOP |->
-      bank_state[disp_hdec_cmd.bank] inside {BANK_BUSY, BANK_RELEASE});
+    stop_for_decoding_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid[d] && cmd_kind[d] == BANK_CMD_STOP |->
+        bank_state[d][cmd_bank[d]] inside {BANK_BUSY, BANK_RELEASE});
 
-  release_for_released_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    disp_hdec_cmd_valid && disp_hdec_cmd.cmd == BANK_CMD_RELEASE |->
-      bank_state[disp_hdec_cmd.bank] == BANK_RELEASE);
+    release_for_released_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid[d] && cmd_kind[d] == BANK_CMD_RELEASE |->
+        bank_state[d][cmd_bank[d]] == BANK_RELEASE);
 
-  drain_for_draining_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    disp_hdec_cmd_valid && disp_hdec_cmd.cmd == BANK_CMD_DRAIN |->
-      bank_state[disp_hdec_cmd.bank] == BANK_DRAIN && drain_busy);
+    drain_for_draining_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid[d] && cmd_kind[d] == BANK_CMD_DRAIN |->
+        bank_state[d][cmd_bank[d]] == BANK_DRAIN && drain_busy && drain_src == DEC_W'(d));
 
-  cmd_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    disp_hdec_cmd_valid |-> disp_hdec_cmd.cmd inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE,
-                                                     BANK_CMD_STOP});
+    cmd_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid[d] |-> cmd_kind[d] inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE, BANK_CMD_STOP});
+
+    drain_only_when_started :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid[d] |-> drain_busy && drain_src == DEC_W'(d));
+
+    for (genvar b = 0; b < DEC_BANKS; b++) begin : g_bank
+      tag_busy_covers_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        bank_state[d][b] != BANK_FREE |-> disp_seq_tag_busy[bank_tag[d][b]]);
+    end
+  end
+
+  // one bank of all decoders drains at a time, so the end of a drain names it
+  logic [DECODERS*DEC_BANKS-1:0] draining;
+  for (genvar d = 0; d < DECODERS; d++) begin : g_draining
+    for (genvar b = 0; b < DEC_BANKS; b++) begin : g_bank
+      assign draining[d*DEC_BANKS+b] = bank_state[d][b] == BANK_DRAIN;
+    end
+  end
+
+  one_bank_draining :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(draining));
 
   one_drain_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) drain_start_valid |-> !drain_busy);
-
-  drain_only_when_started :
-  assert property (@(posedge clk) disable iff (!rst_n) hdec_disp_drain_valid |-> drain_busy);
 
   // output buffers
   outbuf_cmd_on_checked_buffer :
@@ -234,11 +349,6 @@ module grl_disp_sva
       wr_done_match
   ));
 
-  for (genvar b = 0; b < HDEC_BANKS; b++) begin : g_bank
-    tag_busy_covers_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      bank_state[b] != BANK_FREE |-> disp_seq_tag_busy[bank_tag[b]]);
-  end
 
   // words written per drain and beats sent per write
   logic [  OUT_BEAT_W:0] words_written_q;

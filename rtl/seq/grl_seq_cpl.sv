@@ -87,7 +87,7 @@ module grl_seq_cpl
       built.status = ST_NAND_ERROR;
     end else if (picked.write_error) begin
       built.status = ST_HOST_WRITE_ERR;
-    end else if (picked.written) begin
+    end else if (picked.written && picked.passed) begin
       built.status = ST_OK;
     end else if (picked.check_failed) begin
       built.status = ST_CHECK_MISMATCH;

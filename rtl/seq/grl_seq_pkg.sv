@@ -12,12 +12,17 @@ package grl_seq_pkg;
     PHASE_CPL    = 3'd6
   } phase_e;
 
-  // room for a 7-sense group
-  localparam int unsigned OUTSTANDING_W = 3;
+  // room for a 7-sense group and a count that never reaches all ones
+  localparam int unsigned OUTSTANDING_W = 4;
 
   // senses the soft read keeps in reserve
   localparam logic [BUDGET_W-1:0] NEED_NARROW = BUDGET_W'(3);
   localparam logic [BUDGET_W-1:0] NEED_WIDE = BUDGET_W'(7);
+
+  // senses of one read
+  localparam logic [SENSE_POS_W-1:0] GROUP_HARD = SENSE_POS_W'(1);
+  localparam logic [SENSE_POS_W-1:0] GROUP_NARROW = SENSE_POS_W'(3);
+  localparam logic [SENSE_POS_W-1:0] GROUP_WIDE = SENSE_POS_W'(7);
 
   typedef struct packed {
     phase_e phase;
@@ -40,6 +45,12 @@ package grl_seq_pkg;
     logic [OUTSTANDING_W-1:0] outstanding;
     logic [VOFFSET_W-1:0] offset;
 
+    // current read, a group of one sense or a soft group
+    logic is_soft;
+    logic [SENSE_POS_W-1:0] group_size;
+    logic [SENSE_POS_W-1:0] picked;
+    logic [VOFFSET_W-1:0] center;
+
     // decode results
     logic decoded;
     logic [SYN_WEIGHT_W-1:0] first_weight;
@@ -48,6 +59,7 @@ package grl_seq_pkg;
     logic [ITER_W-1:0] iterations;
     logic [SYN_WEIGHT_W-1:0] final_weight;
     logic [CORRECTED_W-1:0] corrected;
+    logic soft_converged;
 
     // output buffer
     logic outbuf_pending;
@@ -59,6 +71,7 @@ package grl_seq_pkg;
     logic aborted;
     logic nand_error;
     logic check_failed;
+    logic passed;
     logic written;
     logic write_error;
     logic discarded;

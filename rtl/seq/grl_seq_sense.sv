@@ -38,6 +38,14 @@ module grl_seq_sense
   logic s1_load;
   logic s1_drop;
   logic aborted;
+  logic locked;
+  logic [TAGS-1:0] request;
+  logic [STEP_W-1:0] retry_step;
+  logic [VOFFSET_W-1:0] retry_offset;
+  logic [SENSE_POS_W-1:0] position;
+  logic [1:0] pair;
+  logic [VOFFSET_W-1:0] distance;
+  logic [VOFFSET_W-1:0] soft_step;
   // the entry is read only for the fields of this port
   /* verilator lint_off UNUSEDSIGNAL */
   seq_entry_t picked;
@@ -46,21 +54,26 @@ module grl_seq_sense
 
   // stage 1: round-robin pick
   // A job aborted while its pick waits here is dropped, so no sense is
-  // offered for it after the abort.
+  // offered for it after the abort. Only the first sense of a group is
+  // dropped, since the combiner merges whole groups.
   assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
                    || (hif_seq_abort_valid && (hif_seq_abort_tag == pick_tag_s1));
-  assign s1_drop = pick_valid_s1 && aborted;
-  assign s2_load = pick_valid_s1 && !aborted && (!sense_valid_s2 || comb_seq_sense_ready);
+  assign s1_drop = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
+  assign s2_load = pick_valid_s1 && !s1_drop && (!sense_valid_s2 || comb_seq_sense_ready);
   assign s1_load = !pick_valid_s1 || s2_load || s1_drop;
   assign sense_pick = grant & {TAGS{s1_load}};
   assign sense_cancel = s1_drop ? (TAGS'(1) << pick_tag_s1) : '0;
+
+  // a group under way keeps the stream until its last sense is picked
+  assign locked = pick_valid_s1 && (picked.phase == PHASE_SENSE) && (picked.picked != '0);
+  assign request = locked ? (ready_to_sense & (TAGS'(!s1_drop) << pick_tag_s1)) : ready_to_sense;
 
   grl_seq_rr #(
     .WIDTH(TAGS)
   ) u_rr (
     .clk        (clk),
     .rst_n      (rst_n),
-    .request    (ready_to_sense),
+    .request    (request),
     .advance    (s1_load),
     .grant      (grant),
     .grant_index(grant_index),
@@ -83,8 +96,27 @@ module grl_seq_sense
 
   // stage 2: build the request from the job table
   assign picked = entry[pick_tag_s1];
-  assign offset_value = page_cfg[picked.page_type].offsets[picked.step];
   assign sense_issue = s2_load ? (TAGS'(1) << pick_tag_s1) : '0;
+
+  // soft positions 2k - 1 and 2k sit k steps above and below the center
+  assign position = picked.picked - SENSE_POS_W'(1);
+  assign pair = 2'((position + SENSE_POS_W'(1)) >> 1);
+  assign soft_step = page_cfg[picked.page_type].soft_step;
+  assign distance = (pair[0] ? soft_step : '0) + (pair[1] ? {soft_step[VOFFSET_W-2:0], 1'b0} : '0);
+  assign retry_step = picked.is_soft ? STEP_DEFAULT : picked.step;
+  assign retry_offset = page_cfg[picked.page_type].offsets[retry_step];
+
+  always_comb begin
+    if (!picked.is_soft) begin
+      offset_value = retry_offset;
+    end else if (position == '0) begin
+      offset_value = picked.center;
+    end else if (position[0]) begin
+      offset_value = picked.center + distance;
+    end else begin
+      offset_value = picked.center - distance;
+    end
+  end
 
   always_comb begin
     built = '0;
@@ -93,14 +125,14 @@ module grl_seq_sense
     built.req.page_type = picked.page_type;
     built.req.wl_group = picked.wl_group;
     built.req.voffset = offset_value;
-    built.req.position = '0;
-    built.req.group_size = SENSE_POS_W'(1);
+    built.req.position = position;
+    built.req.group_size = picked.group_size;
     built.req.beats = (picked.geom.z512 ? {1'b0, picked.geom.n_cols, 1'b0}
                                         : {2'b00, picked.geom.n_cols})
                       - PAGE_BEAT_W'(picked.geom.shorten);
     built.code = picked.code;
     built.geom = picked.geom;
-    built.is_soft = 1'b0;
+    built.is_soft = picked.is_soft;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -186,9 +186,41 @@ module grl_seq_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       comb_seq_done_valid[stream] |-> outstanding_q[comb_seq_done[stream].tag] != '0);
 
-    done_hard_group :
+    sense_group_shape :
     assert property (@(posedge clk) disable iff (!rst_n)
-      comb_seq_done_valid[stream] |-> comb_seq_done[stream].group_last);
+      seq_comb_sense_valid[stream]
+      |-> (seq_comb_sense[stream].is_soft
+           ? (seq_comb_sense[stream].req.group_size inside {3'd3, 3'd7})
+           : (seq_comb_sense[stream].req.group_size == 3'd1))
+          && (seq_comb_sense[stream].req.position < seq_comb_sense[stream].req.group_size));
+
+    // the senses of a group leave back to back in position order
+    logic open_q;
+    logic [TAG_W-1:0] open_tag_q;
+    logic [SENSE_POS_W-1:0] open_next_q;
+    logic sense_fire;
+
+    assign sense_fire = seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q <= 1'b0;
+        open_tag_q <= '0;
+        open_next_q <= '0;
+      end else if (sense_fire) begin
+        open_q <= seq_comb_sense[stream].req.position + 1'b1
+                  != seq_comb_sense[stream].req.group_size;
+        open_tag_q <= seq_comb_sense[stream].req.tag;
+        open_next_q <= seq_comb_sense[stream].req.position + 1'b1;
+      end
+    end
+
+    group_contiguous :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream]
+      |-> (open_q ? (seq_comb_sense[stream].req.tag == open_tag_q
+                     && seq_comb_sense[stream].req.position == open_next_q)
+                  : (seq_comb_sense[stream].req.position == '0)));
 
     done_event_taken :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -11,7 +11,7 @@ module grl_seq_table
 
   input entry_events_t [TAGS-1:0]                events,
   input logic          [TAGS-1:0][VOFFSET_W-1:0] offset_value,
-  // tags are decoded outside, the soft fields wait for the soft read and
+  // tags are decoded outside, the entry knows whether its read is soft and
   // pass already sums up the check flags
   /* verilator lint_off UNUSEDSIGNAL */
   input seq_job_t                                job,
@@ -45,6 +45,10 @@ module grl_seq_table
       logic [BUDGET_W-1:0] remaining;
       logic room;
       logic retry_ok;
+      logic soft_ok;
+      logic [SENSE_POS_W-1:0] soft_size;
+      logic [SENSE_POS_W-1:0] start_size;
+      logic [SENSE_POS_W-1:0] picked;
       logic better;
 
       state = state_q[tag];
@@ -55,6 +59,11 @@ module grl_seq_table
       remaining = state.budget - state.used;
       room = wide ? (remaining > NEED_WIDE) : (remaining > NEED_NARROW);
       retry_ok = !state.stop_default && (state.step < state.retries) && room;
+      soft_ok = !state.stop_default && (remaining >= NEED_NARROW);
+      soft_size = (wide && (remaining >= NEED_WIDE)) ? GROUP_WIDE : GROUP_NARROW;
+      start_size = (WIDE_SOFT && job.flag_soft_wide && (job.budget >= NEED_WIDE)) ? GROUP_WIDE
+                                                                                  : GROUP_NARROW;
+      picked = state.picked + SENSE_POS_W'(hit.sense_pick) - SENSE_POS_W'(hit.sense_cancel);
 
       stopping = hit.abort_hit || state.aborted || hit.done_error || state.nand_error;
       better = !state.decoded || (decode_res.initial_weight < state.best_weight);
@@ -64,7 +73,7 @@ module grl_seq_table
 
       if (hit.admit) begin
         state_next[tag] = '0;
-        state_next[tag].phase = job.flag_start_soft ? PHASE_DRAIN : PHASE_SENSE;
+        state_next[tag].phase = PHASE_SENSE;
         state_next[tag].stream = job.stream;
         state_next[tag].code = job.code;
         state_next[tag].geom = job.geom;
@@ -76,6 +85,17 @@ module grl_seq_table
         state_next[tag].budget = job.budget;
         state_next[tag].step = STEP_DEFAULT;
         state_next[tag].last_step = STEP_NONE;
+        state_next[tag].group_size = GROUP_HARD;
+
+        // start at soft, centred on the descriptor's offset
+        if (job.flag_start_soft) begin
+          state_next[tag].phase = (job.budget >= NEED_NARROW) ? PHASE_SENSE : PHASE_DRAIN;
+          state_next[tag].step = STEP_SOFT;
+          state_next[tag].is_soft = 1'b1;
+          state_next[tag].group_size = start_size;
+          state_next[tag].center = job.soft_center;
+          state_next[tag].best_offset = job.soft_center;
+        end
       end else begin
         // senses, reserved at the pick and counted once offered
         if (hit.sense_issue) begin
@@ -83,6 +103,7 @@ module grl_seq_table
           state_next[tag].last_step = state.step;
           state_next[tag].offset = offset_value[tag];
         end
+        state_next[tag].picked = picked;
         state_next[tag].outstanding = state.outstanding + OUTSTANDING_W'(hit.sense_pick)
                                       - OUTSTANDING_W'(hit.done)
                                       - OUTSTANDING_W'(hit.sense_cancel);
@@ -105,25 +126,33 @@ module grl_seq_table
             state_next[tag].check_failed = 1'b0;
             state_next[tag].iterations = decode_res.iterations;
             state_next[tag].final_weight = decode_res.final_weight;
-            if (!state.decoded) begin
-              state_next[tag].first_weight = decode_res.initial_weight;
-            end
-            if (better) begin
-              state_next[tag].best_weight = decode_res.initial_weight;
-              state_next[tag].best_offset = state.offset;
+            if (state.is_soft) begin
+              state_next[tag].soft_converged = decode_res.converged;
+            end else begin
+              if (!state.decoded) begin
+                state_next[tag].first_weight = decode_res.initial_weight;
+              end
+              if (better) begin
+                state_next[tag].best_weight = decode_res.initial_weight;
+                state_next[tag].best_offset = state.offset;
+              end
             end
           end
         end
 
         // check result, an aborted or failed job only frees the buffer
+        // A soft read writes its decisions whatever the verdict.
         if (hit.check && ((state.phase == PHASE_CHECK) || (state.phase == PHASE_DRAIN))) begin
           state_next[tag].outbuf_pending = 1'b1;
           state_next[tag].out_buf = check_res.out_buf;
-          state_next[tag].outbuf_write = check_res.pass && (state.phase == PHASE_CHECK) && !stopping;
+          state_next[tag].outbuf_write = (check_res.pass || state.is_soft)
+                                         && (state.phase == PHASE_CHECK) && !stopping;
           if (state.phase == PHASE_CHECK) begin
             state_next[tag].final_weight = check_res.weight;
             state_next[tag].corrected = check_res.corrected;
-            state_next[tag].check_failed = !check_res.pass;
+            state_next[tag].passed = check_res.pass;
+            state_next[tag].check_failed = !check_res.pass
+                                           && (!state.is_soft || state.soft_converged);
           end
         end
 
@@ -140,10 +169,12 @@ module grl_seq_table
 
         // step machine
         unique case (state.phase)
+          // A soft group that has begun is issued to its end, because the
+          // combiner merges whole groups.
           PHASE_SENSE: begin
-            if (stopping) begin
+            if (stopping && (picked == '0)) begin
               state_next[tag].phase = PHASE_DRAIN;
-            end else if (hit.sense_pick) begin
+            end else if (picked == state.group_size) begin
               state_next[tag].phase = PHASE_DECODE;
             end
           end
@@ -151,22 +182,32 @@ module grl_seq_table
             if (stopping || (hit.decode && decode_res.discarded)) begin
               state_next[tag].phase = PHASE_DRAIN;
             end else if (hit.decode) begin
-              state_next[tag].phase = decode_res.converged ? PHASE_CHECK : PHASE_DECIDE;
+              state_next[tag].phase = (decode_res.converged || state.is_soft) ? PHASE_CHECK
+                                                                           : PHASE_DECIDE;
             end
           end
           PHASE_CHECK: begin
-            if (stopping || (hit.check && check_res.pass)) begin
+            if (stopping || (hit.check && (check_res.pass || state.is_soft))) begin
               state_next[tag].phase = PHASE_DRAIN;
             end else if (hit.check) begin
               state_next[tag].phase = PHASE_DECIDE;
             end
           end
           PHASE_DECIDE: begin
-            if (stopping || !retry_ok) begin
+            state_next[tag].picked = '0;
+            if (stopping) begin
               state_next[tag].phase = PHASE_DRAIN;
-            end else begin
+            end else if (retry_ok) begin
               state_next[tag].phase = PHASE_SENSE;
               state_next[tag].step  = state.step + 1'b1;
+            end else if (soft_ok) begin
+              state_next[tag].phase = PHASE_SENSE;
+              state_next[tag].step = STEP_SOFT;
+              state_next[tag].is_soft = 1'b1;
+              state_next[tag].group_size = soft_size;
+              state_next[tag].center = state.best_offset;
+            end else begin
+              state_next[tag].phase = PHASE_DRAIN;
             end
           end
           PHASE_DRAIN: begin

@@ -8,6 +8,8 @@ module grl_disp_env
   output int error_count
 );
 
+  localparam int CORES = STREAMS;
+  localparam int DECS = 1 + CORES;
   localparam int COLS = NB_MAX;
   localparam int GEOMS = 6;
   localparam int WATCHDOG = 20000;
@@ -50,6 +52,19 @@ module grl_disp_env
   logic hdec_disp_drain_valid;
   drain_col_t hdec_disp_drain;
   logic disp_hdec_drain_ready;
+  logic [CORES-1:0] disp_sdec_load_valid;
+  sdec_load_t [CORES-1:0] disp_sdec_load;
+  logic [CORES-1:0] sdec_disp_load_ready;
+  logic [CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free;
+  logic [CORES-1:0] sdec_disp_done_valid;
+  sdec_done_t [CORES-1:0] sdec_disp_done;
+  logic [CORES-1:0] disp_sdec_done_ready;
+  logic [CORES-1:0] disp_sdec_cmd_valid;
+  sdec_cmd_t [CORES-1:0] disp_sdec_cmd;
+  logic [CORES-1:0] sdec_disp_cmd_ready;
+  logic [CORES-1:0] sdec_disp_drain_valid;
+  drain_col_t [CORES-1:0] sdec_disp_drain;
+  logic [CORES-1:0] disp_sdec_drain_ready;
   logic disp_chk_col_valid;
   drain_col_t disp_chk_col;
   logic chk_disp_col_ready;
@@ -75,7 +90,8 @@ module grl_disp_env
   wr_done_t hif_wr_done;
 
   grl_disp #(
-      .STREAMS(STREAMS)
+      .STREAMS(STREAMS),
+      .CORES  (CORES)
   ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -95,6 +111,19 @@ module grl_disp_env
       .hdec_disp_drain_valid (hdec_disp_drain_valid),
       .hdec_disp_drain       (hdec_disp_drain),
       .disp_hdec_drain_ready (disp_hdec_drain_ready),
+      .disp_sdec_load_valid  (disp_sdec_load_valid),
+      .disp_sdec_load        (disp_sdec_load),
+      .sdec_disp_load_ready  (sdec_disp_load_ready),
+      .sdec_disp_bank_free   (sdec_disp_bank_free),
+      .sdec_disp_done_valid  (sdec_disp_done_valid),
+      .sdec_disp_done        (sdec_disp_done),
+      .disp_sdec_done_ready  (disp_sdec_done_ready),
+      .disp_sdec_cmd_valid   (disp_sdec_cmd_valid),
+      .disp_sdec_cmd         (disp_sdec_cmd),
+      .sdec_disp_cmd_ready   (sdec_disp_cmd_ready),
+      .sdec_disp_drain_valid (sdec_disp_drain_valid),
+      .sdec_disp_drain       (sdec_disp_drain),
+      .disp_sdec_drain_ready (disp_sdec_drain_ready),
       .disp_chk_col_valid    (disp_chk_col_valid),
       .disp_chk_col          (disp_chk_col),
       .chk_disp_col_ready    (chk_disp_col_ready),
@@ -139,6 +168,7 @@ module grl_disp_env
   int j_stream[TAGS];
   int j_geom[TAGS];
   int j_plan[TAGS];
+  bit j_soft[TAGS];
   bit j_error[TAGS];
   longint j_abort_cyc[TAGS];
   bit j_abort_req[TAGS];
@@ -161,6 +191,7 @@ module grl_disp_env
   int j_finish_wait[TAGS];
   int j_free_delay[TAGS];
   logic [Z_MAX-1:0] j_cols[TAGS][COLS];
+  logic [Z_MAX-1:0][LLR_W-1:0] j_llr[TAGS][COLS];
   logic [Z_MAX-1:0] j_drained[TAGS][COLS];
   int j_chk_next[TAGS];
   logic [15:0] j_fold[TAGS];
@@ -190,6 +221,16 @@ module grl_disp_env
   int cov_same_edge_abort = 0;
   int cov_abort_before_load = 0;
   int cov_two_waiting = 0;
+  int cov_core_groups[2];
+  int cov_soft_plan_discard[6];
+  int cov_soft_drained_conv = 0;
+  int cov_soft_drained_limit = 0;
+  int cov_soft_released = 0;
+  int cov_soft_error = 0;
+  int cov_all_busy = 0;
+  int cov_cores_loading = 0;
+  int cov_soft_wait = 0;
+  int cov_drain_sources[3];
   int jobs_lost = 0;
 
   task automatic fail(string msg);
@@ -223,6 +264,7 @@ module grl_disp_env
 
   typedef struct {
     int tag;
+    bit is_soft;
     bit converged;
     bit discarded;
     int iterations;
@@ -242,19 +284,21 @@ module grl_disp_env
   } check_exp_s;
   check_exp_s check_exp[$];
 
-  // decoder model
-  int hb_state[HDEC_BANKS];
-  int hb_tag[HDEC_BANKS];
-  bit hb_stopped[HDEC_BANKS];
-  int hb_timer[HDEC_BANKS];
-  bit done_shown[HDEC_BANKS];
-  logic [Z_MAX-1:0] hb_mem[HDEC_BANKS][COLS];
-  int decode_queue[$];
-  int decoding = -1;
-  int decode_timer = 0;
-  int done_queue[$];
+  // decoder models, the hard decoder then the soft cores
+  int hb_state[DECS][HDEC_BANKS];
+  int hb_tag[DECS][HDEC_BANKS];
+  bit hb_stopped[DECS][HDEC_BANKS];
+  int hb_timer[DECS][HDEC_BANKS];
+  bit done_shown[DECS][HDEC_BANKS];
+  logic [Z_MAX-1:0] hb_mem[DECS][HDEC_BANKS][COLS];
+  int decode_queue[DECS][$];
+  int decoding[DECS];
+  int decode_timer[DECS];
+  int done_queue[DECS][$];
+  int drain_dec = -1;
   int drain_bank = -1;
   int drain_col = 0;
+  bit s_wait_soft[2];
 
   // checker model
   int verdict_tag[$];
@@ -305,6 +349,7 @@ module grl_disp_env
     live[t] = 1;
     j_stream[t] = s;
     j_geom[t] = g;
+    j_soft[t] = ($urandom_range(99) < 45);
     j_error[t] = ($urandom_range(99) < 10);
     r = $urandom_range(99);
     j_plan[t] = r < 50 ? PLAN_NONE : r < 60 ? PLAN_FILL : r < 70 ? PLAN_DECODE :
@@ -331,6 +376,9 @@ module grl_disp_env
     j_fold[t] = '0;
     for (int c = 0; c < COLS; c++) begin
       for (int k = 0; k < Z_MAX / 32; k++) j_cols[t][c][32*k+:32] = $urandom;
+      if (j_soft[t]) begin
+        for (int k = 0; k < Z_MAX * LLR_W / 32; k++) j_llr[t][c][32*k+:32] = $urandom;
+      end
     end
     s_tag[s]  = t;
     s_col[s]  = j_first_col[t];
@@ -346,7 +394,8 @@ module grl_disp_env
     col = '0;
     col.tag = TAG_W'(t);
     col.code = '{bank: 1'b0, code: CT_CODE_W'(g)};
-    col.is_soft = 1'b0;
+    col.is_soft = j_soft[t];
+    col.llr = j_soft[t] ? j_llr[t][s_col[s]] : '0;
     col.first = (s_col[s] == j_first_col[t]);
     col.last = (s_col[s] == g_cols[g] - 1);
     col.error = j_error[t] && (s_col[s] == g_cols[g] - 1 || s_col[s] == j_first_col[t] + 1);
@@ -382,6 +431,13 @@ module grl_disp_env
     hdec_disp_cmd_ready = 1'b0;
     hdec_disp_drain_valid = 1'b0;
     hdec_disp_drain = '0;
+    sdec_disp_load_ready = '0;
+    sdec_disp_bank_free = '0;
+    sdec_disp_done_valid = '0;
+    sdec_disp_done = '0;
+    sdec_disp_cmd_ready = '0;
+    sdec_disp_drain_valid = '0;
+    sdec_disp_drain = '0;
     chk_disp_col_ready = 1'b0;
     chk_disp_verdict_valid = 1'b0;
     chk_disp_verdict = '0;
@@ -393,9 +449,13 @@ module grl_disp_env
     hif_disp_wr_beat_ready = 1'b0;
     hif_wr_done_valid = 1'b0;
     hif_wr_done = '0;
-    for (int b = 0; b < HDEC_BANKS; b++) begin
-      hb_state[b]   = HB_FREE;
-      done_shown[b] = 0;
+    for (int d = 0; d < DECS; d++) begin
+      decoding[d] = -1;
+      decode_timer[d] = 0;
+      for (int b = 0; b < HDEC_BANKS; b++) begin
+        hb_state[d][b]   = HB_FREE;
+        done_shown[d][b] = 0;
+      end
     end
     for (int s = 0; s < 2; s++) begin
       s_busy[s] = 0;
@@ -459,7 +519,9 @@ module grl_disp_env
     if (disp_comb_col_ready != '0 || disp_hdec_load_valid || disp_hdec_done_ready ||
         disp_hdec_cmd_valid || disp_hdec_drain_ready || disp_chk_col_valid ||
         disp_seq_decode_valid || disp_seq_check_valid || disp_seq_outbuf_ready ||
-        disp_hif_wr_cmd_valid || disp_hif_wr_beat_valid || disp_seq_tag_busy != '0) begin
+        disp_hif_wr_cmd_valid || disp_hif_wr_beat_valid || disp_seq_tag_busy != '0 ||
+        disp_sdec_load_valid != '0 || disp_sdec_done_ready != '0 || disp_sdec_cmd_valid != '0 ||
+        disp_sdec_drain_ready != '0) begin
       fail("a port offers or accepts a transfer in reset");
     end
     cov_reset_checked++;
@@ -478,13 +540,16 @@ module grl_disp_env
       s_gap[s] = 0;
       s_waiting[s] = 0;
     end
-    for (int b = 0; b < HDEC_BANKS; b++) begin
-      hb_state[b]   = HB_FREE;
-      done_shown[b] = 0;
+    for (int d = 0; d < DECS; d++) begin
+      for (int b = 0; b < HDEC_BANKS; b++) begin
+        hb_state[d][b]   = HB_FREE;
+        done_shown[d][b] = 0;
+      end
+      decode_queue[d].delete();
+      done_queue[d].delete();
+      decoding[d] = -1;
     end
-    decode_queue.delete();
-    done_queue.delete();
-    decoding   = -1;
+    drain_dec  = -1;
     drain_bank = -1;
     verdict_tag.delete();
     verdict_at.delete();
@@ -500,6 +565,11 @@ module grl_disp_env
     hdec_disp_done_valid <= 1'b0;
     hdec_disp_cmd_ready <= 1'b0;
     hdec_disp_drain_valid <= 1'b0;
+    sdec_disp_load_ready <= '0;
+    sdec_disp_bank_free <= '0;
+    sdec_disp_done_valid <= '0;
+    sdec_disp_cmd_ready <= '0;
+    sdec_disp_drain_valid <= '0;
     chk_disp_col_ready <= 1'b0;
     chk_disp_verdict_valid <= 1'b0;
     seq_disp_outbuf_valid <= 1'b0;
@@ -523,24 +593,80 @@ module grl_disp_env
   endtask
 
   task automatic sample_and_model();
-    // sampled handshakes of this edge
+    // sampled handshakes of this edge, every decoder seen alike
     bit col_take[2];
-    bit load_take = disp_hdec_load_valid && hdec_disp_load_ready;
-    bit done_take = hdec_disp_done_valid && disp_hdec_done_ready;
-    bit cmd_take = disp_hdec_cmd_valid && hdec_disp_cmd_ready;
-    bit drain_take = hdec_disp_drain_valid && disp_hdec_drain_ready;
+    bit load_take[DECS];
+    bit done_take[DECS];
+    bit done_valid[DECS];
+    bit cmd_take[DECS];
+    bit drain_take[DECS];
+    hdec_load_t load[DECS];
+    logic [Z_MAX-1:0][LLR_W-1:0] load_llr[DECS];
+    hdec_done_t done[DECS];
+    hdec_cmd_t cmd[DECS];
+    drain_col_t drain[DECS];
     bit chk_take = disp_chk_col_valid && chk_disp_col_ready;
     bit ob_take = seq_disp_outbuf_valid && disp_seq_outbuf_ready;
     bit wr_cmd_take = disp_hif_wr_cmd_valid && hif_disp_wr_cmd_ready;
     bit wr_beat_take = disp_hif_wr_beat_valid && hif_disp_wr_beat_ready;
     int waiting = 0;
+    int dones = 0;
+    int decoding_now = 0;
+
+    load_take[0] = disp_hdec_load_valid && hdec_disp_load_ready;
+    done_take[0] = hdec_disp_done_valid && disp_hdec_done_ready;
+    done_valid[0] = hdec_disp_done_valid;
+    cmd_take[0] = disp_hdec_cmd_valid && hdec_disp_cmd_ready;
+    drain_take[0] = hdec_disp_drain_valid && disp_hdec_drain_ready;
+    load[0] = disp_hdec_load;
+    load_llr[0] = '0;
+    done[0] = hdec_disp_done;
+    cmd[0] = disp_hdec_cmd;
+    drain[0] = hdec_disp_drain;
+    for (int k = 0; k < CORES; k++) begin
+      load_take[1+k] = disp_sdec_load_valid[k] && sdec_disp_load_ready[k];
+      done_take[1+k] = sdec_disp_done_valid[k] && disp_sdec_done_ready[k];
+      done_valid[1+k] = sdec_disp_done_valid[k];
+      cmd_take[1+k] = disp_sdec_cmd_valid[k] && sdec_disp_cmd_ready[k];
+      drain_take[1+k] = sdec_disp_drain_valid[k] && disp_sdec_drain_ready[k];
+      load[1+k] = '{
+          bank: disp_sdec_load[k].bank,
+          tag: disp_sdec_load[k].tag,
+          code: disp_sdec_load[k].code,
+          first: disp_sdec_load[k].first,
+          last: disp_sdec_load[k].last,
+          col: disp_sdec_load[k].col,
+          hard: '0
+      };
+      load_llr[1+k] = disp_sdec_load[k].llr;
+      done[1+k] = '{
+          bank: sdec_disp_done[k].bank,
+          tag: sdec_disp_done[k].tag,
+          converged: sdec_disp_done[k].converged,
+          stopped: sdec_disp_done[k].stopped,
+          iterations: sdec_disp_done[k].iterations,
+          initial_weight: '0,
+          final_weight: sdec_disp_done[k].final_weight
+      };
+      cmd[1+k] = '{bank: disp_sdec_cmd[k].bank, cmd: disp_sdec_cmd[k].cmd};
+      drain[1+k] = sdec_disp_drain[k];
+    end
 
     for (int s = 0; s < 2; s++) col_take[s] = 0;
     for (int s = 0; s < STREAMS; s++) begin
       col_take[s] = comb_disp_col_valid[s] && disp_comb_col_ready[s];
       if (comb_disp_col_valid[s] && !disp_comb_col_ready[s]) waiting++;
+      if (comb_disp_col_valid[s] && !disp_comb_col_ready[s] && s_waiting[s] && s_wait_soft[s] &&
+          sdec_disp_bank_free == '0) begin
+        cov_soft_wait++;
+      end
     end
     if (waiting == 2 && hdec_disp_bank_free == '0) cov_both_wait++;
+
+    // every decoder decoding while a drain runs
+    for (int d = 0; d < DECS; d++) if (decoding[d] >= 0) decoding_now++;
+    if (decoding_now == DECS && drain_dec >= 0) cov_all_busy++;
+    if (CORES == 2 && load_take[1] && load_take[DECS-1]) cov_cores_loading++;
 
     // streams
     for (int s = 0; s < STREAMS; s++) begin
@@ -551,7 +677,8 @@ module grl_disp_env
           bank_held[t] = 1;
           cov_stream_grant[s]++;
           s_waiting[s] = 1;
-          s_passed[s]  = 0;
+          s_wait_soft[s] = j_soft[t];
+          s_passed[s] = 0;
         end
         // abort as the first column is taken, often before a bank is granted, or mid group
         if (j_plan[t] == PLAN_FILL && j_early_abort[t] && comb_disp_col[s].first) request_abort(t);
@@ -567,151 +694,188 @@ module grl_disp_env
       end
     end
 
-    // decoder load port
-    if (load_take) begin
-      int b = disp_hdec_load.bank;
-      int t = disp_hdec_load.tag;
-      if (disp_hdec_load.first) begin
-        if (hb_state[b] != HB_FREE) fail($sformatf("first column into bank %0d not free", b));
-        hb_state[b] = HB_LOADING;
-        hb_tag[b] = t;
-        hb_stopped[b] = 0;
-        for (int c = 0; c < COLS; c++) hb_mem[b][c] = '0;
-      end else if (hb_state[b] != HB_LOADING || hb_tag[b] != t) begin
-        fail(
-            $sformatf(
-            "column of tag %0d into bank %0d owned by %0d (state %0d)", t, b, hb_tag[b], hb_state[b]
-            ));
-      end
-      if (!live[t] || disp_hdec_load.col != COL_W'(j_load_next[t]) ||
-          disp_hdec_load.hard != j_cols[t][j_load_next[t]] ||
-          disp_hdec_load.code.code != CT_CODE_W'(j_geom[t]) ||
-          disp_hdec_load.first != (j_load_next[t] == j_first_col[t]) ||
-          disp_hdec_load.last != (j_load_next[t] == g_cols[j_geom[t]] - 1)) begin
-        fail($sformatf(
-             "load column mismatch tag %0d col %0d expected %0d",
-             t,
-             disp_hdec_load.col,
-             j_load_next[t]
-             ));
-      end
-      hb_mem[b][disp_hdec_load.col] = disp_hdec_load.hard;
-      // round robin: a waiting stream sees at most two groups of the other start first
-      if (disp_hdec_load.first && live[t]) begin
-        s_waiting[j_stream[t]] = 0;
-        for (int o = 0; o < STREAMS; o++) begin
-          if (o != j_stream[t] && s_waiting[o]) begin
-            s_passed[o]++;
-            if (s_passed[o] > cov_max_passed) cov_max_passed = s_passed[o];
-            if (s_passed[o] > 2) fail($sformatf("stream %0d passed over for a bank", o));
+    // decoder load ports
+    for (int d = 0; d < DECS; d++) begin
+      if (load_take[d]) begin
+        int b = load[d].bank;
+        int t = load[d].tag;
+        if (load[d].first) begin
+          if (hb_state[d][b] != HB_FREE) begin
+            fail($sformatf("first column into bank %0d of decoder %0d not free", b, d));
+          end
+          hb_state[d][b] = HB_LOADING;
+          hb_tag[d][b] = t;
+          hb_stopped[d][b] = 0;
+          for (int c = 0; c < COLS; c++) hb_mem[d][b][c] = '0;
+          if (d > 0) cov_core_groups[d-1]++;
+        end else if (hb_state[d][b] != HB_LOADING || hb_tag[d][b] != t) begin
+          fail($sformatf(
+               "column of tag %0d into bank %0d of decoder %0d owned by %0d (state %0d)",
+               t,
+               b,
+               d,
+               hb_tag[d][b],
+               hb_state[d][b]
+               ));
+        end
+        if (!live[t] || j_soft[t] != (d > 0) || load[d].col != COL_W'(j_load_next[t]) ||
+            (d == 0 && load[d].hard != j_cols[t][j_load_next[t]]) ||
+            (d > 0 && load_llr[d] != j_llr[t][j_load_next[t]]) ||
+            load[d].code.code != CT_CODE_W'(j_geom[t]) ||
+            load[d].first != (j_load_next[t] == j_first_col[t]) ||
+            load[d].last != (j_load_next[t] == g_cols[j_geom[t]] - 1)) begin
+          fail($sformatf(
+               "load column mismatch on decoder %0d tag %0d col %0d expected %0d",
+               d,
+               t,
+               load[d].col,
+               j_load_next[t]
+               ));
+        end
+        // a soft core decides on the llr signs
+        if (d == 0) begin
+          hb_mem[d][b][load[d].col] = load[d].hard;
+        end else begin
+          for (int lane = 0; lane < Z_MAX; lane++) begin
+            hb_mem[d][b][load[d].col][lane] = load_llr[d][lane][LLR_W-1];
           end
         end
-      end
-      j_load_next[t]++;
-      if (disp_hdec_load.last) begin
-        hb_state[b] = HB_QUEUED;
-        decode_queue.push_back(b);
+        // round robin: a waiting stream sees at most two groups of the other
+        // stream start first on the kind of decoder it waits for
+        if (load[d].first && live[t]) begin
+          s_waiting[j_stream[t]] = 0;
+          for (int o = 0; o < STREAMS; o++) begin
+            if (o != j_stream[t] && s_waiting[o] && s_wait_soft[o] == j_soft[t]) begin
+              s_passed[o]++;
+              if (s_passed[o] > cov_max_passed) cov_max_passed = s_passed[o];
+              if (s_passed[o] > 2) fail($sformatf("stream %0d passed over for a bank", o));
+            end
+          end
+        end
+        j_load_next[t]++;
+        if (load[d].last) begin
+          hb_state[d][b] = HB_QUEUED;
+          decode_queue[d].push_back(b);
+        end
       end
     end
 
     // decoder commands
-    if (cmd_take) begin
-      int b = disp_hdec_cmd.bank;
-      int t = hb_tag[b];
-      case (disp_hdec_cmd.cmd)
-        BANK_CMD_STOP: begin
-          cov_stop++;
-          if (!(j_error[t] || j_abort_cyc[t] >= 0))
-            fail($sformatf("stop for tag %0d never aborted", t));
-          case (hb_state[b])
-            HB_QUEUED: begin
-              int index[$] = decode_queue.find_first_index(x) with (x == b);
-              if (index.size() > 0) decode_queue.delete(index[0]);
-              hb_stopped[b] = 1;
-              hb_state[b]   = HB_DONE;
-              done_queue.push_back(b);
-            end
-            HB_DECODING: begin
-              hb_stopped[b] = 1;
-              decode_timer  = decode_timer > 2 ? 2 : decode_timer;
-            end
-            HB_DONE, HB_DONE_TAKEN: cov_stop_race++;
-            default: fail($sformatf("stop for bank %0d in state %0d", b, hb_state[b]));
-          endcase
+    for (int d = 0; d < DECS; d++) begin
+      if (cmd_take[d]) begin
+        int b = cmd[d].bank;
+        int t = hb_tag[d][b];
+        case (cmd[d].cmd)
+          BANK_CMD_STOP: begin
+            cov_stop++;
+            if (!(j_error[t] || j_abort_cyc[t] >= 0))
+              fail($sformatf("stop for tag %0d never aborted", t));
+            case (hb_state[d][b])
+              HB_QUEUED: begin
+                int index[$] = decode_queue[d].find_first_index(x) with (x == b);
+                if (index.size() > 0) decode_queue[d].delete(index[0]);
+                hb_stopped[d][b] = 1;
+                hb_state[d][b]   = HB_DONE;
+                done_queue[d].push_back(b);
+              end
+              HB_DECODING: begin
+                hb_stopped[d][b] = 1;
+                decode_timer[d]  = decode_timer[d] > 2 ? 2 : decode_timer[d];
+              end
+              HB_DONE, HB_DONE_TAKEN: cov_stop_race++;
+              default: fail($sformatf("stop for bank %0d in state %0d", b, hb_state[d][b]));
+            endcase
+          end
+          BANK_CMD_RELEASE: begin
+            if (hb_state[d][b] != HB_DONE_TAKEN)
+              fail($sformatf("release of bank %0d in state %0d", b, hb_state[d][b]));
+            if (j_drain_exp[t]) fail($sformatf("release of tag %0d that is to be drained", t));
+            if (d > 0) cov_soft_released++;
+            hb_state[d][b] = HB_RELEASING;
+            hb_timer[d][b] = $urandom_range(0, 2);
+            bank_held[t]   = 0;
+            finish_job(t);
+          end
+          BANK_CMD_DRAIN: begin
+            if (hb_state[d][b] != HB_DONE_TAKEN)
+              fail($sformatf("drain of bank %0d in state %0d", b, hb_state[d][b]));
+            if (!j_drain_exp[t]) fail($sformatf("drain of tag %0d that is not to be drained", t));
+            if (drain_dec >= 0) fail("second drain while one runs");
+            hb_state[d][b] = HB_DRAINING;
+            drain_dec = d;
+            drain_bank = b;
+            drain_col = 0;
+            cov_drain_sources[d]++;
+          end
+          default: fail("unknown bank command");
+        endcase
+      end
+    end
+
+    // decode results, one taken per cycle over all decoders
+    for (int d = 0; d < DECS; d++) begin
+      if (done_take[d]) begin
+        int b = done[d].bank;
+        int t = hb_tag[d][b];
+        bit discard = done[d].stopped || j_error[t] || aborted_by(t, cyc);
+        bit conv = done[d].converged && !discard;
+        // a soft decode that ran to its end is drained whatever its outcome
+        bit drained = (d > 0) ? !discard : conv;
+        dones++;
+        if (j_abort_cyc[t] == cyc && done[d].converged) cov_same_edge_abort++;
+        last_progress = cyc;
+        if (done_queue[d].size() == 0 || done_queue[d][0] != b) fail("done taken out of order");
+        void'(done_queue[d].pop_front());
+        if (j_error[t] && !done[d].stopped) fail($sformatf("error group tag %0d was decoded", t));
+        if (j_abort_in_fill[t] && !done[d].stopped) begin
+          fail($sformatf("group of tag %0d aborted while filling was decoded", t));
         end
-        BANK_CMD_RELEASE: begin
-          if (hb_state[b] != HB_DONE_TAKEN)
-            fail($sformatf("release of bank %0d in state %0d", b, hb_state[b]));
-          if (j_drain_exp[t]) fail($sformatf("release of converged tag %0d", t));
-          hb_state[b]  = HB_RELEASING;
-          hb_timer[b]  = $urandom_range(0, 2);
+        if (j_abort_decode_cyc[t] >= 0 && j_done_first_cyc[t] - j_abort_decode_cyc[t] > 30 &&
+            !done[d].stopped) begin
+          fail($sformatf("decode of aborted tag %0d was not stopped", t));
+        end
+        hb_state[d][b]   = HB_DONE_TAKEN;
+        done_shown[d][b] = 0;
+        j_drain_exp[t]   = drained;
+        if (drained) begin
+          buf_held[t] = 1;
+          cov_converged++;
+          if (d > 0 && conv) cov_soft_drained_conv++;
+          if (d > 0 && !conv) cov_soft_drained_limit++;
+        end else begin
+          cov_failed++;
+          if (discard) cov_plan_discard[j_plan[t]]++;
+          if (discard && d > 0) cov_soft_plan_discard[j_plan[t]]++;
+        end
+        if (j_error[t]) cov_error++;
+        if (j_error[t] && d > 0) cov_soft_error++;
+        decode_exp.push_back('{tag: t, is_soft: d > 0, converged: conv, discarded: discard,
+                             iterations: done[d].iterations,
+                             initial_weight: done[d].initial_weight,
+                             final_weight: done[d].final_weight, at: cyc});
+      end else if (done_valid[d]) begin
+        int t = hb_tag[d][done[d].bank];
+        cov_done_held++;
+        if (j_plan[t] == PLAN_DONE) request_abort(t);
+      end
+    end
+    if (dones > 1) fail("two decode results taken in one cycle");
+
+    // drain to the dispatcher, only from the decoder that was told to drain
+    for (int d = 0; d < DECS; d++) begin
+      if (drain_take[d]) begin
+        int b = drain_bank;
+        int t = hb_tag[d][b];
+        if (d != drain_dec) fail($sformatf("drain column taken from decoder %0d", d));
+        if (drain[d].last) begin
+          hb_state[d][b] = HB_FREE;
+          drain_dec = -1;
+          drain_bank = -1;
           bank_held[t] = 0;
-          finish_job(t);
+        end else begin
+          if (drain_col == 1 && j_plan[t] == PLAN_DRAIN) request_abort(t);
+          drain_col++;
         end
-        BANK_CMD_DRAIN: begin
-          if (hb_state[b] != HB_DONE_TAKEN)
-            fail($sformatf("drain of bank %0d in state %0d", b, hb_state[b]));
-          if (!j_drain_exp[t]) fail($sformatf("drain of tag %0d that is not to be drained", t));
-          if (drain_bank >= 0) fail("second drain while one runs");
-          hb_state[b] = HB_DRAINING;
-          drain_bank  = b;
-          drain_col   = 0;
-        end
-        default: fail("unknown bank command");
-      endcase
-    end
-
-    // decode results
-    if (done_take) begin
-      int b = hdec_disp_done.bank;
-      int t = hb_tag[b];
-      bit discard = hdec_disp_done.stopped || j_error[t] || aborted_by(t, cyc);
-      bit conv = hdec_disp_done.converged && !discard;
-      if (j_abort_cyc[t] == cyc && hdec_disp_done.converged) cov_same_edge_abort++;
-      last_progress = cyc;
-      if (done_queue.size() == 0 || done_queue[0] != b) fail("done taken out of order");
-      void'(done_queue.pop_front());
-      if (j_error[t] && !hdec_disp_done.stopped)
-        fail($sformatf("error group tag %0d was decoded", t));
-      if (j_abort_in_fill[t] && !hdec_disp_done.stopped) begin
-        fail($sformatf("group of tag %0d aborted while filling was decoded", t));
-      end
-      if (j_abort_decode_cyc[t] >= 0 && j_done_first_cyc[t] - j_abort_decode_cyc[t] > 30 &&
-          !hdec_disp_done.stopped) begin
-        fail($sformatf("decode of aborted tag %0d was not stopped", t));
-      end
-      hb_state[b] = HB_DONE_TAKEN;
-      done_shown[b] = 0;
-      j_drain_exp[t] = conv;
-      if (conv) begin
-        buf_held[t] = 1;
-        cov_converged++;
-      end else begin
-        cov_failed++;
-        if (discard) cov_plan_discard[j_plan[t]]++;
-      end
-      if (j_error[t]) cov_error++;
-      decode_exp.push_back('{tag: t, converged: conv, discarded: discard,
-                           iterations: hdec_disp_done.iterations,
-                           initial_weight: hdec_disp_done.initial_weight,
-                           final_weight: hdec_disp_done.final_weight, at: cyc});
-    end else if (hdec_disp_done_valid) begin
-      int t = hb_tag[hdec_disp_done.bank];
-      cov_done_held++;
-      if (j_plan[t] == PLAN_DONE) request_abort(t);
-    end
-
-    // drain to the dispatcher
-    if (drain_take) begin
-      int b = drain_bank;
-      int t = hb_tag[b];
-      if (hdec_disp_drain.last) begin
-        hb_state[b]  = HB_FREE;
-        drain_bank   = -1;
-        bank_held[t] = 0;
-      end else begin
-        if (drain_col == 1 && j_plan[t] == PLAN_DRAIN) request_abort(t);
-        drain_col++;
       end
     end
 
@@ -741,7 +905,7 @@ module grl_disp_env
       end else begin
         decode_exp_s e = decode_exp.pop_front();
         if (disp_seq_decode.tag != TAG_W'(e.tag) || disp_seq_decode.converged != e.converged ||
-            disp_seq_decode.discarded != e.discarded || disp_seq_decode.is_soft ||
+            disp_seq_decode.discarded != e.discarded || disp_seq_decode.is_soft != e.is_soft ||
             disp_seq_decode.iterations != ITER_W'(e.iterations) ||
             disp_seq_decode.initial_weight != SYN_WEIGHT_W'(e.initial_weight) ||
             disp_seq_decode.final_weight != SYN_WEIGHT_W'(e.final_weight) || cyc - e.at > 3) begin
@@ -877,65 +1041,82 @@ module grl_disp_env
       end
     end
 
-    // decoder model: bank free flags, serial decode, done and drain
-    for (int b = 0; b < HDEC_BANKS; b++) begin
-      if (hb_state[b] == HB_RELEASING) begin
-        if (hb_timer[b] == 0) hb_state[b] = HB_FREE;
-        else hb_timer[b]--;
+    // decoder models: bank free flags, serial decode per decoder, done and drain
+    for (int d = 0; d < DECS; d++) begin
+      bit cur_valid;
+      bit cur_ready;
+      bit cur_last;
+      bit done_out_valid;
+      hdec_done_t done_out;
+      bit drain_hold;
+      bit drain_out_valid;
+      drain_col_t drain_out;
+
+      for (int b = 0; b < HDEC_BANKS; b++) begin
+        if (hb_state[d][b] == HB_RELEASING) begin
+          if (hb_timer[d][b] == 0) hb_state[d][b] = HB_FREE;
+          else hb_timer[d][b]--;
+        end
       end
-    end
-    if (decoding < 0 && decode_queue.size() > 0) begin
-      decoding = decode_queue.pop_front();
-      hb_state[decoding] = HB_DECODING;
-      decode_timer = $urandom_range(8, 120);
-      if (j_plan[hb_tag[decoding]] == PLAN_DECODE) request_abort(hb_tag[decoding]);
-    end else if (decoding >= 0) begin
-      if (decode_timer == 0) begin
-        hb_state[decoding] = HB_DONE;
-        done_queue.push_back(decoding);
-        decoding = -1;
+      if (decoding[d] < 0 && decode_queue[d].size() > 0) begin
+        decoding[d] = decode_queue[d].pop_front();
+        hb_state[d][decoding[d]] = HB_DECODING;
+        decode_timer[d] = (d > 0) ? $urandom_range(30, 200) : $urandom_range(8, 120);
+        if (j_plan[hb_tag[d][decoding[d]]] == PLAN_DECODE) request_abort(hb_tag[d][decoding[d]]);
+      end else if (decoding[d] >= 0) begin
+        if (decode_timer[d] == 0) begin
+          hb_state[d][decoding[d]] = HB_DONE;
+          done_queue[d].push_back(decoding[d]);
+          decoding[d] = -1;
+        end else begin
+          decode_timer[d]--;
+        end
+      end
+
+      done_out_valid = 1'b0;
+      done_out = '0;
+      if (done_queue[d].size() > 0) begin
+        int b = done_queue[d][0];
+        int t = hb_tag[d][b];
+        // some aborts meet the result in the cycle it is first offered
+        if (j_plan[t] == PLAN_DONE && !done_shown[d][b] && $urandom_range(1) == 1) request_abort(t);
+        if (!done_shown[d][b]) j_done_first_cyc[t] = cyc;
+        done_shown[d][b] = 1;
+        done_out_valid = 1'b1;
+        done_out = '{
+            bank: HDEC_BANK_W'(b),
+            tag: TAG_W'(t),
+            converged: j_conv[t] && !hb_stopped[d][b],
+            stopped: hb_stopped[d][b],
+            iterations: ITER_W'(hb_stopped[d][b] ? 0 : j_iter[t]),
+            initial_weight: SYN_WEIGHT_W'((d > 0) ? 0 : j_iw[t]),
+            final_weight: SYN_WEIGHT_W'(j_fw[t])
+        };
+      end
+
+      if (d == 0) begin
+        cur_valid = hdec_disp_drain_valid;
+        cur_ready = disp_hdec_drain_ready;
+        cur_last  = hdec_disp_drain.last;
       end else begin
-        decode_timer--;
+        cur_valid = sdec_disp_drain_valid[d-1];
+        cur_ready = disp_sdec_drain_ready[d-1];
+        cur_last  = sdec_disp_drain[d-1].last;
       end
-    end
-    for (int b = 0; b < HDEC_BANKS; b++) hdec_disp_bank_free[b] <= (hb_state[b] == HB_FREE);
-    hdec_disp_load_ready <= ($urandom_range(99) < 75);
-    hdec_disp_cmd_ready  <= ($urandom_range(99) < 60);
-
-    if (done_queue.size() > 0) begin
-      int b = done_queue[0];
-      int t = hb_tag[b];
-      // some aborts meet the result in the cycle it is first offered
-      if (j_plan[t] == PLAN_DONE && !done_shown[b] && $urandom_range(1) == 1) request_abort(t);
-      if (!done_shown[b]) j_done_first_cyc[t] = cyc;
-      done_shown[b] = 1;
-      hdec_disp_done_valid <= 1'b1;
-      hdec_disp_done <= '{
-          bank: HDEC_BANK_W'(b),
-          tag: TAG_W'(t),
-          converged: j_conv[t] && !hb_stopped[b],
-          stopped: hb_stopped[b],
-          iterations: ITER_W'(hb_stopped[b] ? 0 : j_iter[t]),
-          initial_weight: SYN_WEIGHT_W'(j_iw[t]),
-          final_weight: SYN_WEIGHT_W'(j_fw[t])
-      };
-    end else begin
-      hdec_disp_done_valid <= 1'b0;
-    end
-
-    if (!(hdec_disp_drain_valid && !disp_hdec_drain_ready)) begin
-      hdec_disp_drain_valid <= 1'b0;
-      if (drain_bank >= 0 && $urandom_range(
+      drain_hold = cur_valid && !cur_ready;
+      drain_out_valid = 1'b0;
+      drain_out = '0;
+      if (!drain_hold && drain_dec == d && $urandom_range(
               99
-          ) < 80 && !(hdec_disp_drain_valid && hdec_disp_drain.last)) begin
+          ) < 80 && !(cur_valid && cur_last)) begin
         int b = drain_bank;
-        int t = hb_tag[b];
+        int t = hb_tag[d][b];
         int g = j_geom[t];
-        logic [Z_MAX-1:0] bits = hb_mem[b][drain_col];
+        logic [Z_MAX-1:0] bits = hb_mem[d][b][drain_col];
         if (drain_col % 3 == 0) bits[(t*7+drain_col)%g_z(g)] ^= 1'b1;
         j_drained[t][drain_col] = bits;
-        hdec_disp_drain_valid <= 1'b1;
-        hdec_disp_drain <= '{
+        drain_out_valid = 1'b1;
+        drain_out = '{
             tag: TAG_W'(t),
             code: '{bank: 1'b0, code: CT_CODE_W'(g)},
             geom: '{
@@ -948,18 +1129,44 @@ module grl_disp_env
             last: drain_col == g_cols[g] - 1,
             col: COL_W'(drain_col),
             bits: bits,
-            corrected:
-            drain_col
-            ==
-            g_cols[g]
-            - 1 ?
-            CORRECTED_W'(j_corr[t])
-            :
-            CORRECTED_W
-            '(
-            $urandom
-            )
+            corrected: CORRECTED_W'(drain_col == g_cols[g] - 1 ? j_corr[t] : $urandom)
         };
+      end
+
+      if (d == 0) begin
+        for (int b = 0; b < HDEC_BANKS; b++) hdec_disp_bank_free[b] <= (hb_state[d][b] == HB_FREE);
+        hdec_disp_load_ready <= ($urandom_range(99) < 75);
+        hdec_disp_cmd_ready  <= ($urandom_range(99) < 60);
+        hdec_disp_done_valid <= done_out_valid;
+        if (done_out_valid) hdec_disp_done <= done_out;
+        if (!drain_hold) begin
+          hdec_disp_drain_valid <= drain_out_valid;
+          if (drain_out_valid) hdec_disp_drain <= drain_out;
+        end
+      end else begin
+        // a core being loaded takes a column every cycle
+        bit loading = 0;
+        for (int b = 0; b < HDEC_BANKS; b++) begin
+          sdec_disp_bank_free[d-1][b] <= (hb_state[d][b] == HB_FREE);
+          if (hb_state[d][b] == HB_LOADING) loading = 1;
+        end
+        sdec_disp_load_ready[d-1] <= loading || ($urandom_range(99) < 50);
+        sdec_disp_cmd_ready[d-1]  <= ($urandom_range(99) < 60);
+        sdec_disp_done_valid[d-1] <= done_out_valid;
+        if (done_out_valid) begin
+          sdec_disp_done[d-1] <= '{
+              bank: done_out.bank,
+              tag: done_out.tag,
+              converged: done_out.converged,
+              stopped: done_out.stopped,
+              iterations: done_out.iterations,
+              final_weight: done_out.final_weight
+          };
+        end
+        if (!drain_hold) begin
+          sdec_disp_drain_valid[d-1] <= drain_out_valid;
+          if (drain_out_valid) sdec_disp_drain[d-1] <= drain_out;
+        end
       end
     end
 
@@ -993,10 +1200,12 @@ module grl_disp_env
       if (j_abort_cyc[t] < 0) j_abort_cyc[t] = cyc + 1;
       if (live[t] && bank_held[t] && j_load_next[t] == j_first_col[t]) cov_abort_before_load++;
       if (live[t] && j_load_next[t] <= g_cols[j_geom[t]] - 1) j_abort_in_fill[t] = 1;
-      for (int b = 0; b < HDEC_BANKS; b++) begin
-        if (hb_tag[b] == t && (hb_state[b] == HB_QUEUED || hb_state[b] == HB_DECODING) &&
-            j_abort_decode_cyc[t] < 0) begin
-          j_abort_decode_cyc[t] = cyc;
+      for (int d = 0; d < DECS; d++) begin
+        for (int b = 0; b < HDEC_BANKS; b++) begin
+          if (hb_tag[d][b] == t && (hb_state[d][b] == HB_QUEUED || hb_state[d][b] == HB_DECODING) &&
+              j_abort_decode_cyc[t] < 0) begin
+            j_abort_decode_cyc[t] = cyc;
+          end
         end
       end
     end
@@ -1043,14 +1252,43 @@ module grl_disp_env
     $display(
         "writes %0d, frees %0d, stops %0d (late %0d), done held %0d cycles, both streams waiting %0d cycles",
         cov_writes, cov_free_cmd, cov_stop, cov_stop_race, cov_done_held, cov_both_wait);
+    $display("soft groups per core %0d %0d, drained converged %0d, drained at the limit %0d",
+             cov_core_groups[0], cov_core_groups[1], cov_soft_drained_conv, cov_soft_drained_limit);
+    $display("soft released %0d, soft error groups %0d, soft group waiting %0d cycles",
+             cov_soft_released, cov_soft_error, cov_soft_wait);
+    $display("drains from decoder 0 %0d, 1 %0d, 2 %0d", cov_drain_sources[0], cov_drain_sources[1],
+             cov_drain_sources[2]);
+    $display("cycles with every decoder decoding and a drain running %0d, both cores loading %0d",
+             cov_all_busy, cov_cores_loading);
     for (int g = 0; g < GEOMS; g++) $display("code %0d: %0d jobs", g, cov_geom[g]);
-    for (int p = 0; p < 6; p++) $display("abort plan %0d: %0d discarded", p, cov_plan_discard[p]);
+    for (int p = 0; p < 6; p++) begin
+      $display("abort plan %0d: %0d discarded, %0d of them soft", p, cov_plan_discard[p],
+               cov_soft_plan_discard[p]);
+    end
     for (int s = 0; s < STREAMS; s++) $display("stream %0d: %0d groups", s, cov_stream_grant[s]);
     for (int g = 0; g < GEOMS; g++) if (cov_geom[g] == 0) ok = 0;
-    for (int p = PLAN_FILL; p <= PLAN_DONE; p++) if (cov_plan_discard[p] == 0) ok = 0;
+    for (int p = PLAN_FILL; p <= PLAN_DONE; p++) begin
+      if (cov_plan_discard[p] == 0 || cov_soft_plan_discard[p] == 0) ok = 0;
+    end
     for (int s = 0; s < STREAMS; s++) if (cov_stream_grant[s] == 0) ok = 0;
     if (cov_writes == 0 || cov_free_cmd == 0 || cov_error == 0 || cov_done_held == 0) ok = 0;
     if (STREAMS == 2 && cov_both_wait == 0) ok = 0;
+    for (int k = 0; k < CORES; k++) if (cov_core_groups[k] == 0) ok = 0;
+    if (cov_soft_drained_conv == 0 || cov_soft_drained_limit == 0 || cov_soft_released == 0 ||
+        cov_soft_error == 0 || cov_soft_wait == 0) begin
+      ok = 0;
+    end
+    for (int d = 0; d < DECS; d++) if (cov_drain_sources[d] == 0) ok = 0;
+    if (CORES == 2 && (cov_all_busy == 0 || cov_cores_loading == 0)) ok = 0;
+    // both cores serve soft groups in turn
+    if (CORES == 2 && (cov_core_groups[0] * 3 < cov_core_groups[1] ||
+                       cov_core_groups[1] * 3 < cov_core_groups[0])) begin
+      fail($sformatf(
+           "soft groups unbalanced over the cores, %0d and %0d",
+           cov_core_groups[0],
+           cov_core_groups[1]
+           ));
+    end
     if (cov_reset_checked == 0 || cov_same_edge_abort == 0 || cov_abort_before_load == 0 ||
         cov_two_waiting == 0) begin
       ok = 0;

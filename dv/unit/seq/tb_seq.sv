@@ -9,6 +9,8 @@ module tb_seq
 
   localparam bit ENTERPRISE = (STREAMS > 1);
   localparam int unsigned READS = RETRY_MAX + 1;
+  localparam int unsigned SOFT_READ = READS;
+  localparam int unsigned SENSE_SLOTS = 32;
   localparam int unsigned OUTBUFS = 2;
   localparam int unsigned RESET_AT_JOB = JOBS / 2;
   localparam int unsigned HANG_LIMIT = 20000;
@@ -18,7 +20,8 @@ module tb_seq
     NOT_CONVERGED,
     PASS,
     MISCORRECT,
-    NAND_ERR
+    NAND_ERR,
+    LIMIT_PASS
   } outcome_e;
 
   typedef enum int {
@@ -35,16 +38,24 @@ module tb_seq
     bit active;
     bit admitted;
     seq_job_t job;
-    outcome_e outcome[READS];
-    int initial_weight[READS];
-    int iterations[READS];
-    int final_weight[READS];
-    int check_weight[READS];
-    int corrected[READS];
+    // reads 0 to 8 are hard, SOFT_READ is the soft read
+    outcome_e outcome[READS+1];
+    int initial_weight[READS+1];
+    int iterations[READS+1];
+    int final_weight[READS+1];
+    int check_weight[READS+1];
+    int corrected[READS+1];
+    int soft_error_pos;
     bit write_error;
-    // expected from the policy model
-    int expected_reads;
-    logic [VOFFSET_W-1:0] expected_offset[READS];
+    // expected from the policy model, per sense and per read
+    int expected_senses;
+    logic [VOFFSET_W-1:0] expected_offset[SENSE_SLOTS];
+    int expected_read[SENSE_SLOTS];
+    int expected_pos[SENSE_SLOTS];
+    int expected_size[SENSE_SLOTS];
+    int flow[$];
+    int soft_size;
+    bit soft_wide_by_weight;
     cpl_req_t expected;
     // observed
     int issued;
@@ -58,6 +69,7 @@ module tb_seq
     bit outbuf_pending;
     logic [OUT_BUF_W-1:0] outbuf;
     bit outbuf_pass;
+    bit outbuf_write;
     bit write_pending;
     int cut;
   } job_rec_t;
@@ -65,6 +77,8 @@ module tb_seq
   typedef struct {
     int tag;
     int read;
+    int pos;
+    bit last;
     longint due;
   } item_t;
 
@@ -174,6 +188,14 @@ module tb_seq
   int cover_abort_ignored;
   int cover_retry_pass;
   int cover_miscorrect_then_pass;
+  int cover_soft_size[8];
+  int cover_soft_status[10];
+  int cover_soft_wide_weight;
+  int cover_soft_narrow_budget;
+  int cover_start_soft_size[8];
+  int cover_soft_nand;
+  int cover_soft_abort_stage[7];
+  int cover_soft_abort_mid_group;
 
   initial begin
     clk = 1'b0;
@@ -211,6 +233,61 @@ module tb_seq
   end
 
   // policy model from the job flow rules
+  function automatic void add_sense(ref job_rec_t rec, input int read, input int pos,
+                                    input int size, input logic [VOFFSET_W-1:0] offset);
+    rec.expected_offset[rec.expected_senses] = offset;
+    rec.expected_read[rec.expected_senses] = read;
+    rec.expected_pos[rec.expected_senses] = pos;
+    rec.expected_size[rec.expected_senses] = size;
+    rec.expected_senses++;
+  endfunction
+
+  // soft group in position order: the center, then +k and -k soft steps
+  function automatic void add_soft_read(ref job_rec_t rec, input logic [VOFFSET_W-1:0] center,
+                                        input int size);
+    logic [VOFFSET_W-1:0] step;
+    step = hif_seq_page_cfg[rec.job.page_type].soft_step;
+    rec.flow.push_back(SOFT_READ);
+    rec.soft_size = size;
+    for (int pos = 0; pos < size; pos++) begin
+      int k;
+      logic [VOFFSET_W-1:0] offset;
+      k = (pos + 1) / 2;
+      offset = (pos == 0) ? center : (pos % 2 == 1) ? center + VOFFSET_W'(k * int'(step))
+                                                    : center - VOFFSET_W'(k * int'(step));
+      add_sense(rec, SOFT_READ, pos, size, offset);
+    end
+  endfunction
+
+  function automatic int soft_group(bit wide, int left);
+    if (left < 3) return 0;
+    if (ENTERPRISE && wide && left >= 7) return 7;
+    return 3;
+  endfunction
+
+  // completion of a soft read that ran to its end
+  function automatic void finish_soft(ref job_rec_t rec, ref cpl_req_t expected);
+    expected.step = STEP_SOFT;
+    if (rec.soft_error_pos >= 0 && rec.soft_error_pos < rec.soft_size) begin
+      expected.status = ST_NAND_ERROR;
+      expected.corrected = '0;
+      return;
+    end
+    expected.iterations = ITER_W'(rec.iterations[SOFT_READ]);
+    expected.final_weight = 16'(rec.check_weight[SOFT_READ]);
+    expected.corrected = '0;
+    if (rec.write_error) begin
+      expected.status = ST_HOST_WRITE_ERR;
+    end else if (rec.outcome[SOFT_READ] inside {PASS, LIMIT_PASS}) begin
+      expected.status = ST_OK;
+      expected.corrected = CORRECTED_W'(rec.corrected[SOFT_READ]);
+    end else if (rec.outcome[SOFT_READ] == MISCORRECT) begin
+      expected.status = ST_CHECK_MISMATCH;
+    end else begin
+      expected.status = ST_UNCORRECTABLE;
+    end
+  endfunction
+
   function automatic void policy(int tag);
     job_rec_t rec;
     int used;
@@ -220,8 +297,10 @@ module tb_seq
     int final_weight;
     bit have;
     bit mismatch;
+    bit soft_next;
     int need;
     int k;
+    int size;
     logic [VOFFSET_W-1:0] best_offset;
     logic [VOFFSET_W-1:0] offset;
     cpl_req_t expected;
@@ -230,7 +309,10 @@ module tb_seq
     rec.cut = 0;
     expected = '0;
     expected.tag = TAG_W'(tag);
-    rec.expected_reads = 0;
+    rec.expected_senses = 0;
+    rec.flow = {};
+    rec.soft_size = 0;
+    rec.soft_wide_by_weight = 1'b0;
     used = 0;
     best = 0;
     first = 0;
@@ -238,12 +320,20 @@ module tb_seq
     final_weight = 0;
     have = 1'b0;
     mismatch = 1'b0;
+    soft_next = 1'b0;
     best_offset = '0;
     k = 0;
 
     if (rec.job.flag_start_soft) begin
       expected.status = ST_UNCORRECTABLE;
       expected.step = STEP_NONE;
+      expected.best_offset = rec.job.soft_center;
+      size = soft_group(rec.job.flag_soft_wide, int'(rec.job.budget));
+      if (size != 0) begin
+        add_soft_read(rec, rec.job.soft_center, size);
+        finish_soft(rec, expected);
+      end
+      expected.senses = 8'(size);
       rec.expected = expected;
       jobs[tag] = rec;
       return;
@@ -251,9 +341,10 @@ module tb_seq
 
     forever begin
       offset = hif_seq_page_cfg[rec.job.page_type].offsets[k];
-      rec.expected_offset[rec.expected_reads] = offset;
-      rec.expected_reads++;
+      rec.flow.push_back(k);
+      add_sense(rec, k, 0, 1, offset);
       used++;
+      soft_next = 1'b0;
       expected.step = STEP_W'(k);
       if (rec.outcome[k] == NAND_ERR) begin
         expected.status = ST_NAND_ERROR;
@@ -279,7 +370,11 @@ module tb_seq
       end
       mismatch = (rec.outcome[k] == MISCORRECT);
       expected.status = mismatch ? ST_CHECK_MISMATCH : ST_UNCORRECTABLE;
-      if (rec.job.flag_stop_default || k + 1 > int'(rec.job.retries)) begin
+      if (rec.job.flag_stop_default) begin
+        break;
+      end
+      soft_next = 1'b1;
+      if (k + 1 > int'(rec.job.retries)) begin
         break;
       end
       need = (ENTERPRISE && best > int'(hif_seq_page_cfg[rec.job.page_type].wide_threshold)) ? 7 : 3;
@@ -291,12 +386,38 @@ module tb_seq
     end
 
     expected.iterations = ITER_W'(iterations);
-    expected.senses = 8'(used);
     expected.initial_weight = 16'(first);
     expected.final_weight = 16'(final_weight);
     expected.best_offset = best_offset;
+
+    // soft read after the hard steps
+    if (soft_next) begin
+      bit wide;
+      wide = best > int'(hif_seq_page_cfg[rec.job.page_type].wide_threshold);
+      size = soft_group(wide, int'(rec.job.budget) - used);
+      if (size != 0) begin
+        rec.soft_wide_by_weight = ENTERPRISE && wide;
+        add_soft_read(rec, best_offset, size);
+        used += size;
+        finish_soft(rec, expected);
+      end
+    end
+
+    expected.senses = 8'(used);
     rec.expected = expected;
     jobs[tag] = rec;
+  endfunction
+
+  // read that follows one in the flow, -1 at the end
+  function automatic int next_read(int tag, int read);
+    for (int index = 0; index + 1 < jobs[tag].flow.size(); index++) begin
+      if (jobs[tag].flow[index] == read) return jobs[tag].flow[index+1];
+    end
+    return -1;
+  endfunction
+
+  function automatic int step_of(int read);
+    return (read == SOFT_READ) ? int'(STEP_SOFT) : read;
   endfunction
 
   // random job with its scripted outcomes
@@ -316,7 +437,7 @@ module tb_seq
     rec.job.page_type = PAGE_TYPE_W'($urandom);
     rec.job.wl_group = WL_GROUP_W'($urandom);
     rec.job.flag_stop_default = chance(8);
-    rec.job.flag_start_soft = chance(4);
+    rec.job.flag_start_soft = chance(6);
     rec.job.flag_soft_wide = 1'($urandom);
     rec.job.page_addr = $urandom;
     rec.job.retries = RETRY_W'(pick(0, RETRY_MAX));
@@ -358,6 +479,25 @@ module tb_seq
       rec.check_weight[k] = (rec.outcome[k] == MISCORRECT) ? pick(0, 300) : 0;
       rec.corrected[k] = pick(0, 65535);
     end
+
+    // the soft read: converged and passed, converged to a wrong word, at
+    // its limit, or at its limit with decisions that pass the check
+    case (pick(
+      0, 9
+    ))
+      0, 1, 2, 3: rec.outcome[SOFT_READ] = PASS;
+      4, 5: rec.outcome[SOFT_READ] = MISCORRECT;
+      6, 7, 8: rec.outcome[SOFT_READ] = NOT_CONVERGED;
+      default: rec.outcome[SOFT_READ] = LIMIT_PASS;
+    endcase
+    rec.soft_error_pos = chance(6) ? pick(0, 6) : -1;
+    rec.iterations[SOFT_READ] = pick(1, 50);
+    rec.initial_weight[SOFT_READ] = 0;
+    rec.final_weight[SOFT_READ] = (rec.outcome[SOFT_READ] inside {PASS, MISCORRECT}) ? 0 :
+      pick(1, 900);
+    rec.check_weight[SOFT_READ] = (rec.outcome[SOFT_READ] inside {PASS, LIMIT_PASS}) ? 0 :
+      pick(0, 900);
+    rec.corrected[SOFT_READ] = pick(0, 65535);
     rec.write_error = chance(5);
     rec.issued = 0;
     rec.outstanding = 0;
@@ -372,14 +512,21 @@ module tb_seq
     policy(tag);
     rec = jobs[tag];
 
-    // abort plan on a stage the script reaches
-    if (chance(16) && !rec.job.flag_start_soft) begin
+    // abort plan on a stage the script reaches, the soft read more often
+    if (chance(16) || (rec.soft_size != 0 && chance(20))) begin
       rec.abort_stage = stage_e'(pick(int'(STAGE_WAIT), int'(STAGE_ANY)));
-      for (int k = 0; k < rec.expected_reads; k++) begin
+      foreach (rec.flow[index]) begin
+        int k;
+        bit soft_ok;
+        k = rec.flow[index];
+        soft_ok = (k == SOFT_READ) && (rec.soft_error_pos < 0 || rec.soft_error_pos >= rec.soft_size);
         case (rec.abort_stage)
-          STAGE_DECODE: if (rec.outcome[k] != NAND_ERR) eligible.push_back(k);
-          STAGE_CHECKED: if (rec.outcome[k] inside {PASS, MISCORRECT}) eligible.push_back(k);
-          STAGE_WRITE: if (rec.outcome[k] == PASS) eligible.push_back(k);
+          STAGE_DECODE:
+          if (k == SOFT_READ ? soft_ok : rec.outcome[k] != NAND_ERR) eligible.push_back(k);
+          STAGE_CHECKED:
+          if (k == SOFT_READ ? soft_ok : rec.outcome[k] inside {PASS, MISCORRECT})
+            eligible.push_back(k);
+          STAGE_WRITE: if (k == SOFT_READ ? soft_ok : rec.outcome[k] == PASS) eligible.push_back(k);
           default: eligible.push_back(k);
         endcase
       end
@@ -430,16 +577,21 @@ module tb_seq
       fail($sformatf("sense for tag %0d not in flight", tag));
       return;
     end
-    if (rec.aborted && request_rise[stream] > rec.abort_cycle) begin
-      fail($sformatf(
-           "tag %0d offered a sense %0d cycles after its abort",
-           tag,
-           request_rise[stream] - rec.abort_cycle
-           ));
-    end
-    if (k >= rec.expected_reads) begin
-      fail($sformatf("tag %0d sense %0d beyond the %0d expected", tag, k, rec.expected_reads));
+    if (k >= rec.expected_senses) begin
+      fail($sformatf("tag %0d sense %0d beyond the %0d expected", tag, k, rec.expected_senses));
       return;
+    end
+    // a soft group that has begun runs to its end
+    if (rec.aborted && request_rise[stream] > rec.abort_cycle) begin
+      if (rec.expected_pos[k] == 0) begin
+        fail($sformatf(
+             "tag %0d offered a sense %0d cycles after its abort",
+             tag,
+             request_rise[stream] - rec.abort_cycle
+             ));
+      end else begin
+        cover_soft_abort_mid_group++;
+      end
     end
     beats = PAGE_BEAT_W'(int'(rec.job.geom.n_cols) * (rec.job.geom.z512 ? 2 : 1)
                          - int'(rec.job.geom.shorten));
@@ -448,20 +600,24 @@ module tb_seq
         || request.req.page_type != rec.job.page_type
         || request.req.wl_group != rec.job.wl_group
         || request.req.voffset != rec.expected_offset[k]
-        || request.req.position != '0
-        || request.req.group_size != SENSE_POS_W'(1)
+        || request.req.position != SENSE_POS_W'(rec.expected_pos[k])
+        || request.req.group_size != SENSE_POS_W'(rec.expected_size[k])
         || request.req.beats != beats
         || request.code != rec.job.code
         || request.geom != rec.job.geom
-        || request.is_soft) begin
+        || request.is_soft != (rec.expected_read[k] == SOFT_READ)) begin
       fail($sformatf(
-           "tag %0d sense %0d on stream %0d: got offset %0d beats %0d, want offset %0d beats %0d",
+           "tag %0d sense %0d on stream %0d: got offset %0d position %0d of %0d beats %0d, want offset %0d position %0d of %0d beats %0d",
            tag,
            k,
            stream,
            request.req.voffset,
+           request.req.position,
+           request.req.group_size,
            request.req.beats,
            rec.expected_offset[k],
+           rec.expected_pos[k],
+           rec.expected_size[k],
            beats
            ));
     end
@@ -507,13 +663,24 @@ module tb_seq
     end
     if (rec.aborted) begin
       if (got.status != ST_ABORTED || got.corrected != '0
-          || got.step != (rec.issued == 0 ? STEP_NONE : STEP_W'(rec.issued - 1))) begin
+          || got.step != (rec.issued == 0 ? STEP_NONE
+                                          : STEP_W'(step_of(
+          rec.expected_read[rec.issued-1]
+        )))) begin
         fail($sformatf("tag %0d aborted: status %0d step %0d", tag, int'(got.status), got.step));
       end
+      if (rec.abort_stage != STAGE_NONE && rec.abort_read == SOFT_READ) begin
+        cover_soft_abort_stage[int'(rec.abort_stage)]++;
+      end
+      if (rec.issued != 0 && rec.expected_read[rec.issued-1] == SOFT_READ) begin
+        if (rec.expected_pos[rec.issued-1] + 1 != rec.soft_size) begin
+          fail($sformatf("tag %0d aborted with its soft group cut short", tag));
+        end
+      end
     end else begin
-      if (rec.issued != rec.expected_reads) begin
+      if (rec.issued != rec.expected_senses) begin
         fail($sformatf(
-             "tag %0d issued %0d senses, expected %0d", tag, rec.issued, rec.expected_reads));
+             "tag %0d issued %0d senses, expected %0d", tag, rec.issued, rec.expected_senses));
       end
       if (got != want) begin
         fail($sformatf("tag %0d completion %s, want %s", tag, show(got), show(want)));
@@ -524,6 +691,16 @@ module tb_seq
       if (rec.job.flag_start_soft) cover_start_soft++;
       if (rec.cut == 7) cover_cut_wide++;
       if (rec.cut == 3) cover_cut_narrow++;
+      if (rec.soft_size != 0) begin
+        cover_soft_size[rec.soft_size]++;
+        cover_soft_status[got.status]++;
+        if (rec.job.flag_start_soft) cover_start_soft_size[rec.soft_size]++;
+        if (rec.soft_wide_by_weight && rec.soft_size == 7) cover_soft_wide_weight++;
+        if (rec.soft_wide_by_weight && rec.soft_size == 3) cover_soft_narrow_budget++;
+        if (got.status == ST_NAND_ERROR) cover_soft_nand++;
+      end else if (rec.job.flag_start_soft) begin
+        cover_start_soft_size[0]++;
+      end
     end
     cover_status[got.status]++;
     jobs[tag].active = 1'b0;
@@ -604,7 +781,7 @@ module tb_seq
         submitted++;
         jobs[tag].admitted = 1'b1;
         hif_seq_job_valid <= 1'b0;
-        trigger_abort(tag, STAGE_WAIT, 0, 1);
+        if (jobs[tag].flow.size() != 0) trigger_abort(tag, STAGE_WAIT, jobs[tag].flow[0], 1);
         if (jobs[tag].abort_armed && jobs[tag].abort_stage == STAGE_ANY) begin
           plan_abort(tag, pick(0, 300));
         end
@@ -642,10 +819,12 @@ module tb_seq
           end
           request_rise[stream] = -1;
           item.tag = tag;
-          item.read = jobs[tag].issued;
+          item.read = jobs[tag].expected_read[jobs[tag].issued];
+          item.pos = jobs[tag].expected_pos[jobs[tag].issued];
+          item.last = (item.pos + 1 == jobs[tag].expected_size[jobs[tag].issued]);
           item.due = cycle + pick(2, 25);
           sensing[stream].push_back(item);
-          trigger_abort(tag, STAGE_SENSE, jobs[tag].issued, 3);
+          trigger_abort(tag, STAGE_SENSE, item.read, 3);
           jobs[tag].issued++;
           jobs[tag].outstanding++;
           jobs[tag].busy++;
@@ -671,10 +850,10 @@ module tb_seq
         if (!jobs[tag].outbuf_pending || jobs[tag].outbuf != seq_disp_outbuf.out_buf) begin
           fail($sformatf(
                "tag %0d outbuf command for buffer %0d not held", tag, seq_disp_outbuf.out_buf));
-        end else if (seq_disp_outbuf.write && !jobs[tag].outbuf_pass) begin
+        end else if (seq_disp_outbuf.write && !jobs[tag].outbuf_write) begin
           fail($sformatf("tag %0d writes a payload that failed the check", tag));
-        end else if (!jobs[tag].aborted && seq_disp_outbuf.write != jobs[tag].outbuf_pass) begin
-          fail($sformatf("tag %0d frees a payload that passed", tag));
+        end else if (!jobs[tag].aborted && seq_disp_outbuf.write != jobs[tag].outbuf_write) begin
+          fail($sformatf("tag %0d frees a payload that is to be written", tag));
         end else if (seq_disp_outbuf.write) begin
           item_t item;
           item.tag  = tag;
@@ -682,7 +861,7 @@ module tb_seq
           item.due  = cycle + pick(3, 40);
           writing.push_back(item);
           jobs[tag].write_pending = 1'b1;
-          trigger_abort(tag, STAGE_WRITE, jobs[tag].issued - 1, 4);
+          trigger_abort(tag, STAGE_WRITE, jobs[tag].expected_read[jobs[tag].issued-1], 4);
         end else begin
           outbuf_busy[seq_disp_outbuf.out_buf] = 1'b0;
           release_later(tag, pick(0, 3));
@@ -702,16 +881,23 @@ module tb_seq
           item_t item;
           sense_done_t done;
           item = sensing[stream].pop_front();
+          done = '0;
           done.tag = TAG_W'(item.tag);
-          done.group_last = 1'b1;
-          done.error = (jobs[item.tag].outcome[item.read] == NAND_ERR);
+          done.group_last = item.last;
+          done.error = (item.read == SOFT_READ) ? (item.pos == jobs[item.tag].soft_error_pos)
+                                                : (jobs[item.tag].outcome[item.read] == NAND_ERR);
           done.ones = 16'($urandom);
           comb_seq_done[stream] <= done;
           comb_seq_done_valid[stream] <= 1'b1;
           jobs[item.tag].outstanding--;
-          trigger_abort(item.tag, STAGE_DECODE, item.read, 1);
-          item.due = cycle + 1 + (chance(15) ? 0 : pick(1, 30));
-          decoding.push_back(item);
+          // one decode per group, after its last sense
+          if (item.last) begin
+            trigger_abort(item.tag, STAGE_DECODE, item.read, 1);
+            item.due = cycle + 1 + (chance(15) ? 0 : pick(1, 30));
+            decoding.push_back(item);
+          end else begin
+            jobs[item.tag].busy--;
+          end
         end
       end
 
@@ -722,25 +908,33 @@ module tb_seq
           item_t item;
           decode_res_t result;
           outcome_e outcome;
+          bit soft_read;
+          bit error;
           item = decoding[index];
           decoding.delete(index);
           outcome = jobs[item.tag].outcome[item.read];
+          soft_read = (item.read == SOFT_READ);
+          error = soft_read ? (jobs[item.tag].soft_error_pos >= 0
+                          && jobs[item.tag].soft_error_pos < jobs[item.tag].soft_size)
+                       : (outcome == NAND_ERR);
           result = '0;
           result.tag = TAG_W'(item.tag);
-          result.discarded = (outcome == NAND_ERR) || (jobs[item.tag].aborted && chance(50));
-          result.converged = !result.discarded && (outcome != NOT_CONVERGED);
+          result.is_soft = soft_read;
+          result.discarded = error || (jobs[item.tag].aborted && chance(50));
+          result.converged = !result.discarded && (outcome inside {PASS, MISCORRECT});
           result.iterations = ITER_W'(jobs[item.tag].iterations[item.read]);
           result.initial_weight = SYN_WEIGHT_W'(jobs[item.tag].initial_weight[item.read]);
           result.final_weight = SYN_WEIGHT_W'(jobs[item.tag].final_weight[item.read]);
           disp_seq_decode <= result;
           disp_seq_decode_valid <= 1'b1;
-          if (result.converged) begin
+          // every soft decode that ran to its end is checked
+          if (result.converged || (soft_read && !result.discarded)) begin
             item.due = cycle + 1 + pick(1, 20);
             checking.push_back(item);
           end else begin
             release_later(item.tag, pick(0, 3));
             if (!result.discarded) begin
-              trigger_abort(item.tag, STAGE_WAIT, item.read + 1, 1);
+              trigger_abort(item.tag, STAGE_WAIT, next_read(item.tag, item.read), 1);
             end
           end
           break;
@@ -760,7 +954,7 @@ module tb_seq
             outcome = jobs[item.tag].outcome[item.read];
             result = '0;
             result.tag = TAG_W'(item.tag);
-            result.pass = (outcome == PASS);
+            result.pass = (outcome inside {PASS, LIMIT_PASS});
             result.syn_zero = result.pass || (jobs[item.tag].check_weight[item.read] == 0);
             result.crc_ok = result.pass || !result.syn_zero;
             result.weight = SYN_WEIGHT_W'(jobs[item.tag].check_weight[item.read]);
@@ -772,9 +966,10 @@ module tb_seq
             jobs[item.tag].outbuf_pending = 1'b1;
             jobs[item.tag].outbuf = result.out_buf;
             jobs[item.tag].outbuf_pass = result.pass;
+            jobs[item.tag].outbuf_write = result.pass || (item.read == SOFT_READ);
             trigger_abort(item.tag, STAGE_CHECKED, item.read, 1);
             if (!result.pass) begin
-              trigger_abort(item.tag, STAGE_WAIT, item.read + 1, 1);
+              trigger_abort(item.tag, STAGE_WAIT, next_read(item.tag, item.read), 1);
             end
             break;
           end
@@ -947,6 +1142,40 @@ module tb_seq
     if (ENTERPRISE && cover_cut_wide == 0) fail("no retry cut by the wide need");
     if (cover_cut_narrow == 0) fail("no retry cut by the narrow need");
     if (cover_stop_default == 0 || cover_start_soft == 0) fail("a flag was never seen");
+    $display("soft reads of 3 %0d of 7 %0d, 7 by weight %0d, 3 by budget though wide %0d",
+             cover_soft_size[3], cover_soft_size[7], cover_soft_wide_weight,
+             cover_soft_narrow_budget);
+    $display("soft status OK %0d UNC %0d CM %0d NAND %0d HWE %0d", cover_soft_status[0],
+             cover_soft_status[1], cover_soft_status[2], cover_soft_status[4],
+             cover_soft_status[6]);
+    $display("start at soft: none %0d, 3 %0d, 7 %0d", cover_start_soft_size[0],
+             cover_start_soft_size[3], cover_start_soft_size[7]);
+    $display(
+      "soft aborts wait %0d sense %0d decode %0d checked %0d write %0d any %0d, mid group %0d",
+      cover_soft_abort_stage[STAGE_WAIT], cover_soft_abort_stage[STAGE_SENSE],
+      cover_soft_abort_stage[STAGE_DECODE], cover_soft_abort_stage[STAGE_CHECKED],
+      cover_soft_abort_stage[STAGE_WRITE], cover_soft_abort_stage[STAGE_ANY],
+      cover_soft_abort_mid_group);
+    if (cover_soft_size[3] == 0 || (ENTERPRISE && cover_soft_size[7] == 0))
+      fail("a soft group size never seen");
+    if (!ENTERPRISE && cover_soft_size[7] != 0) fail("7 senses in the client build");
+    if (ENTERPRISE && (cover_soft_wide_weight == 0 || cover_soft_narrow_budget == 0)) begin
+      fail("the wide rule was not exercised both ways");
+    end
+    for (int status = 0; status <= 2; status++) begin
+      if (cover_soft_status[status] == 0) fail($sformatf("soft status %0d never seen", status));
+    end
+    if (cover_soft_nand == 0 || cover_soft_status[ST_HOST_WRITE_ERR] == 0)
+      fail("soft error outcomes not seen");
+    if (cover_start_soft_size[0] == 0 || cover_start_soft_size[3] == 0
+        || (ENTERPRISE && cover_start_soft_size[7] == 0)) begin
+      fail("a start-at-soft case never seen");
+    end
+    for (int stage = int'(STAGE_WAIT); stage <= int'(STAGE_WRITE); stage++) begin
+      if (cover_soft_abort_stage[stage] == 0)
+        fail($sformatf("soft abort stage %0d never seen", stage));
+    end
+    if (cover_soft_abort_mid_group == 0) fail("no abort in the middle of a soft group");
     if (cover_retry_pass == 0 || cover_miscorrect_then_pass == 0) fail("no pass after a retry");
     if (cover_busy_sources == 0 || cover_done_decode_same_job == 0 || cover_abort_same_job == 0) begin
       fail("same-cycle events not seen");
