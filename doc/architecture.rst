@@ -52,7 +52,7 @@ Units
      - job table of 64 entries, per-job step machine, sense budget, sense requests per stream, completion requests
    * - ``grl_comb``
      - ``rtl/comb``
-     - one per stream: NAND requests and data, outstanding-sense queue, column assembly, shortening fill, ones counts
+     - one per stream: NAND requests and data, outstanding-sense queue, soft merge in the region buffer, LLR mapping, column assembly, shortening fill, ones counts and region histograms, data-channel faults
    * - ``grl_disp``
      - ``rtl/disp``
      - decoder bank grants, load routing, drain through the checker into two output buffers, results to the sequencer, payload streaming, ended-job rules
@@ -62,11 +62,19 @@ Units
    * - ``grl_chk``
      - ``rtl/chk``
      - syndrome recomputed from drained decisions, CRC-32C over the payload
+   * - ``grl_enc``
+     - ``rtl/enc``
+     - CRC-32C and parity of encode jobs, one column per cycle, two accumulator sets
+   * - ``grl_sdec``
+     - ``rtl/sdec``
+     - one (client) or two (enterprise) layered offset min-sum cores, one circulant per cycle on 512 lanes, two posterior banks
+   * - ``grl_stats``
+     - ``rtl/stats``
+     - counters and histograms of completions, decodes and checks, soft-read records and offset suggestions, snapshot and clear
    * - common
      - ``rtl/common``
      - ``grl_pkg``, RAM wrappers, FIFO, reset synchronizer, cyclic shifter, four-stage popcount
 
-The soft decoder cores, the encoder, the soft part of the combiner and the statistics unit are not built in this release.
 
 Conventions inside the block
 ----------------------------
@@ -90,7 +98,9 @@ Completions come from the sequencer (``seq_hif_cpl``, valid/ready) and from admi
 
 The payload write client takes a command (``disp_hif_wr_cmd``: tag and beat count) and then the beats (``disp_hif_wr_beat``), splits them into bursts at the buffer address of the tag, and reports ``hif_wr_done`` (event, to the dispatcher and the sequencer) with the error flag one cycle after the last write response of the command. A new command is taken once every burst of the previous one has been issued.
 
-The unit is split into the register file (``grl_hif_regs``), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``) and the AXI write arbiter (``grl_hif_axi_wr``). Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job.
+Admission hands an encode job to the encode path (``grl_hif_enc``) instead, through a queue of four jobs. The head job reserves an accumulator set on ``hif_enc_job`` (valid/ready) and only then has its payload read with ID 1, one burst every other cycle. The read data is assembled into columns, two beats a column at Z = 512, and passed on ``hif_enc_col`` without waiting, because the encoder takes every column of a job that holds a set. A queue of the issued bursts says which job each beat belongs to. A job whose reads stop for an abort or a read error leaves a stop entry in that queue, and when it reaches the head the read channel is held for one cycle while a drop column ends the job in the encoder. The parity columns leave on ``enc_hif_out`` and are written with ID 3 once the first one is ready: the CRC beat with four byte strobes, then two beats a column at Z = 512. A job that the encoder dropped, or that was aborted before its first parity column reached the write path, is taken without a write. The last parity column is taken from the encoder, and its set freed, when its last beat leaves on the AXI write channel. Per tag, the encode path keeps an in-flight bit, an abort bit and a read-error bit. The status is fixed when its completion is offered. From then on an abort of the tag is ignored and counted. Completions of the sequencer and the encode path take turns into the completion writer.
+
+The unit is split into the register file (``grl_hif_regs``), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``), the encode path (``grl_hif_enc`` with ``grl_hif_enc_rd`` and ``grl_hif_enc_wr``), the AXI read arbiter (``grl_hif_axi_rd``, fetch and encode reads in turn, eight outstanding in all) and the AXI write arbiter (``grl_hif_axi_wr``, payload, completion and encode writes in turn). Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job. A stopped encode job withdraws a read request that the arbiter has not yet granted.
 
 Code table
 ----------
@@ -104,29 +114,62 @@ Consumers keep two local copies tagged with bank and code, and load a missing co
 Sequencer
 ---------
 
-The job table is indexed by tag. Each entry holds the descriptor fields, the code, the geometry, the step, the senses used, the best initial syndrome weight and its offset, the last decode's results, the abort mark and the job's phase. Events from the combiners, the dispatcher and the host interface may all arrive in one cycle, for different jobs or the same one, and every one is taken.
+The job table is indexed by tag. Each entry holds the descriptor fields, the code, the geometry, the step, the senses used, the best initial syndrome weight and its offset, the current read (hard or soft, group size, senses picked and center offset), the last decode's results, the abort mark and the job's phase. Events from the combiners, the dispatcher and the host interface may all arrive in one cycle, for different jobs or the same one, and every one is taken.
 
 Sense requests go to the stream's combiner (``seq_comb_sense``, valid/ready), one arbiter per stream over the jobs ready to sense. Each stream's combiner reports every sense's end (``comb_seq_done``, event, with the error flag). After a decode result (``disp_seq_decode``, event) or a check result (``disp_seq_check``, event) the sequencer chooses the next step by the rules of the interface specification and commands the dispatcher's output buffer (``seq_disp_outbuf``: write to the host or free). It queues the completion only when the job has no sense outstanding and ``disp_seq_tag_busy`` is clear for its tag.
 
-An abort marks the job, is passed to the dispatcher (``seq_disp_abort``, event) and stops the job at its next safe point. From the cycle it arrives, no new sense request or payload write of that job becomes valid. A request already on a port completes and its data is drained.
+Every read is a group of senses, one for a hard step and 3 or 7 for the soft read. When the hard steps end without a pass, the job goes on to the soft read if the stop-after-default flag is clear and at least 3 senses of the budget are left. The center is the best offset, and the group has 7 senses in the enterprise build when the best weight is above the page type's wide threshold and 7 senses are left. A start-at-soft job enters the soft read at admission, centred on the descriptor's soft center, which is also its best offset. It uses 7 senses when the soft wide flag is set in the enterprise build and the budget is at least 7, and completes without a sense when the budget is below 3. The request pipeline builds each sense's offset, position and group size from the entry. Once the first sense of a group is picked, the stream's arbiter offers only that job until the group's last sense is picked, so no sense of another job comes between them.
+
+A soft decode is always checked, and its output buffer is always commanded to be written. The job then completes with step 9, as OK when the check passed, CHECK_MISMATCH when the decode converged and the check failed, and UNCORRECTABLE otherwise.
+
+An abort marks the job, is passed to the dispatcher (``seq_disp_abort``, event) and stops the job at its next safe point. From the cycle it arrives, no hard sense, first sense of a soft group or payload write of that job becomes valid. A request already on a port completes and its data is drained. A soft group whose first sense has been picked is issued to its end, even after an abort or a NAND error, because the combiner merges whole groups.
 
 Every event source is registered for one cycle, then decoded into one strobe per entry, and each entry's update takes all its strobes in one pass. A job moves through the phases free, sense, decode, check, decide, drain (waiting for its resources) and completion. The final status is chosen in this order: ABORTED, NAND_ERROR, HOST_WRITE_ERROR, OK, CHECK_MISMATCH, UNCORRECTABLE. Each stream has a two-stage request pipeline (round-robin pick, then the request is built), which issues up to one request per cycle.
 
 Combiner
 --------
 
-``grl_comb`` forwards each sense request to the NAND request channel and keeps it in an outstanding queue of 16 entries, whose head describes the data that arrives next. It checks the echoed tag by assertion. For a hard read it assembles the page's beats into columns (two beats per column at Z = 512, the first column's lower half filled with zero hard bits when S mod 512 is 256, and the shortened columns not sent), and sends each column with its tag, code, first and last flags to the dispatcher. A column with a beat in error carries the error flag, and the group still runs to its end. It reports each sense's end with the count of ones in its data, four cycles after the last beat, from a pipelined popcount. A sense is taken at most every other cycle, because the request passes through a register before the queue.
+``grl_comb`` forwards each sense request to the NAND request channel and keeps it in an outstanding queue of 16 entries, whose head describes the data that arrives next. A sense is taken at most every other cycle, because the request passes through a register before the queue. The page ends when the beat count reaches the request's ``beats``. Each beat is registered once and then merged, mapped and assembled in the next cycle. The data channel is held not ready only while the column FIFO of three entries could not take the beat's column, so the combiner takes one beat per cycle for hard and soft reads alike.
+
+A hard read passes the beat's bits as the hard decisions, with LLRs of +15 and -15.
+
+A soft read merges its senses in a region buffer (``grl_ram_1r1w``, 160 words of 1,024 bits), which holds 4 bits for each page position: the center bit h, the count of agreeing pairs and the bit of the first sense of an open pair. The center sense writes h and clears the count. A sense at an odd position writes its bit as the open pair's, and a sense at an even position adds one to the count where its bit equals that bit. Every pass after the center reads the word when its beat is taken and writes it back one cycle later. This is safe because a page has at least five beats. The last sense of the group is merged the same way without a write back, and its region index {h, count} selects one of the 8 entries of the group's LLR table.
+
+The tables are flops in ``grl_hif_regs`` and reach every combiner as ``hif_comb_llr``, indexed by page type, sense count and wordline group. The client build stores one table per page type and sense count and presents it for every wordline group. The combiner latches the group's table when the first beat of the center sense is taken, so a register write during a group takes effect at the next group.
+
+Columns are assembled from the page's beats (two beats per column at Z = 512), from a hard read or from the last pass of a soft group. When S mod 512 is 256 the first column's lower half is filled with hard bit 0 and LLR +15. Shortened columns are not sent, and at Z = 256 lanes 256 and up carry zero. Each column goes to the dispatcher with its tag, code, ``is_soft``, first and last flags, and the hard field holds the center sense's bits for a soft read.
+
+A beat is in error when it carries the error flag, when its echoed tag differs from the queue head's tag, or when its last flag disagrees with the beat count. A column carries ``error`` when one of its beats is in error or an earlier sense of its group had a beat in error, and the last column also carries it when any beat of its pass was in error. The dispatcher then fills the bank and frees it undecoded. The group still runs to its end.
+
+Every sense's end is reported six cycles after its final beat, with the count of ones in its data and an error flag covering the sense and the earlier senses of its group. The last sense of a soft group also reports the number of positions S to N - 1 holding each region index, from eight ``grl_popcount`` instances over the last pass. The region counts are zero for hard reads and for the other senses of a group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - port
+     - use
+   * - ``seq_comb_sense``
+     - sense request with its code, geometry and ``is_soft`` (valid/ready)
+   * - ``hif_comb_llr``
+     - LLR tables, 4 page types by 2 sense counts by 4 wordline groups
+   * - ``comb_disp_col``
+     - one column per transfer (valid/ready)
+   * - ``comb_seq_done``
+     - sense end with tag, group-last and error flags, ones and region counts (event)
 
 Dispatcher
 ----------
 
-``grl_disp`` grants a free hard decoder bank to a stream's column stream at its first column, round robin between streams, and holds the stream not ready while no bank is free. Loads of two streams are interleaved column by column on the decoder's one load port.
+``grl_disp`` grants decoder banks to the streams' column streams. At a group's first column the stream asks for a bank of the kind the group needs, a hard decoder bank for a hard read and a soft core bank for a soft read (``is_soft``). One grant is made per cycle, round robin between the streams whose kind has a free bank. A soft group goes to the first core in round-robin order that has a free bank, so the cores take turns when both have one. A stream waits with its data channel not ready while no bank of its kind is free. The stream FIFO (two entries) holds a soft column's LLRs, or a hard column's bits in the same field. Each decoder has its own load FIFO of two entries, and columns of two streams into one decoder are interleaved column by column, so the enterprise build loads both cores, or a core and the hard decoder, at the same time.
 
-When a load ends with an error flag, or for an aborted job, the bank is released without a decode. Otherwise the decoder decodes and reports ``hdec_disp_done``. A decode that did not converge is reported to the sequencer and its bank released. A converged decode waits for a free output buffer and is drained (``BANK_CMD_DRAIN``): every column goes to the checker, and the information columns, from bit S up, are written into the output buffer. The checker's verdict and the decoder's results go to the sequencer. The sequencer then commands a write, which streams the buffer to the host interface and frees it at ``hif_wr_done``, or a free.
+The hard decoder and each soft core have their own bank table (``grl_disp_bank``) with the same states and commands. When a load ends with an error flag, or for an aborted job, the bank is stopped after its last column and released without a decode. Otherwise the decoder decodes and reports done. A hard decode that did not converge is reported to the sequencer and its bank released. A converged hard decode, and every soft decode that converged or reached its limit, waits for a free output buffer and is drained (``BANK_CMD_DRAIN``): every column goes to the checker, and the information columns, from bit S up, are written into the output buffer. A stopped decode is released. The checker's verdict and the decoder's results go to the sequencer, with ``is_soft`` set on a soft core's result. The sequencer then commands a write, which streams the buffer to the host interface and frees it at ``hif_wr_done``, or a free.
 
-An abort from the sequencer stops a bank of that job in the decoder (``BANK_CMD_STOP``), marks a bank being filled for release at its last column and frees an output buffer that is not being written. ``disp_seq_tag_busy`` has a bit set for every tag that owns a decoder bank, an output buffer or a column stream in progress.
+Results are taken one per cycle, round robin over the hard decoder and the cores. A result that needs a drain stays in its decoder (done not taken) until the drain path is idle and an output buffer is free, so the report and the drain command go out together. The drain path into the checker then stays with that decoder until the verdict.
 
-A converged result is held in the decoder (done not taken) until an output buffer is free and the drain path is idle, so the report with ``converged`` set and the drain command go out together. Each output buffer is a ``grl_ram_1r1w`` of 152 words of 256 bits, the largest K - S of the code family (76 information columns at Z = 512). The buffer takes one word per cycle, so an information column at Z = 512 drains in two cycles and the default code drains in about 136 cycles, behind the other bank's decode. A payload write reads the buffer through a pipelined read with a three-entry skid buffer.
+An abort from the sequencer stops a bank of that job in its decoder (``BANK_CMD_STOP``), marks a bank being filled for release at its last column and frees an output buffer that is not being written. ``disp_seq_tag_busy`` has a bit set for every tag that owns a bank of any decoder, an output buffer or a column stream in progress.
+
+Each output buffer is a ``grl_ram_1r1w`` of 152 words of 256 bits, the largest K - S of the code family (76 information columns at Z = 512). The buffer takes one word per cycle, so an information column at Z = 512 drains in two cycles and the default code drains in about 136 cycles, behind the other bank's decode. A payload write reads the buffer through a pipelined read with a three-entry skid buffer.
 
 Hard decoder
 ------------
@@ -137,12 +180,142 @@ Each bank holds received bits and decisions in ``grl_ram_1r1w`` of 80 by 512 bit
 
 The first pass takes T + 8 cycles and each iteration T + D + 6 (pipeline drain, then a four-stage weight sum). Flips wait in a store of eight columns, indexed by column mod 8, which suffices because every column has at least two edges. Decodes start strictly in load order. A stopped decode reports the iterations it completed, W_0 if the first pass finished, and the last weight it computed. A stop that meets a decode's natural end in the same cycle, or reaches a bank whose result is already reported, is ignored. A bank is freed after its drain's last column or at a release. Lanes below S and, at Z = 256, lanes 256 and up read as zero everywhere, the drain included.
 
+Soft decoder
+------------
+
+``grl_sdec`` decodes by layered offset min-sum with the arithmetic of the interface specification, one circulant per cycle on 512 lanes. The lanes hold the check lanes j of the layer's row, so an edge's posterior column is rotated into check orientation on its way in. At Z = 256 the lanes form two 256-lane rings, as in ``grl_cshift``, and lanes 256 and up are masked out of every count and of the drain.
+
+Each layer runs in two phases. Phase A reads the posteriors of each edge, subtracts the edge's old message and updates the layer's min1, min2, index of min1, sign product and check per lane. The result q and the old posterior sign of every edge go into the message FIFO. Phase B starts once phase A of the layer has ended. It takes the edges back from the FIFO in the same order, rebuilds each new message from the layer's state, adds it and writes the posterior column back. Phase B of a layer overlaps phase A of the next ones.
+
+The lanes are split into eight slices of 64. Each slice has a kernel (``grl_sdec_kernel``) with the subtract, magnitude and compare of phase A and the add of phase B, and an auxiliary unit (``grl_sdec_aux``) with the layer state, the two layer slots and the message reconstruction of both phases. This follows the split into node update kernels and auxiliary units in the paper on partially parallel QC-LDPC decoders with node update kernels (abstract). There the sharing of check and variable node units is chosen from the ratio of row weight to column weight. In the layered schedule both updates of an edge fall on the same lane, so one kernel serves as check node in phase A and as variable node in phase B. The row weight (up to 64) sets the length of a phase and the width of the stored index of min1, and the column weight sets how often a column comes back, which is what the scoreboard guards.
+
+Pipeline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - stage
+     - work
+   * - issue
+     - edge from a four-entry prefetch queue, scoreboard check, read rotation, posterior read
+   * - A1
+     - posterior data (or the forwarded write), first shifter stage (amount bits 3:0), edge-sign and row-state reads
+   * - A2
+     - second shifter stage (bits 8:4), old message from row state and edge sign, pinned-lane mask
+   * - A3
+     - subtract with saturation, old posterior sign
+   * - A4
+     - magnitude clipped to 31, min update, FIFO write
+   * - B0
+     - FIFO read, and at a layer's first edge the commit, which writes the row state and counts the checks
+   * - B1
+     - new message rebuilt, edge signs written
+   * - B2
+     - add with saturation, pinned lanes set to 127, sign change
+   * - B3
+     - posterior write, rotation update, scoreboard clear, sign changes counted
+
+The cuts follow the row and column weight analysis above. A layer's edges stream through phase A at one per cycle, and the layer's state is complete only after its last edge, so the stages between the read and the min update are cut as finely as the 2.5 ns cycle needs: each holds one 512-lane step, either half of the nine mux levels of the shifter, a 10-bit subtract with saturation, or a 5-bit compare and select. Phase B is cut after the reconstruction, which follows the FIFO's macro output, and after the add, so the posterior write leaves a register. A layer's first edge is written 9 cycles after the layer's last issue and the others follow one per cycle. With the project's edge order (columns shared with the next row first, those shared with the previous row last) the next layer rarely reads a column before its write.
+
+Posteriors are stored in the orientation of their last write. Each bank has a rotation file of 80 by 9 bits in flops, cleared when a column is loaded and set to the edge's shift when it is written. A read rotates by the edge's shift minus the stored rotation, mod Z, so no shifter is needed on the write side. A scoreboard bit per column is set at issue and cleared at the write. An edge whose column has a write in flight waits at issue, unless that write lands in the same cycle, in which case the write data and shift are forwarded to the read. Pinned positions read as 127 and are written as 127, from a mask computed from the column, the shift and S.
+
+Layers and iterations
+~~~~~~~~~~~~~~~~~~~~~
+
+A layer is open from the issue of its first edge until its last edge has left B1, and at most three layers are open: one in the min update and two in slots. The issue of a new layer waits for that limit and for FIFO space, and the FIFO has room for the largest layer and the pipeline ahead of phase B. Since a code has at least four rows, a row's state and its edges' signs are written before that row is read again.
+
+Phase A writes nothing. Row state (offsets already applied), edge signs, posteriors and rotations are written only in phase B. The first layer of an iteration starts phase B only once the previous iteration is known to go on, which is as soon as any check of that iteration is 1 or any posterior sign changed. Otherwise the decision waits for the iteration's last write. An iteration with no check and no sign change ends the decode, as does the iteration limit (where no further edge is issued) or a stop. The speculative work of the next iteration is then dropped: the prefetch queue, the pipeline, the layer slots, the message FIFO and the scoreboard are cleared, and none of it has written anything.
+
+Check weight and sign changes are counted by two three-stage popcounts, per iteration parity, so the next iteration's counts can start while the last one is still in the pipeline. ``sdec_iter`` gives (i, C_i, D_i) after each whole iteration. D_i saturates at 65,535. The decode's report waits for the last summary.
+
+A stop ends the decode at the next layer boundary in issue order. Layers already issued run to their writes, except that the first layer of the next iteration is dropped when the stop comes before the decision on the previous iteration. The report follows once no write can land, with the iterations completed and the C of the last one. A stop that meets the decode's end is ignored, as in the hard decoder.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 16 36
+
+   * - array
+     - words x bits
+     - wrapper
+     - use
+   * - posteriors, per bank
+     - 80 x 4,096
+     - ``grl_ram_1r1w``
+     - load, phase A read, phase B write, drain
+   * - channel signs, per bank
+     - 80 x 512
+     - ``grl_ram_1r1w``
+     - load, drain (corrected count)
+   * - message FIFO
+     - 72 x 4,608
+     - ``grl_ram_1r1w``
+     - q and old posterior sign per lane
+   * - FIFO edge fields
+     - 72 x 47
+     - ``grl_ram_1r1w``
+     - column, shift, edge index and flags
+   * - edge signs
+     - 256 x 512
+     - ``grl_ram_1r1w``
+     - sign of q per edge and lane
+   * - row state
+     - 8 x 8,704
+     - ``grl_ram_1r1w``
+     - min1, min2 (after the offset), index of min1, sign product per lane
+   * - edge lists, per copy
+     - 256 x 20
+     - ``grl_ram_1r1w``
+     - layer-order list of a local code copy
+
+The row state is read once per layer and its read data is held for the layer's edges. The layer's running state and the two slots are in flops in the auxiliary units.
+
+Banks, loads and drain
+~~~~~~~~~~~~~~~~~~~~~~
+
+Banks, commands, done reports, code copies and stops of queued banks work as in the hard decoder, with the layer-order list. A load writes the sign-extended LLRs and the channel hard bits of a column and clears its rotation. The drain reads a column per cycle with backpressure, rotates its signs back to natural order with a 1-bit shifter in two stages, masks lanes below S and at or above Z, and counts the decisions that differ from the channel hard bits.
+
+Throughput
+~~~~~~~~~~
+
+Each edge takes one cycle per iteration when it does not wait. An iteration of the default code (220 edges) takes 221 cycles, and a default codeword at five iterations takes 1,147 cycles per codeword back to back at the core's ports, against a requirement of 1,700 (``make sdec-cycles``). The codes with the longest rows wait more: the 256-edge test code ``limits`` takes 342 cycles per iteration (``make test-sdec``).
+
+Synthesis of the core alone (``make synth-sdec``) gives 579,608 cells, 170,056 square microns and 372 register-file macros, with a worst setup slack of -2,673.5 ps at the slow corner before placement, so the core does not yet meet 400 MHz. The failing paths are short in logic levels but end on nets with large fanout that the synthesis step leaves unbuffered or buffers as chains: the address, enable and data pins of the macro grids (136 macros for the row state, 72 for the message FIFO, 64 per posterior bank), the decode of the FIFO edge fields held in flops, and the rotation files' load clear.
+
 Checker
 -------
 
 ``grl_chk`` takes drained columns with their code, loads the column-major list into its own local copy, and recomputes the syndrome two circulants per cycle with its own write shifters into M by 512 bits of flops. It computes CRC-32C over information bits S to K - 33 and compares it with bits K - 32 to K - 1, 512 bits per cycle through a parallel XOR network built at elaboration. The stored CRC field passes through the same register, and the result is compared with the fixed CRC-32C residue, which is equivalent. The verdict (zero syndrome, CRC match, weight) follows the last edge by six cycles. It reads no decoder state.
 
+Encoder
+-------
+
+``grl_enc`` computes the CRC field and the parity of a codeword from its information columns, one column per cycle, and never stalls the columns of a job that owns an accumulator set. A job (``hif_enc_job``: tag and code) is accepted when the next set in turn is free and its code is in a local copy. A missing code is loaded through code-table client 2 into the copy that no set uses. Each copy holds the code's record fields and a table of 128 column entries in a ``grl_ram_1r1w``, each entry giving, for each base row, whether the column has a circulant there and its shift. An accepted ``CT_DATA`` write invalidates the copies of its bank, as in the other consumers.
+
+Columns (``hif_enc_col``: first, last, drop, column index and 512 bits) pass through a pipeline of four stages:
+
+1. The column entry is read. Lanes above Z and below S are cleared.
+2. The CRC-32C register takes the column's share of information bits S to K - 33, through parallel update networks of 512, 256 and 224 bits (``grl_chk_crc_net``). In the last information column the CRC value replaces lanes Z - 32 to Z - 1.
+3. Eight ``grl_cshift`` instances, one per base row, rotate the column by the row's shift in two stages, and the accumulator of every row with a circulant in the column takes the XOR. A set's accumulators start each job as zero.
+
+The back-substitution runs on a set once its last column is in. p0 is the XOR of the M accumulators, and p1 = acc_0 XOR rot(p0, a), taken from a ninth shifter two cycles later. Each later column follows from its neighbour, p_(j+1) = acc_j XOR p_j, with p0 added at the middle row. The columns leave on ``enc_hif_out`` one per cycle with backpressure, each carrying the tag and the CRC, and the set is freed when the last one is accepted. The other set meanwhile takes the next job's columns. A job that ends with a drop column leaves one output marked drop and nothing else.
+
+Statistics
+----------
+
+``grl_stats`` listens to the events that already pass between the units: completions as the host interface takes them from the sequencer, decode and check results from the dispatcher, sense requests as each combiner takes them and sense ends. It needs no handshake of its own and never holds anything back. Each event is registered once, its histogram bin is computed there, and the counters take it in the next cycle with a saturating add. Each counter receives at most one event per cycle, because the hard and soft iteration histograms are separate.
+
+A soft read's record needs the center, the soft step and the page type, which the sense end does not carry. Each stream keeps a queue of 32 group descriptions, pushed at the last request of a group (the center from position 0, the step from position 1) and popped at the end of the group's last sense. The combiner holds at most 17 senses, so the queue never fills, and the bound checker says so.
+
+The register window (0x400 to 0x7FF) arrives from ``grl_hif_regs`` on a register bus like the code table's. A snapshot copies the counters and records into a second set of flops, from which every read is served through a registered multiplexer, so an access takes three cycles.
+
 Budgets
 -------
 
 For the default code (E = 220, T = 110 slots) the hard decoder needs T cycles for the first pass and T + D cycles per iteration, plus about 4 cycles of weight summing per pass: about 490 cycles at three iterations, against a target of 600. Loads take two beats per column from the NAND data path and overlap the other bank's decode. The drain paces at the checker's rate of two circulants per cycle, about 110 cycles.
+
+The encoder takes the default code's 64 information columns in 64 cycles a codeword back to back (``make enc-cycles``), and its parity phase of about 12 cycles hides behind the other set's columns. An encode job from host memory is paced by the read channel at one beat per cycle, two beats a column, which is 128 cycles a default codeword (``make enc-top-cycles``).

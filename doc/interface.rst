@@ -210,7 +210,7 @@ A completion entry is 32 bytes, one AXI beat. Reserved fields are written as zer
      - cookie
      - copied from the descriptor
 
-A completion given at admission (TAG_IN_USE, INVALID_DESC, BAD_CODE) carries the tag, status, step 15 and cookie, and zero in every other field. Any other completion reports what the job did before it ended: the senses it issued, the step of its last read (15 if none), and the iterations and weights of the decodes that were reported before it stopped. The corrected count is zero unless the status is OK.
+A completion given at admission (TAG_IN_USE, INVALID_DESC, BAD_CODE) carries the tag, status, step 15 and cookie, and zero in every other field. So does every completion of an encode job. Any other completion reports what the job did before it ended: the senses it issued, the step of its last read (15 if none), and the iterations and weights of the decodes that were reported before it stopped. The corrected count is zero unless the status is OK.
 
 Status codes
 ------------
@@ -253,7 +253,7 @@ Status codes
      - TAG_IN_USE
      - the tag belongs to a job in flight, which is left alone
 
-Descriptors are checked in this order: tag in use, then invalid, then bad code. A descriptor that fails a check completes at once and holds no job slot. In this release the encoder is not built, so an encode descriptor completes as INVALID_DESC.
+Descriptors are checked in this order: tag in use, then invalid, then bad code. A descriptor that fails a check completes at once and holds no job slot. An encode descriptor is invalid only when its buffer address is not 32-byte aligned. Its stream, retry count and budget are not checked.
 
 Job flow
 --------
@@ -264,12 +264,42 @@ A read job runs these steps on its stream, each step after the one before ends.
 2. Retries: for k = 1 to R, one sense at retry table entry k of the page type and a hard decode. Before retry k the block checks the remaining budget. A retry runs only when, after it, the budget left is at least the soft read's need: 7 senses in the enterprise build when the best initial syndrome weight so far is above the page type's wide threshold, and 3 otherwise.
 3. Soft read: the center is the offset of the read with the lowest initial syndrome weight (ties to the earlier read), sensed again with 2 extra senses, or with 6 when the build allows 7 senses, the best weight is above the wide threshold and the budget has 7 left. The section "Soft read" gives the group, the mapping and the outcome. A job whose budget has fewer than 3 senses left after its hard steps completes as UNCORRECTABLE (or CHECK_MISMATCH, after the rule of the next paragraph) without a soft read.
 
-A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3, with no hard read to choose from: the center is the descriptor's soft center offset, and the read uses 7 senses when the soft wide flag is set, the build allows 7 and the budget is at least 7, and 3 senses otherwise. A start-at-soft job whose budget is below 3 completes as UNCORRECTABLE without a sense.
+A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3, with no hard read to choose from: the center is the descriptor's soft center offset, and the read uses 7 senses when the soft wide flag is set, the build allows 7 and the budget is at least 7, and 3 senses otherwise. A start-at-soft job whose budget is below 3 completes as UNCORRECTABLE without a sense, reporting its soft center as the best offset. The start-at-soft flag takes precedence over the stop-after-default flag.
 
 Encode jobs
 -----------
 
-The encoder is not built in this release. These rules bind it. An encode job works in place on one host buffer of N - S bits. It reads the first K - S bits (ignoring the last 32), and writes back the CRC (by byte strobes) and the parity beats. An encode job reserves one of the encoder's two accumulator sets before its payload is requested and frees it when its last parity beat has been accepted, so a stalled write can never be overwritten by a later job. An encode job keeps its tag until every payload read has returned, the encoder has discarded or written its codeword and no write of it remains, whether it ends normally, by abort or by a host read error.
+An encode job works in place on one host buffer of N - S bits at the descriptor's buffer address, which holds codeword bits from bit S up like a page. Firmware places the payload, information bits S to K - 33, in the buffer. The block reads it, computes the CRC-32C field and the parity, and writes them into bits K - 32 to N - 1 of the codeword, so that the buffer ends as a codeword with H c = 0. The parity part of every code has full rank, so the parity is unique. The job uses the code and bank of its descriptor like a read job and is counted in ``CT_COUNT``. Its stream, page type, flags, page address, retry count, budget and soft center are ignored.
+
+An encode job runs these steps.
+
+1. It reserves one of the encoder's two accumulator sets, in admission order. No read of the job is issued before its set is reserved.
+2. It reads the first K - S bits of the buffer, (K - S) / 256 beats, with AXI ID 1 in bursts that follow the rules of the AXI4 manager. The 32 bits of the CRC field that it reads are ignored.
+3. It writes one run of 1 + M Z / 256 beats with AXI ID 3, starting at beat (K - S) / 256 - 1 of the buffer and split into bursts by the same rules. The first beat carries the CRC in bits 224 to 255 and has only byte strobes 28 to 31 set. The other beats carry codeword bits K to N - 1 with every strobe set. No other byte of the buffer is written.
+4. After the last write response the job completes as OK, or as HOST_WRITE_ERROR when any of its write responses was SLVERR or DECERR.
+
+The set is freed when the last parity beat of its job has been accepted on the AXI write channel, so a stalled write can never be overwritten by a later job. A read response of SLVERR or DECERR stops the job's reads. No further burst is issued, the bursts already issued are taken and discarded, nothing is written, and the job completes as HOST_READ_ERROR.
+
+An encode job keeps its tag until every payload read has returned, the encoder has discarded or written its codeword and no write of it remains, whether it ends normally, by abort or by a host read error. Its status is ABORTED when an abort was taken, otherwise HOST_READ_ERROR, HOST_WRITE_ERROR or OK in that order. An abort follows the rules of the section "Abort" with these outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - encode job state when aborted
+     - outcome
+   * - waiting for an accumulator set
+     - no read is issued, the job takes its set and passes the encoder without data, then ABORTED
+   * - reads outstanding or accumulating
+     - no further read is issued, the data of the reads already issued is taken and discarded, the encoder discards the codeword, then ABORTED
+   * - parity waiting for the write path
+     - the parity is discarded without a write, then ABORTED
+   * - writing the CRC and parity
+     - the write finishes, then ABORTED
+   * - last write response returned
+     - ABORTED, or the abort is ignored and counted once the completion is queued
+
+An abort taken before the job's last write response, or before its last read has returned when it writes nothing, always ends the job as ABORTED.
 
 A job whose default read cannot run within its budget cannot occur, since the budget is at least 1.
 
@@ -328,18 +358,18 @@ Every burst is INCR with ``size`` 5 (32 bytes), ``len`` at most 15, all byte str
      - reads of the SQ
    * - 1
      - encode payload
-     - reads of an encode job's payload (not built in this release)
+     - reads of an encode job's payload
    * - 2
      - decoded payload
      - writes of a read job's payload
    * - 3
      - encoded codeword
-     - writes of CRC and parity (not built in this release)
+     - writes of an encode job's CRC and parity
    * - 4
      - completion
      - writes of completion entries
 
-A response of SLVERR or DECERR on a job's data write completes that job as HOST_WRITE_ERROR, after all its write responses have returned. An error on a descriptor fetch or a completion write is fatal: the block sets ``STATUS.FATAL`` and ``INT_STATUS.FATAL``, issues no further descriptor fetch or completion write, lets jobs in flight finish their data, and waits for reset. Every read beat from the first erroring one on is discarded, and ``CQ_TAIL`` stays on an entry whose write failed.
+A response of SLVERR or DECERR on a job's data write completes that job as HOST_WRITE_ERROR, after all its write responses have returned. An encode job's read errors are given under "Encode jobs". An error on a descriptor fetch or a completion write is fatal: the block sets ``STATUS.FATAL`` and ``INT_STATUS.FATAL``, issues no further descriptor fetch or completion write, lets jobs in flight finish their data, and waits for reset. Every descriptor beat from the first erroring one on is discarded, and ``CQ_TAIL`` stays on an entry whose write failed.
 
 NAND channel streams
 --------------------
@@ -379,6 +409,8 @@ A stream's request channel carries ``nand_req_t`` (most significant field first)
      - beats the page returns, (N - S) / 256
 
 The data channel carries ``nand_data_t``: the echoed ``tag`` (6), ``last`` (1), ``error`` (1) and ``data`` (256), most significant first. Data returns in request order, ``beats`` beats per request with ``last`` on the final one. A data beat's bit p is bit S + 256 t + p of the sensed page for beat t. The block may hold ``nand_data_ready`` low, which it does while no decoder bank is free. A request whose data carries ``error`` on any beat completes its job as NAND_ERROR once the rest of its group has been taken and the job holds nothing.
+
+The block ends a page by counting its beats and never waits for ``last``. A beat whose echoed tag differs from the tag of the oldest outstanding request, a beat with ``last`` set before the request's final beat, and a final beat without ``last`` are each taken as if ``error`` were set. The page still ends after ``beats`` beats, so the next beat belongs to the next request, and the job of the request that took the faulty beat completes as NAND_ERROR by the rule above.
 
 Code table
 ----------
@@ -521,7 +553,7 @@ The decisions are x_n = 1 when P_n < 0, so pinned positions and zero posteriors 
 Soft read
 ---------
 
-A soft read senses one page g times as a group, g = 3 or 7, issued in order of position: position 0 at the center offset o, and positions 2k - 1 and 2k at o + k t and o - k t for k = 1 to (g - 1) / 2, where t is the page type's soft step (``SOFT_CFG``). Offsets are 8-bit two's complement and wrap. The combiner gives each bit a region index e = 4h + a, where h is the bit of the center sense and a counts the steps k whose two senses agree (0 or 1 with 3 senses, 0 to 3 with 7). The mapper takes L_n = LLR[e] from the table of the job's page type, the group's sense count and, in the enterprise build, the job's wordline group (the client build always uses group 0). Positions below S get L_n = 15. The table is latched when the group's first sense starts, so a table write during a group takes effect at the next group.
+A soft read senses one page g times as a group, g = 3 or 7, issued in order of position: position 0 at the center offset o, and positions 2k - 1 and 2k at o + k t and o - k t for k = 1 to (g - 1) / 2, where t is the page type's soft step (``SOFT_CFG``). Offsets are 8-bit two's complement and wrap. No sense of another job comes between the senses of a group on the stream. Once the first sense of a group has been requested, the rest of the group is requested even when the job is aborted or a sense of the group returns with an error, because the combiner merges whole groups. The combiner gives each bit a region index e = 4h + a, where h is the bit of the center sense and a counts the steps k whose two senses agree (0 or 1 with 3 senses, 0 to 3 with 7). The mapper takes L_n = LLR[e] from the table of the job's page type, the group's sense count and, in the enterprise build, the job's wordline group (the client build always uses group 0). Positions below S get L_n = 15. The table is latched when the first data beat of the group's center sense is taken, so a table write whose transfer completes after that takes effect at the next group, and a table write never tears a codeword.
 
 When a group ends, the combiner reports the number of ones of each sense and, for the group, the number of bits of each region index over positions S to N - 1.
 
@@ -571,7 +603,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - ID
      - RO
      - build
-     - 31:16 0x4C44; 15:8 version 0x01; 0 enterprise; 3:1 soft cores built (0 in this release); 5:4 streams
+     - 31:16 0x4C44; 15:8 version 0x01; 0 enterprise; 3:1 soft cores built (1 in the client build, 2 in the enterprise build); 5:4 streams
    * - 0x004
      - CTRL
      - RW
@@ -753,3 +785,11 @@ Where requests meet
      - each column stream is granted a bank at its first column, streams in round-robin order; a stream waits with its data channel not ready
    * - CQ full and finished jobs
      - completions wait in order, job slots stay taken, fetch stops when no slot is free
+   * - encode jobs and read jobs
+     - they run independently and complete in the order they finish. No order between an encode job and a read job is kept, whatever their admission order
+   * - two encode jobs
+     - they take accumulator sets, read, write and complete in admission order
+   * - encode payload reads and descriptor fetches
+     - bursts are granted in turn, at most 8 reads are outstanding in all, and their data may interleave by ID
+   * - encode writes, payload writes and completion writes
+     - bursts are granted in turn and their data follows the order of the bursts. An encode job's first write burst is issued once its parity is ready, and a job's completion entry is written only after its last data write response

@@ -27,6 +27,8 @@
 #define GRL_CT_DATA         0x08Cu
 #define GRL_RETRY(page_type, k)  (0x100u + 0x40u * (page_type) + 4u * (k))
 #define GRL_SOFT_CFG(page_type)  (0x124u + 0x40u * (page_type))
+#define GRL_LLR(page_type, wide, wl_group, word) \
+  (0x200u + 0x40u * (page_type) + 0x20u * (wide) + 0x8u * (wl_group) + 4u * (word))
 
 /* ID */
 #define GRL_ID_MAGIC_SHIFT      16

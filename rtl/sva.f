@@ -9,4 +9,7 @@ rtl/bind/grl_common_bind.sv
 -f rtl/comb/sva.f
 -f rtl/disp/sva.f
 -f rtl/hdec/sva.f
+-f rtl/sdec/sva.f
 -f rtl/chk/sva.f
+-f rtl/enc/sva.f
+-f rtl/stats/sva.f

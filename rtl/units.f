@@ -5,5 +5,8 @@
 -f rtl/comb/comb.f
 -f rtl/disp/disp.f
 -f rtl/hdec/hdec.f
+-f rtl/sdec/sdec.f
 -f rtl/chk/chk.f
+-f rtl/enc/enc.f
+-f rtl/stats/stats.f
 rtl/top/grl_top.sv

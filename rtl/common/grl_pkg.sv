@@ -414,6 +414,31 @@ package grl_pkg;
     bank_cmd_e cmd;
   } sdec_cmd_t;
 
+  // encoder job, information columns in and parity columns out
+  localparam int unsigned CRC_BITS = 32;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    code_ref_t code;
+  } enc_job_t;
+
+  typedef struct packed {
+    logic first;
+    logic last;
+    logic drop;
+    logic [COL_W-1:0] col;
+    logic [Z_MAX-1:0] bits;
+  } enc_col_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic first;
+    logic last;
+    logic drop;
+    logic [CRC_BITS-1:0] crc;
+    logic [Z_MAX-1:0] bits;
+  } enc_out_t;
+
   // decoded column leaving a decoder towards the checker and output buffer
   typedef struct packed {
     logic [TAG_W-1:0] tag;

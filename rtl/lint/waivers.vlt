@@ -5,3 +5,5 @@ lint_off -rule UNUSEDPARAM -file "*/grl_pkg.sv"
 lint_off -rule SYNCASYNCNET -file "*/grl_reset_sync.sv"
 // per-pass weights feed the statistics unit, which is not built yet
 lint_off -rule UNUSEDSIGNAL -file "*/grl_top.sv" -match "*hdec_iter*"
+// per-iteration soft summaries feed the statistics unit, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/grl_top.sv" -match "*sdec_stat_iter*"

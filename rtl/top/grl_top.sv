@@ -81,6 +81,7 @@ module grl_top
   cpl_req_t seq_hif_cpl;
   logic hif_seq_cpl_ready;
   page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg;
+  llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr;
 
   // payload writes
   logic disp_hif_wr_cmd_valid;
@@ -100,6 +101,13 @@ module grl_top
   logic ct_hif_reg_ready;
   logic [APB_DATA_W-1:0] ct_hif_reg_rdata;
   logic ct_hif_reg_error;
+  logic hif_stats_reg_valid;
+  logic hif_stats_reg_write;
+  logic [APB_ADDR_W-1:0] hif_stats_reg_addr;
+  logic [APB_DATA_W-1:0] hif_stats_reg_wdata;
+  logic stats_hif_reg_ready;
+  logic [APB_DATA_W-1:0] stats_hif_reg_rdata;
+  logic stats_hif_reg_error;
   logic [15:0] hif_ct_sq_head;
   logic [15:0] hif_ct_sq_tail;
   logic ct_hif_active_bank;
@@ -165,6 +173,37 @@ module grl_top
   logic chk_disp_col_ready;
   logic chk_disp_verdict_valid;
   chk_verdict_t chk_disp_verdict;
+
+  // encoder
+  logic hif_enc_job_valid;
+  enc_job_t hif_enc_job;
+  logic enc_hif_job_ready;
+  logic hif_enc_col_valid;
+  enc_col_t hif_enc_col;
+  logic enc_hif_col_ready;
+  logic enc_hif_out_valid;
+  enc_out_t enc_hif_out;
+  logic hif_enc_out_ready;
+
+  // soft decoder cores
+  localparam int unsigned SDEC_CORES = 1 + ENTERPRISE;
+  localparam int unsigned CT_CLIENT_SDEC_END = CT_CLIENT_SDEC + SDEC_CORES;
+
+  logic [SDEC_CORES-1:0] disp_sdec_load_valid;
+  sdec_load_t [SDEC_CORES-1:0] disp_sdec_load;
+  logic [SDEC_CORES-1:0] sdec_disp_load_ready;
+  logic [SDEC_CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free;
+  logic [SDEC_CORES-1:0] sdec_disp_done_valid;
+  sdec_done_t [SDEC_CORES-1:0] sdec_disp_done;
+  logic [SDEC_CORES-1:0] disp_sdec_done_ready;
+  logic [SDEC_CORES-1:0] disp_sdec_cmd_valid;
+  sdec_cmd_t [SDEC_CORES-1:0] disp_sdec_cmd;
+  logic [SDEC_CORES-1:0] sdec_disp_cmd_ready;
+  logic [SDEC_CORES-1:0] sdec_disp_drain_valid;
+  drain_col_t [SDEC_CORES-1:0] sdec_disp_drain;
+  logic [SDEC_CORES-1:0] disp_sdec_drain_ready;
+  logic [SDEC_CORES-1:0] sdec_stat_iter_valid;
+  sdec_iter_t [SDEC_CORES-1:0] sdec_stat_iter;
 
   grl_reset_sync u_reset_sync (
     .clk       (clk),
@@ -234,6 +273,7 @@ module grl_top
     .seq_hif_cpl           (seq_hif_cpl),
     .hif_seq_cpl_ready     (hif_seq_cpl_ready),
     .hif_seq_page_cfg      (hif_seq_page_cfg),
+    .hif_comb_llr          (hif_comb_llr),
     .disp_hif_wr_cmd_valid (disp_hif_wr_cmd_valid),
     .disp_hif_wr_cmd       (disp_hif_wr_cmd),
     .hif_disp_wr_cmd_ready (hif_disp_wr_cmd_ready),
@@ -242,6 +282,15 @@ module grl_top
     .hif_disp_wr_beat_ready(hif_disp_wr_beat_ready),
     .hif_wr_done_valid     (hif_wr_done_valid),
     .hif_wr_done           (hif_wr_done),
+    .hif_enc_job_valid     (hif_enc_job_valid),
+    .hif_enc_job           (hif_enc_job),
+    .enc_hif_job_ready     (enc_hif_job_ready),
+    .hif_enc_col_valid     (hif_enc_col_valid),
+    .hif_enc_col           (hif_enc_col),
+    .enc_hif_col_ready     (enc_hif_col_ready),
+    .enc_hif_out_valid     (enc_hif_out_valid),
+    .enc_hif_out           (enc_hif_out),
+    .hif_enc_out_ready     (hif_enc_out_ready),
     .hif_ct_reg_valid      (hif_ct_reg_valid),
     .hif_ct_reg_write      (hif_ct_reg_write),
     .hif_ct_reg_addr       (hif_ct_reg_addr),
@@ -249,6 +298,13 @@ module grl_top
     .ct_hif_reg_ready      (ct_hif_reg_ready),
     .ct_hif_reg_rdata      (ct_hif_reg_rdata),
     .ct_hif_reg_error      (ct_hif_reg_error),
+    .hif_stats_reg_valid   (hif_stats_reg_valid),
+    .hif_stats_reg_write   (hif_stats_reg_write),
+    .hif_stats_reg_addr    (hif_stats_reg_addr),
+    .hif_stats_reg_wdata   (hif_stats_reg_wdata),
+    .stats_hif_reg_ready   (stats_hif_reg_ready),
+    .stats_hif_reg_rdata   (stats_hif_reg_rdata),
+    .stats_hif_reg_error   (stats_hif_reg_error),
     .hif_ct_sq_head        (hif_ct_sq_head),
     .hif_ct_sq_tail        (hif_ct_sq_tail),
     .ct_hif_active_bank    (ct_hif_active_bank),
@@ -331,6 +387,7 @@ module grl_top
       .comb_seq_sense_ready(comb_seq_sense_ready[stream]),
       .comb_seq_done_valid (comb_seq_done_valid[stream]),
       .comb_seq_done       (comb_seq_done[stream]),
+      .hif_comb_llr        (hif_comb_llr),
       .nand_req_valid      (nand_req_valid[stream]),
       .nand_req_ready      (nand_req_ready[stream]),
       .nand_req            (nand_req[stream]),
@@ -344,7 +401,8 @@ module grl_top
   end
 
   grl_disp #(
-    .STREAMS(STREAMS)
+    .STREAMS(STREAMS),
+    .CORES  (SDEC_CORES)
   ) u_disp (
     .clk                   (clk),
     .rst_n                 (rst_sync_n),
@@ -364,6 +422,19 @@ module grl_top
     .hdec_disp_drain_valid (hdec_disp_drain_valid),
     .hdec_disp_drain       (hdec_disp_drain),
     .disp_hdec_drain_ready (disp_hdec_drain_ready),
+    .disp_sdec_load_valid  (disp_sdec_load_valid),
+    .disp_sdec_load        (disp_sdec_load),
+    .sdec_disp_load_ready  (sdec_disp_load_ready),
+    .sdec_disp_bank_free   (sdec_disp_bank_free),
+    .sdec_disp_done_valid  (sdec_disp_done_valid),
+    .sdec_disp_done        (sdec_disp_done),
+    .disp_sdec_done_ready  (disp_sdec_done_ready),
+    .disp_sdec_cmd_valid   (disp_sdec_cmd_valid),
+    .disp_sdec_cmd         (disp_sdec_cmd),
+    .sdec_disp_cmd_ready   (sdec_disp_cmd_ready),
+    .sdec_disp_drain_valid (sdec_disp_drain_valid),
+    .sdec_disp_drain       (sdec_disp_drain),
+    .disp_sdec_drain_ready (disp_sdec_drain_ready),
     .disp_chk_col_valid    (disp_chk_col_valid),
     .disp_chk_col          (disp_chk_col),
     .chk_disp_col_ready    (chk_disp_col_ready),
@@ -435,8 +506,87 @@ module grl_top
     .ct_chk_inval_bank     (ct_client_inval_bank)
   );
 
-  // encoder and soft core code loads
-  for (genvar client = CT_CLIENT_ENC; client < CT_CLIENTS; client++) begin : g_ct_idle
+  for (genvar core = 0; core < SDEC_CORES; core++) begin : g_sdec
+    grl_sdec #(
+      .CORE(core)
+    ) u_sdec (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .disp_sdec_load_valid (disp_sdec_load_valid[core]),
+      .disp_sdec_load       (disp_sdec_load[core]),
+      .sdec_disp_load_ready (sdec_disp_load_ready[core]),
+      .sdec_disp_bank_free  (sdec_disp_bank_free[core]),
+      .sdec_disp_done_valid (sdec_disp_done_valid[core]),
+      .sdec_disp_done       (sdec_disp_done[core]),
+      .disp_sdec_done_ready (disp_sdec_done_ready[core]),
+      .disp_sdec_cmd_valid  (disp_sdec_cmd_valid[core]),
+      .disp_sdec_cmd        (disp_sdec_cmd[core]),
+      .sdec_disp_cmd_ready  (sdec_disp_cmd_ready[core]),
+      .sdec_disp_drain_valid(sdec_disp_drain_valid[core]),
+      .sdec_disp_drain      (sdec_disp_drain[core]),
+      .disp_sdec_drain_ready(disp_sdec_drain_ready[core]),
+      .sdec_iter_valid      (sdec_stat_iter_valid[core]),
+      .sdec_iter            (sdec_stat_iter[core]),
+      .sdec_ct_load_valid   (client_ct_load_valid[CT_CLIENT_SDEC+core]),
+      .sdec_ct_load_req     (client_ct_load_req[CT_CLIENT_SDEC+core]),
+      .ct_sdec_load_ready   (ct_client_load_ready[CT_CLIENT_SDEC+core]),
+      .ct_sdec_beat_valid   (ct_client_beat_valid),
+      .ct_sdec_beat         (ct_client_beat),
+      .ct_sdec_rec          (ct_client_rec),
+      .ct_sdec_inval_valid  (ct_client_inval_valid),
+      .ct_sdec_inval_bank   (ct_client_inval_bank)
+    );
+  end
+
+  grl_enc u_enc (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .hif_enc_job_valid (hif_enc_job_valid),
+    .hif_enc_job       (hif_enc_job),
+    .enc_hif_job_ready (enc_hif_job_ready),
+    .hif_enc_col_valid (hif_enc_col_valid),
+    .hif_enc_col       (hif_enc_col),
+    .enc_hif_col_ready (enc_hif_col_ready),
+    .enc_hif_out_valid (enc_hif_out_valid),
+    .enc_hif_out       (enc_hif_out),
+    .hif_enc_out_ready (hif_enc_out_ready),
+    .enc_ct_load_valid (client_ct_load_valid[CT_CLIENT_ENC]),
+    .enc_ct_load_req   (client_ct_load_req[CT_CLIENT_ENC]),
+    .ct_enc_load_ready (ct_client_load_ready[CT_CLIENT_ENC]),
+    .ct_enc_beat_valid (ct_client_beat_valid),
+    .ct_enc_beat       (ct_client_beat),
+    .ct_enc_rec        (ct_client_rec),
+    .ct_enc_inval_valid(ct_client_inval_valid),
+    .ct_enc_inval_bank (ct_client_inval_bank)
+  );
+
+  // statistics, fed from the events between the units
+  grl_stats #(
+    .STREAMS(STREAMS)
+  ) u_stats (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .hif_stats_reg_valid    (hif_stats_reg_valid),
+    .hif_stats_reg_write    (hif_stats_reg_write),
+    .hif_stats_reg_addr     (hif_stats_reg_addr),
+    .hif_stats_reg_wdata    (hif_stats_reg_wdata),
+    .stats_hif_reg_ready    (stats_hif_reg_ready),
+    .stats_hif_reg_rdata    (stats_hif_reg_rdata),
+    .stats_hif_reg_error    (stats_hif_reg_error),
+    .seq_stats_cpl_valid    (seq_hif_cpl_valid && hif_seq_cpl_ready),
+    .seq_stats_cpl          (seq_hif_cpl),
+    .disp_stats_decode_valid(disp_seq_decode_valid),
+    .disp_stats_decode      (disp_seq_decode),
+    .disp_stats_check_valid (disp_seq_check_valid),
+    .disp_stats_check       (disp_seq_check),
+    .seq_stats_sense_valid  (seq_comb_sense_valid & comb_seq_sense_ready),
+    .seq_stats_sense        (seq_comb_sense),
+    .comb_stats_done_valid  (comb_seq_done_valid),
+    .comb_stats_done        (comb_seq_done)
+  );
+
+  // code-table clients of soft cores the build leaves out
+  for (genvar client = CT_CLIENT_SDEC_END; client < CT_CLIENTS; client++) begin : g_ct_sdec_idle
     assign client_ct_load_valid[client] = 1'b0;
     assign client_ct_load_req[client]   = '0;
   end
