@@ -3,23 +3,24 @@
 # targets listed in dv/known_failing.txt are expected to fail and are reported apart
 set -uo pipefail
 cd "$(dirname "$0")/.."
-mkdir -p build/logs
+logs=${LOG_DIR:-build/logs}
+mkdir -p "$logs"
 known=dv/known_failing.txt
 parallel=${TEST_PARALLEL:-4}
 
 run_one() {
   local target=$1
-  local log=build/logs/$target.log
+  local log=$logs/$target.log
   local start
   start=$(date +%s)
   make --no-print-directory "$target" >"$log" 2>&1
   local rc=$?
-  echo "$rc $(($(date +%s) - start))" >"build/logs/$target.rc"
+  echo "$rc $(($(date +%s) - start))" >"$logs/$target.rc"
 }
 
 running=0
 for target in "$@"; do
-  rm -f "build/logs/$target.rc"
+  rm -f "$logs/$target.rc"
   run_one "$target" &
   running=$((running + 1))
   if [ $running -ge "$parallel" ]; then
@@ -33,8 +34,8 @@ passed=0
 failed=0
 expected=0
 for target in "$@"; do
-  log=build/logs/$target.log
-  read -r rc seconds <"build/logs/$target.rc" || { rc=1; seconds=0; }
+  log=$logs/$target.log
+  read -r rc seconds <"$logs/$target.rc" || { rc=1; seconds=0; }
   if [ "$rc" -eq 0 ] && [ "$(tail -n 1 "$log")" = "PASS $target" ]; then
     result=pass
   else

@@ -262,16 +262,18 @@ def compiler_output():
 
 
 class ListPage:
-    """Sense answers from a table of received words by offset."""
+    """Sense answers from a table of received words by offset, with a word for every other offset."""
 
-    def __init__(self, code, words):
+    def __init__(self, code, words, other=None):
         self.code = code
         self.words = words
+        self.other = other
         self.calls = []
 
     def __call__(self, offset):
         self.calls.append(offset)
-        return self.words[offset][self.code.shorten:]
+        word = self.words.get(offset, self.other)
+        return word[self.code.shorten:]
 
 
 @case
@@ -299,37 +301,44 @@ def sequencer_rules():
     expect(res.status == seqmodel.ST_OK and res.step == 2 and res.senses == 3, "retry 2 passes")
     expect(res.best_offset == 3 and page.calls == [0, -3, 3], "best offset and senses")
 
-    # budget of 6: retries stop while 3 senses must stay for the soft read
-    page = ListPage(code, {o: bad for o in offsets})
+    # budget of 6: retries stop while 3 senses must stay for the soft read, centred on the first read
+    page = ListPage(code, {o: bad for o in offsets}, bad)
     res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 6, "flags": 0}, cfg, False, page)
-    expect(res.senses == 3 and res.status == seqmodel.ST_UNCORRECTABLE and res.step == 2, "narrow budget rule")
-    expect(res.payload is None, "no payload on failure")
+    expect(res.senses == 6 and res.status == seqmodel.ST_UNCORRECTABLE and res.step == seqmodel.STEP_SOFT,
+           "narrow budget rule")
+    expect(page.calls == [0, -3, 3, 0, 1, -1], "soft group after two retries")
+    expect(res.payload is not None, "a soft read writes its decisions")
 
     # enterprise and a weight above the wide threshold keep 7 senses
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 10, "flags": 0}, cfg, True,
-                                    ListPage(code, {o: bad for o in offsets}))
-    expect(res.senses == 3, "wide budget rule")
+    page = ListPage(code, {o: bad for o in offsets}, bad)
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 10, "flags": 0}, cfg, True, page)
+    expect(res.senses == 10 and page.calls[3:] == [0, 1, -1, 2, -2, 3, -3], "wide budget rule")
 
     # stop after default, start at soft
     res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 28}, cfg, False,
-                                    ListPage(code, {o: bad for o in offsets}))
+                                    ListPage(code, {o: bad for o in offsets}, bad))
     expect(res.senses == 1 and res.step == 0 and res.status == seqmodel.ST_UNCORRECTABLE, "stop after default")
     res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 29}, cfg, False,
-                                    ListPage(code, {o: bad for o in offsets}))
-    expect(res.senses == 0 and res.step == seqmodel.STEP_NONE, "start at soft")
+                                    ListPage(code, {}, light))
+    expect(res.senses == 3 and res.step == seqmodel.STEP_SOFT and res.status == seqmodel.ST_OK, "start at soft")
+    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 2, "flags": 1 << 29}, cfg, False,
+                                    ListPage(code, {}, light))
+    expect(res.senses == 0 and res.status == seqmodel.ST_UNCORRECTABLE, "start at soft without the budget")
 
     # a wrong codeword that only the CRC refuses
     wrong = cw ^ random_codeword(code, rng)
     words = {o: bad for o in offsets}
     words[0] = wrong
-    res = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, cfg, False, ListPage(code, words))
+    res = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, cfg, False,
+                                    ListPage(code, words, bad))
     expected_crc = crc_field(code, wrong) == bits_to_int(wrong[code.k - 32:code.k])
     if not expected_crc:
-        expect(res.status == seqmodel.ST_UNCORRECTABLE and res.senses == 2, "miscorrection moves on")
-    words = {o: wrong for o in offsets}
-    res = seqmodel.predict_read_job(code, {"retries": 0, "budget": 31, "flags": 0}, cfg, False, ListPage(code, words))
+        expect(res.step == seqmodel.STEP_SOFT and res.senses == 5, "miscorrection moves on to the soft read")
+    res = seqmodel.predict_read_job(code, {"retries": 0, "budget": 31, "flags": 0}, cfg, False,
+                                    ListPage(code, {}, wrong))
     if not expected_crc:
-        expect(res.status == seqmodel.ST_CHECK_MISMATCH and res.final_weight == 0, "check mismatch")
+        expect(res.status == seqmodel.ST_CHECK_MISMATCH and res.final_weight == 0 and res.senses == 4,
+               "check mismatch after the soft read")
 
 
 @case

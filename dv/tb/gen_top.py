@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "plant"))
 
-from grl_model import checker, encoder, hdec, image, seqmodel  # noqa: E402
+from grl_model import checker, encoder, hdec, image, mapper, sdec, seqmodel  # noqa: E402
 from grl_model.code import Code  # noqa: E402
 import plant  # noqa: E402
 
@@ -53,6 +53,22 @@ def signed8(value):
     return value - 256 if value & 0x80 else value
 
 
+def llr_addr(page_type, sense_set, group, word):
+    return 0x200 + 0x40 * page_type + 0x20 * sense_set + 0x8 * group + 4 * word
+
+
+def llr_words(table):
+    words = [0, 0]
+    for e, value in enumerate(table):
+        assert -15 <= value <= 15
+        words[e // 4] |= (value & 0x1F) << (8 * (e % 4))
+    return words
+
+
+LLR_WORD_MASK = 0x1F1F_1F1F
+SOFT_CORES = {False: 1, True: 2}
+
+
 def load_code(name):
     return Code.load(CODES / f"{name}.json")
 
@@ -67,12 +83,51 @@ def bits_to_beats(bits):
     return beats
 
 
-def predict(code, pages, offsets, retries, budget, stop_default, enterprise, wide,
-            start_soft=0):
+def group_offsets(center, step, senses):
+    offsets = [center]
+    for k in range(1, (senses - 1) // 2 + 1):
+        offsets += [signed8(s8(center + k * step)), signed8(s8(center - k * step))]
+    return offsets
+
+
+def soft_outcome(code, sense, center, senses, step, table):
+    """The soft read by a second reading: regions and LLRs here, the decode by the model."""
+    offsets = group_offsets(center, step, senses)
+    reads = [np.asarray(sense(o), dtype=np.int64).reshape(-1) for o in offsets]
+    agree = sum((reads[2 * k - 1] == reads[2 * k]).astype(np.int64)
+                for k in range(1, (senses - 1) // 2 + 1))
+    region = 4 * reads[0] + agree
+    llr = np.full(code.n, 15, dtype=np.int64)
+    llr[code.shorten:] = np.asarray(table, dtype=np.int64)[region]
+    result = sdec.decode(code, llr)
+    x = np.asarray(result.x, dtype=np.uint8).reshape(-1)
+    verdict = checker.check(code, x)
+    if verdict.passed:
+        status = OK
+    elif result.converged:
+        status = CHECK_MISMATCH
+    else:
+        status = UNCORRECTABLE
+    corrected = int(((llr < 0).astype(np.uint8) != x).sum())
+    return dict(status=status, step=9, iterations=result.iterations, final=verdict.weight,
+                corrected=corrected if status == OK else 0, payload=x[code.shorten:code.k],
+                offsets=offsets)
+
+
+def predict(code, sense, offsets, retries, budget, stop_default, enterprise, wide,
+            start_soft=0, soft_wide=0, soft_center=0, soft_step=1, tables=None,
+            hard_decode=None):
     """Second reading of the job flow, used to cross-check the sequence model."""
     if start_soft:
-        return dict(status=UNCORRECTABLE, step=STEP_NONE, iterations=0, senses=0, corrected=0,
-                    initial=0, final=0, best=0, payload=None, sensed=0)
+        center = signed8(soft_center)
+        g = 0 if budget < 3 else 7 if enterprise and soft_wide and budget >= 7 else 3
+        if g == 0:
+            return dict(status=UNCORRECTABLE, step=STEP_NONE, iterations=0, senses=0,
+                        corrected=0, initial=0, final=0, best=center, payload=None, sensed=0)
+        soft = soft_outcome(code, sense, center, g, soft_step, tables[g])
+        return dict(status=soft["status"], step=9, iterations=soft["iterations"], senses=g,
+                    corrected=soft["corrected"], initial=0, final=soft["final"], best=center,
+                    payload=soft["payload"], sensed=g)
     used = 0
     best_weight = None
     best_offset = 0
@@ -84,8 +139,8 @@ def predict(code, pages, offsets, retries, budget, stop_default, enterprise, wid
             need = 7 if enterprise and best_weight > wide else 3
             if budget - used - 1 < need:
                 break
-        offset = offsets[k]
-        result = hdec.decode(code, pages[offset])
+        offset = signed8(offsets[k])
+        result = hard_decode(offset, sense(offset))
         used += 1
         weight = result.initial_weight
         if k == 0:
@@ -102,6 +157,14 @@ def predict(code, pages, offsets, retries, budget, stop_default, enterprise, wid
         else:
             last = (UNCORRECTABLE, k, result.iterations, result.final_weight)
     status, step, iterations, final = last
+    left = budget - used
+    if not stop_default and left >= 3:
+        g = 7 if enterprise and best_weight > wide and left >= 7 else 3
+        soft = soft_outcome(code, sense, best_offset, g, soft_step, tables[g])
+        return dict(status=soft["status"], step=9, iterations=soft["iterations"],
+                    senses=used + g, corrected=soft["corrected"], initial=first_weight,
+                    final=soft["final"], best=best_offset, payload=soft["payload"],
+                    sensed=used + g)
     return dict(status=status, step=step, iterations=iterations, senses=used, corrected=0,
                 initial=first_weight, final=final, best=best_offset, payload=None, sensed=used)
 
@@ -126,8 +189,12 @@ class Scenario:
         self.offsets = [[s8(0)] + [s8(v) for v in (-4 - p, 4 + p, -8, 8, -12, 12, -16, 16)]
                         for p in range(4)]
         self.wide = [100, 200, 60, 4000]
-        self.soft_step = [2, 3, 2, 4]
+        self.soft_step = [6, 4, 8, 5]
         self.codewords = {}
+        self.soft_fill = (2e-3, 0.5)
+        groups = 4 if self.enterprise else 1
+        self.llr = {(p, t, g): list(mapper.DEFAULT_TABLES[(3, 7)[t]])
+                    for p in range(4) for t in range(2) for g in range(groups)}
 
     # script
     def cmd(self, *args):
@@ -160,6 +227,15 @@ class Scenario:
             for k in range(9):
                 self.apbw(0x100 + 0x40 * p + 4 * k, self.offsets[p][k])
             self.apbw(0x124 + 0x40 * p, self.soft_step[p] | (self.wide[p] << 16))
+        for key in sorted(self.llr):
+            self.llr_write(*key)
+
+    def llr_write(self, page_type, sense_set, group, table=None):
+        """Write one LLR table over APB, and keep it for the jobs modelled after this."""
+        if table is not None:
+            self.llr[(page_type, sense_set, group)] = list(table)
+        for w, word in enumerate(llr_words(self.llr[(page_type, sense_set, group)])):
+            self.apbw(llr_addr(page_type, sense_set, group, w), word)
 
     def setup(self, codes, sq_n=7, cq_n=7, irq=1, bank=1):
         """Load the codes into a bank, make it active and start the rings."""
@@ -177,12 +253,14 @@ class Scenario:
         self.cmd("rings", SQ_BASE, sq_n, CQ_BASE, cq_n)
 
     # pages
-    def add_page(self, stream, addr, offset, bits, page_type, wl_group, err_beat=-1):
+    def add_page(self, stream, addr, offset, bits, page_type, wl_group, err_beat=-1,
+                 channel=(0, 0)):
         beats = bits_to_beats(bits)
         start = len(self.page_beats)
         self.page_beats += beats
         self.page_lines.append(f"{stream} {addr:08x} {offset:02x} {start} {len(beats)} "
-                               f"{err_beat & 0xFFFF_FFFF:08x} {page_type} {wl_group}")
+                               f"{err_beat & 0xFFFF_FFFF:08x} {page_type} {wl_group} "
+                               f"{channel[0]} {channel[1]}")
 
     def codeword(self, code):
         return encoder.random_codeword(code, self.rng)
@@ -271,45 +349,81 @@ class Scenario:
 
     def read_job(self, code_name, plan, bank=None, code_index=0, tag=None, stream=None,
                  page_type=None, wl_group=None, retries=None, budget=31, stop_default=0,
-                 err=None, aged=None, start_soft=0):
-        """A read job whose sense at retry entry k returns a page of plan[k], or, with
-        aged=(rber, retention), the plant's page sensed at that entry's offset."""
+                 err=None, aged=None, start_soft=0, soft_wide=0, soft_center=0, fault=None,
+                 word=None, pages=None, cell=None, hard_cache=None):
+        """A read job whose sense at retry entry k returns a page of plan[k]. With
+        aged=(rber, retention) the plant's page answers every other offset, soft senses
+        included; pages maps further offsets to given images. err=(sense, beat) flags a beat
+        of the job's sense of that index, fault=(sense, kind, beat) breaks its channel."""
         bank = self.active if bank is None else bank
         code = self.banks[bank][code_index]
         assert code.name == code_name, (code.name, code_name)
         stream = int(self.rng.integers(0, self.streams)) if stream is None else stream
         page_type = int(self.rng.integers(0, 4)) if page_type is None else page_type
         wl_group = int(self.rng.integers(0, 4)) if wl_group is None else wl_group
-        retries = len(plan) - 1 if retries is None else retries
+        plan = plan or []
+        retries = max(len(plan) - 1, 0) if retries is None else retries
         addr = self.next_page
         self.next_page += 0x10
-        word = self.codeword(code)
-        pages = {}
-        if aged is not None:
+        word = self.codeword(code) if word is None else word
+        images = {}
+        for k, kind in enumerate(plan):
+            images[self.offsets[page_type][k]] = self.page_of(code, word, kind)
+        for offset, bits in (pages or {}).items():
+            images[s8(offset)] = bits
+        # offsets without a given page, soft senses of hand-made jobs included, come from
+        # the plant holding the same codeword
+        aged = self.soft_fill if aged is None else aged
+        if cell is None:
             cell = plant.make_page(code, word, page_type, aged[0], aged[1],
                                    int(self.rng.integers(0, 1 << 30)))
-            plan = [None] * (retries + 1)
-        for k, kind in enumerate(plan):
-            offset = self.offsets[page_type][k]
-            if aged is not None:
-                pages[offset] = cell.sense(signed8(offset))
-            else:
-                pages[offset] = self.page_of(code, word, kind)
-            err_beat = err[1] if err is not None and err[0] == k else -1
-            self.add_page(stream, addr, offset, pages[offset], page_type, wl_group, err_beat)
+
+        def sense(offset):
+            key = s8(offset)
+            if key not in images:
+                images[key] = cell.sense(signed8(key))
+            return images[key]
+
         beats = (code.k - code.shorten) // 256
         fields = dict(code=code_index, stream=stream, page_type=page_type, wl_group=wl_group,
                       page_addr=addr, retries=retries, budget=budget, stop_default=stop_default,
-                      start_soft=start_soft, beats=beats)
+                      start_soft=start_soft, soft_wide=soft_wide, soft_center=soft_center,
+                      beats=beats)
         if tag is not None:
             fields["tag"] = tag
         idx = self.new_job(**fields)
-        outcome = self.model_outcome(code, pages, page_type, retries, budget, stop_default,
-                                     start_soft)
-        if err is not None and err[0] < outcome["sensed"]:
-            self.jobs[idx]["senses"] = outcome["offsets"][:err[0] + 1]
+        outcome = self.model_outcome(code, sense, page_type, wl_group, retries, budget,
+                                     stop_default, start_soft, soft_wide, soft_center,
+                                     {} if hard_cache is None else hard_cache)
+        sensed = outcome["offsets"]
+        err_offset = fault_offset = None
+        if err is not None and err[0] < len(sensed):
+            err_offset = sensed[err[0]]
+            assert sensed.count(err_offset) == 1, "an error beat must hit one sense only"
+        if fault is not None:
+            fault_offset = sensed[fault[0]]
+            assert sensed.count(fault_offset) == 1, "a fault must hit one sense only"
+        for key, bits in images.items():
+            err_beat = err[1] if key == err_offset else -1
+            channel = (fault[1], fault[2]) if key == fault_offset else (0, 0)
+            self.add_page(stream, addr, key, bits, page_type, wl_group, err_beat, channel)
+        self.jobs[idx]["outcome"] = outcome
+        self.jobs[idx]["code_obj"] = code
+        self.jobs[idx]["senses"] = list(zip(sensed, outcome["positions"], outcome["groups"]))
+        broken = None
+        if err_offset is not None:
+            broken = err[0]
+        if fault_offset is not None:
+            broken = fault[0] if broken is None else min(broken, fault[0])
+        if broken is not None:
             # the sense in error ends the job once its group is taken
-            self.expect(idx, NAND_ERROR, step=err[0], senses=err[0] + 1)
+            group = outcome["groups"][broken]
+            if group == 1:
+                ended, step = broken + 1, broken
+            else:
+                ended, step = len(sensed), 9
+            self.jobs[idx]["senses"] = self.jobs[idx]["senses"][:ended]
+            self.expect(idx, NAND_ERROR, step=step, senses=ended)
             self.jobs[idx]["fields"] = NAND_FIELDS
             return idx
         self.expect(idx, outcome["status"], outcome["step"], outcome["iterations"],
@@ -318,25 +432,44 @@ class Scenario:
         if outcome["payload"] is not None:
             self.jobs[idx]["pay_start"] = len(self.payload_beats)
             self.payload_beats += bits_to_beats(outcome["payload"])
-        self.jobs[idx]["outcome"] = outcome
-        self.jobs[idx]["senses"] = outcome["offsets"]
         return idx
 
-    def model_outcome(self, code, pages, page_type, retries, budget, stop_default, start_soft):
+    def llr_tables(self, page_type, wl_group):
+        group = wl_group if self.enterprise else 0
+        return {3: list(self.llr[(page_type, 0, group)]), 7: list(self.llr[(page_type, 1, group)])}
+
+    def model_outcome(self, code, sense, page_type, wl_group, retries, budget, stop_default,
+                      start_soft, soft_wide=0, soft_center=0, hard_cache=None):
+        tables = self.llr_tables(page_type, wl_group)
+        hard_cache = {} if hard_cache is None else hard_cache
+
+        # both readings share the hard decodes, which only the hard decoder model gives
+        def hard_decode(offset, received):
+            key = s8(offset)
+            if key not in hard_cache:
+                hard_cache[key] = hdec.decode(code, received)
+            return hard_cache[key]
+
         desc = seqmodel.JobDesc(retries=retries, budget=budget, page_type=page_type,
-                                stop_default=bool(stop_default), start_soft=bool(start_soft))
-        cfg = seqmodel.PageConfig(offsets=self.offsets[page_type],
+                                stop_default=bool(stop_default), start_soft=bool(start_soft),
+                                soft_wide=bool(soft_wide), soft_center=signed8(soft_center))
+        cfg = seqmodel.PageConfig(offsets=[signed8(o) for o in self.offsets[page_type]],
                                   wide_threshold=self.wide[page_type],
-                                  soft_step=self.soft_step[page_type])
-        res = seqmodel.predict_read_job(code, desc, cfg, self.enterprise, lambda off: pages[off])
+                                  soft_step=self.soft_step[page_type], llr_tables=tables)
+        res = seqmodel.predict_read_job(code, desc, cfg, self.enterprise, sense, hard_decode)
+        group = res.soft.senses if res.soft is not None else 0
+        hard = len(res.offsets_sensed) - group
         outcome = dict(status=res.status, step=res.step, iterations=res.iterations,
                        senses=res.senses, corrected=res.corrected, initial=res.initial_weight,
                        final=res.final_weight, best=res.best_offset, payload=res.payload,
                        sensed=len(res.offsets_sensed),
-                       offsets=[s8(o) for o in res.offsets_sensed])
+                       offsets=[s8(o) for o in res.offsets_sensed],
+                       positions=[0] * hard + list(range(group)),
+                       groups=[1] * hard + [group] * group, soft=res.soft)
         # the flow is read a second time here; a disagreement stops the generator
-        mine = predict(code, pages, self.offsets[page_type], retries, budget, stop_default,
-                       self.enterprise, self.wide[page_type], start_soft)
+        mine = predict(code, sense, self.offsets[page_type], retries, budget, stop_default,
+                       self.enterprise, self.wide[page_type], start_soft, soft_wide,
+                       soft_center, self.soft_step[page_type], tables, hard_decode)
         for key in ("status", "step", "iterations", "senses", "corrected", "initial", "final",
                     "best", "sensed"):
             if mine[key] != outcome[key]:
@@ -399,7 +532,8 @@ class Scenario:
                 handle.write(" ".join(f"{w:08x}" for w in c) + "\n")
                 handle.write(" ".join(f"{w:08x}" for w in job["fields"]) + "\n")
                 senses = job.get("senses", [])
-                handle.write(" ".join([str(len(senses))] + [f"{o:02x}" for o in senses]) + "\n")
+                sense_list = [str(len(senses))] + [f"{o:02x} {p} {g}" for o, p, g in senses]
+                handle.write(" ".join(sense_list) + "\n")
         with open(self.out / "pages.txt", "w") as handle:
             handle.write("\n".join(self.page_lines) + "\n")
         with open(self.out / "pages.hex", "w") as handle:
@@ -471,9 +605,9 @@ def sc_retry(sc):
     sc.read_job(z, [("fail",)] * 2 + [("ok",)], budget=1)
     sc.read_job(z, [("fail",), ("ok",)], stop_default=1)
     sc.read_job(z, [("fail",)] * 3)
-    # the soft read is not built, so a job that starts there ends without a sense
-    sc.read_job(z, [("ok",)], start_soft=1)
-    sc.read_job(z, [("ok",)], start_soft=1, stop_default=1)
+    # a job that starts at the soft read has no default read for stop after default to end
+    sc.read_job(z, [], start_soft=1)
+    sc.read_job(z, [], start_soft=1, stop_default=1)
     sc.read_job("shortened", [("fail",), ("ok",)], code_index=1)
     sc.submit(0, sc.next_job - 1)
     sc.wait_all()
@@ -497,15 +631,21 @@ def sc_miscorrect(sc):
 
 def sc_regs(sc):
     """Register reset values, access rules and every refusal."""
-    id_value = 0x4C44_0100 | int(sc.enterprise) | (sc.streams << 4)
-    sc.apbr(0x000, id_value, 0xFFFF_FF31)
+    id_value = (0x4C44_0100 | int(sc.enterprise) | (SOFT_CORES[sc.enterprise] << 1)
+                | (sc.streams << 4))
+    sc.apbr(0x000, id_value, 0xFFFF_FF3F)
     for reg in (REG_CTRL, REG_STATUS, REG_INT_STATUS, REG_INT_ENABLE, REG_SQ_BASE_LO,
                 REG_SQ_BASE_HI, REG_SQ_SIZE, REG_SQ_TAIL, REG_SQ_HEAD, REG_CQ_BASE_LO,
                 REG_CQ_BASE_HI, REG_CQ_SIZE, REG_CQ_HEAD, REG_CQ_TAIL, REG_ABORT_IGNORED,
                 REG_CT_CTRL, REG_CT_COUNT, REG_CT_ADDR):
         sc.apbr(reg, 0)
     # unmapped
-    for addr in (0x014, 0x01C, 0x034, 0x054, 0x068, 0x090, 0x0FC, 0x128, 0x13C, 0x200, 0x800, 0xFFC):
+    unmapped = [0x014, 0x01C, 0x034, 0x054, 0x068, 0x090, 0x0FC, 0x128, 0x13C, 0x300, 0x3FC, 0x800,
+                0xFFC]
+    if not sc.enterprise:
+        # the client build maps the tables of wordline group 0 only
+        unmapped += [0x208, 0x20C, 0x238, 0x2F8, 0x2FC]
+    for addr in unmapped:
         sc.apbr(addr, 0, 0, 1)
         sc.apbw(addr, 0x1234_5678, 1)
     # read-only
@@ -556,6 +696,22 @@ def sc_regs(sc):
     sc.apbr(0x100, 0xA5, 0xFF)
     sc.apbr(0x1E0, 0x5A, 0xFF)
     sc.apbr(0x1E4, 0x1FFF_00FF, 0x1FFF_00FF)
+    # every llr entry holds -15 to 15, and a word holding -16 is refused whole
+    groups = 4 if sc.enterprise else 1
+    for p in (0, 3):
+        for t in (0, 1):
+            for g in range(groups):
+                table = [int(v) for v in sc.rng.integers(-15, 16, 8)]
+                table[0], table[7] = 15, -15
+                for w, word in enumerate(llr_words(table)):
+                    sc.apbw(llr_addr(p, t, g, w), word)
+                    sc.apbr(llr_addr(p, t, g, w), word, LLR_WORD_MASK)
+    last = llr_addr(3, 1, groups - 1, 1)
+    before = llr_words([-15, 15, 0, 1, -1, 7, -8, 3])[1]
+    sc.apbw(last, before)
+    for entry in range(4):
+        sc.apbw(last, (before & ~(0x1F << (8 * entry))) | (0x10 << (8 * entry)), 1)
+    sc.apbr(last, before, LLR_WORD_MASK)
     # code table window: active bank and unmapped indices refused, reads allowed
     sc.apbw(REG_CT_ADDR, 0x0000_0000)
     sc.apbw(REG_CT_DATA, 0x1234, 1)
@@ -709,6 +865,7 @@ def sc_tags(sc):
 
 def sc_desc(sc):
     """Duplicate tags, invalid descriptors and bad codes between good jobs."""
+    from sc_encode import encode_job, write_encodes
     sc.setup(standard_codes())
     sc.cmd("hold_nand", 0, 1)
     held = sc.read_job("z256", [("ok",)], stream=0, tag=9)
@@ -719,7 +876,11 @@ def sc_desc(sc):
     sc.bad_job(TAG_IN_USE, tag=9, opcode=0x33)
     sc.bad_job(INVALID_DESC, tag=10, opcode=0x00)
     sc.bad_job(INVALID_DESC, tag=11, opcode=0x03)
-    sc.bad_job(INVALID_DESC, tag=12, opcode=0x02)
+    # an encode descriptor is checked for its opcode and buffer alignment only
+    sc.bad_job(INVALID_DESC, tag=12, opcode=0x02, buf=BUF_BASE + 0x40_0008)
+    sc.bad_job(TAG_IN_USE, tag=9, opcode=0x02, buf=BUF_BASE + 0x40_0008)
+    sc.bad_job(BAD_CODE, tag=21, opcode=0x02, code=6)
+    encode_job(sc, "z256", tag=22, stream=1, retries=12, budget=0)
     sc.bad_job(INVALID_DESC, tag=13, retries=9)
     sc.bad_job(INVALID_DESC, tag=14, budget=0)
     sc.bad_job(INVALID_DESC, tag=15, buf=BUF_BASE + 0x40_0010)
@@ -738,6 +899,7 @@ def sc_desc(sc):
     sc.read_job("z256", [("ok",)], tag=10)
     sc.submit(sc.next_job - 2, sc.next_job - 1)
     sc.wait_all()
+    write_encodes(sc)
 
 
 def sc_abort(sc):
@@ -1002,7 +1164,7 @@ def sc_hdec_cycles(sc):
         sc.read_job("default", [("ok", 3)], code_index=2, stream=0)
     sc.submit(0, count - 1)
     sc.wait_all()
-    sc.cmd("measure", 2, count - 1, 600)
+    sc.cmd("measure", 2, count - 1, 600, 0, 1)
 
 
 SCENARIOS = {
@@ -1023,18 +1185,35 @@ SCENARIOS = {
     "hdec_cycles": sc_hdec_cycles,
 }
 
+# encode scenarios live in sc_encode.py and draw their seeds apart, so the seeds above stay put
+sys.modules.setdefault("gen_top", sys.modules[__name__])
+from sc_encode import ENCODE_SCENARIOS  # noqa: E402
+from sc_soft import SOFT_SCENARIOS  # noqa: E402
+from sc_stats import STATS_SCENARIOS  # noqa: E402
+
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("scenario", choices=sorted(SCENARIOS))
+    parser.add_argument("scenario", choices=sorted(SCENARIOS) + sorted(ENCODE_SCENARIOS)
+                        + sorted(SOFT_SCENARIOS) + sorted(STATS_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--uc3-first", type=int, default=0, help="first page of a uc3 slice")
+    parser.add_argument("--uc3-pages", type=int, default=100, help="pages of a uc3 slice")
     args = parser.parse_args()
-    seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
+    if args.scenario in ENCODE_SCENARIOS:
+        seed = args.seed * 1000 + 500 + sorted(ENCODE_SCENARIOS).index(args.scenario)
+    elif args.scenario in SOFT_SCENARIOS:
+        seed = args.seed * 1000 + 300 + sorted(SOFT_SCENARIOS).index(args.scenario)
+    elif args.scenario in STATS_SCENARIOS:
+        seed = args.seed * 1000 + 700 + sorted(STATS_SCENARIOS).index(args.scenario)
+    else:
+        seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
     sc = Scenario(args.scenario, args.build, args.out, seed)
-    SCENARIOS[args.scenario](sc)
+    sc.args = args
+    {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 

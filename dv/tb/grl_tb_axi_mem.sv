@@ -61,6 +61,7 @@ module grl_tb_axi_mem
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
     logic last;
+    longint unsigned taken;
   } wbeat_t;
 
   burst_t read_q[IDS][$];
@@ -92,7 +93,9 @@ module grl_tb_axi_mem
       if (is_b) begin
         if (b_q[i].size() != 0 && b_q[i][0].ready_at <= cycle) ids.push_back(i);
       end else begin
-        if (read_q[i].size() != 0 && read_q[i][0].ready_at <= cycle) ids.push_back(i);
+        if (read_q[i].size() != 0 && read_q[i][0].ready_at <= cycle &&
+            !(axi_hold_read && i == int'(AXI_ID_ENC_PAYLOAD)))
+          ids.push_back(i);
       end
     end
     if (ids.size() == 0) return -1;
@@ -104,13 +107,40 @@ module grl_tb_axi_mem
     return longint'($urandom_range(axi_latency_max, 0));
   endfunction
 
+  // an encode job writes its crc field by strobes, bits 224 to 255 of the last information beat
+  function automatic logic [AXI_STRB_W-1:0] write_strobes(input burst_t aw,
+                                                          input longint unsigned beat);
+    longint unsigned crc_beat;
+    if (aw.id != AXI_ID_ENC_CODEWORD || aw.owner < 0 || !is_encode(aw.owner)) return '1;
+    crc_beat = job_buf_beat(aw.owner) + longint'(enc_jobs[aw.owner].info_beats) - 1;
+    return beat == crc_beat ? {4'hF, {(AXI_STRB_W - 4) {1'b0}}} : '1;
+  endfunction
+
+  function automatic beat_t merge_strobes(input longint unsigned beat, input beat_t data,
+                                          input logic [AXI_STRB_W-1:0] strb);
+    beat_t merged;
+    merged = host_pending.exists(beat) ? host_pending[beat] : host_read(beat);
+    for (int b = 0; b < AXI_STRB_W; b++) if (strb[b]) merged[8*b+:8] = data[8*b+:8];
+    return merged;
+  endfunction
+
+  // an accumulator set is free once the last parity beat of its job has been taken
+  function automatic void parity_taken(input int j, input int offset, input longint unsigned taken);
+    if (enc_jobs[j].first_w_cycle == 0) enc_jobs[j].first_w_cycle = taken;
+    if (offset < enc_jobs[j].info_beats) return;
+    enc_jobs[j].parity_ws++;
+    if (enc_jobs[j].parity_ws == jobs[j].pay_beats - enc_jobs[j].info_beats)
+      enc_jobs[j].set_free_cycle = taken;
+  endfunction
+
   // apply one write beat to the burst at the head of aw_q
   function automatic void write_beat(input wbeat_t w);
     burst_t aw;
     longint unsigned beat;
     aw   = aw_q[0];
     beat = (aw.addr >> 5) + longint'(aw.beat);
-    if (w.strb != '1) fail($sformatf("write id %0d beat %h strobes %h", aw.id, beat, w.strb));
+    if (w.strb != write_strobes(aw, beat))
+      fail($sformatf("write id %0d beat %h strobes %h", aw.id, beat, w.strb));
     if (w.last != (aw.beat == aw.len))
       fail($sformatf("write id %0d beat %0d of len %0d wlast %0d", aw.id, aw.beat, aw.len, w.last));
     if (!host_writable.exists(beat))
@@ -131,17 +161,25 @@ module grl_tb_axi_mem
                j,
                jobs[j].pay_bs_pending
                ));
-        if (jobs[j].pay_aws != 0 && jobs[j].pay_ws != jobs[j].pay_beats)
+        if (jobs[j].pay_aws != 0 && jobs[j].pay_ws != job_write_beats(j))
           fail($sformatf(
                "completion of job %0d after %0d of %0d payload beats",
                j,
                jobs[j].pay_ws,
-               jobs[j].pay_beats
+               job_write_beats(
+                   j
+               )
+               ));
+        if (is_encode(j) && enc_jobs[j].reads_open != 0)
+          fail($sformatf(
+               "completion of encode job %0d with %0d payload reads open", j, enc_jobs[j].reads_open
                ));
       end
     end
 
-    host_pending[beat] = w.data;
+    if (aw.id == AXI_ID_ENC_CODEWORD && aw.owner >= 0 && is_encode(aw.owner))
+      parity_taken(aw.owner, int'(beat - job_buf_beat(aw.owner)), w.taken);
+    host_pending[beat] = merge_strobes(beat, w.data, w.strb);
     aw_q[0].beat++;
     if (aw.beat == aw.len) begin
       burst_t b;
@@ -150,6 +188,56 @@ module grl_tb_axi_mem
       b_q[aw.id].push_back(b);
       void'(aw_q.pop_front());
     end
+  endfunction
+
+  // the encode job whose buffer holds every beat of a burst, or -1
+  function automatic int encode_owner(input string name, input longint unsigned addr,
+                                      input int len);
+    longint unsigned first;
+    int j;
+    first = addr >> 5;
+    j = host_owner.exists(first) ? host_owner[first] : -1;
+    for (int b = 1; b <= len; b++) begin
+      if (!host_owner.exists(first + longint'(b)) || host_owner[first+longint'(b)] != j) begin
+        fail($sformatf("encode %s at %h len %0d spans buffers", name, addr, len));
+        return -1;
+      end
+    end
+    if (j < 0 || !is_encode(j)) begin
+      fail($sformatf("encode %s at %h len %0d outside every encode buffer", name, addr, len));
+      return -1;
+    end
+    if (jobs[j].cpl_cycle != 0)
+      fail($sformatf("encode %s at %h for job %0d after its completion", name, addr, j));
+    return j;
+  endfunction
+
+  function automatic bit stopped_since(input longint unsigned since);
+    return since != 0 && cycle > since + longint'(ENC_READ_STOP_CYCLES);
+  endfunction
+
+  function automatic int encode_read(input longint unsigned addr, input int len);
+    int j;
+    j = encode_owner("read", addr, len);
+    if (j < 0) return -1;
+    if (stopped_since(enc_jobs[j].error_cycle))
+      fail($sformatf("encode job %0d reads at %h after a read error", j, addr));
+    if (stopped_since(enc_jobs[j].abort_cycle))
+      fail($sformatf("encode job %0d reads at %h after its abort", j, addr));
+    if (enc_jobs[j].ars == 0) enc_jobs[j].first_ar_cycle = cycle;
+    enc_jobs[j].last_ar_cycle = cycle;
+    enc_jobs[j].ars++;
+    enc_jobs[j].reads_open++;
+    return j;
+  endfunction
+
+  function automatic int encode_write(input longint unsigned addr, input int len);
+    int j;
+    j = encode_owner("write", addr, len);
+    if (j < 0) return -1;
+    jobs[j].pay_aws++;
+    jobs[j].pay_bs_pending++;
+    return j;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -180,7 +268,8 @@ module grl_tb_axi_mem
         longint unsigned first;
         check_ax("read", arid, araddr, int'(arlen), arsize, arburst, arlock, arcache, arprot,
                  arqos);
-        if (arid != AXI_ID_DESC_FETCH) fail($sformatf("read with id %0d", arid));
+        if (arid != AXI_ID_DESC_FETCH && arid != AXI_ID_ENC_PAYLOAD)
+          fail($sformatf("read with id %0d", arid));
         first = araddr >> 5;
         for (int b = 0; b <= int'(arlen); b++) begin
           if (!host_readable.exists(first + longint'(b)))
@@ -193,6 +282,7 @@ module grl_tb_axi_mem
         r.resp = range_resp(araddr, araddr + (longint'(arlen) + 1) * BEAT_BYTES, 1'b0);
         r.ready_at = cycle + 1 + latency();
         r.owner = -1;
+        if (arid == AXI_ID_ENC_PAYLOAD) r.owner = encode_read(araddr, int'(arlen));
         read_q[arid].push_back(r);
         reads_open++;
         if (reads_open > int'(AXI_OUTSTANDING))
@@ -201,6 +291,12 @@ module grl_tb_axi_mem
 
       // read data
       if (rvalid && rready) begin
+        if (read_q[rid][0].owner >= 0) begin
+          if (rresp != AXI_RESP_OKAY && enc_jobs[read_q[rid][0].owner].error_cycle == 0)
+            enc_jobs[read_q[rid][0].owner].error_cycle = cycle;
+          enc_jobs[read_q[rid][0].owner].r_beats++;
+          if (rlast) enc_jobs[read_q[rid][0].owner].reads_open--;
+        end
         read_q[rid][0].beat++;
         if (rlast) begin
           void'(read_q[rid].pop_front());
@@ -249,6 +345,8 @@ module grl_tb_axi_mem
             jobs[w.owner].pay_aws++;
             jobs[w.owner].pay_bs_pending++;
           end
+        end else if (awid == AXI_ID_ENC_CODEWORD) begin
+          w.owner = encode_write(awaddr, int'(awlen));
         end else if (awid == AXI_ID_COMPLETION) begin
           if (awlen != 0) fail($sformatf("completion write of len %0d", awlen));
           if (!host_owner.exists(first) || host_owner[first] != -2)
@@ -265,9 +363,10 @@ module grl_tb_axi_mem
       // write data, held until its address arrives
       if (wvalid && wready) begin
         wbeat_t w;
-        w.data = wdata;
-        w.strb = wstrb;
-        w.last = wlast;
+        w.data  = wdata;
+        w.strb  = wstrb;
+        w.last  = wlast;
+        w.taken = cycle;
         w_q.push_back(w);
       end
       while (aw_q.size() != 0 && w_q.size() != 0) write_beat(w_q.pop_front());
@@ -277,6 +376,8 @@ module grl_tb_axi_mem
         burst_t b;
         b = b_q[bid].pop_front();
         if (b.owner >= 0) jobs[b.owner].pay_bs_pending--;
+        if (b.owner >= 0 && is_encode(b.owner) && b.resp != AXI_RESP_OKAY)
+          enc_jobs[b.owner].write_error = 1'b1;
         // data becomes visible to firmware with its response
         for (int i = 0; i <= b.len; i++) begin
           longint unsigned a;

@@ -184,6 +184,8 @@ task automatic load_jobs();
   logic [7:0][31:0] f;
   int count;
   logic [7:0] offset;
+  int position;
+  int group;
   fd = $fopen({test_dir, "/jobs.txt"}, "r");
   if (fd == 0) begin
     fail("cannot open jobs.txt");
@@ -200,10 +202,17 @@ task automatic load_jobs();
       break;
     end
     n = $fscanf(fd, "%d", count);
+    if (n != 1 || count > JOB_SENSES_MAX) begin
+      fail($sformatf("jobs.txt: job %0d has a bad sense list", idx));
+      break;
+    end
     jobs[idx].senses = count;
     for (int k = 0; k < count; k++) begin
-      n = $fscanf(fd, "%h", offset);
+      n = $fscanf(fd, "%h %d %d", offset, position, group);
+      if (n != 3) fail($sformatf("jobs.txt: job %0d sense %0d is cut short", idx, k));
       jobs[idx].sense_offsets[k] = offset;
+      jobs[idx].sense_positions[k] = 3'(position);
+      jobs[idx].sense_groups[k] = 3'(group);
     end
     jobs[idx].defined = 1'b1;
     jobs[idx].mode = mode;
@@ -229,13 +238,15 @@ task automatic load_pages();
   logic [31:0] err_beat;
   int page_type;
   int wl_group;
+  int fault_kind;
+  int fault_beat;
   page_entry_t e;
   fd = $fopen({test_dir, "/pages.txt"}, "r");
   if (fd == 0) return;
   forever begin
     n = $fscanf(
         fd,
-        "%d %h %h %d %d %h %d %d",
+        "%d %h %h %d %d %h %d %d %d %d",
         stream,
         addr,
         offset,
@@ -243,14 +254,21 @@ task automatic load_pages();
         beats,
         err_beat,
         page_type,
-        wl_group
+        wl_group,
+        fault_kind,
+        fault_beat
     );
-    if (n != 8) break;
+    if (n != 10) begin
+      if (n > 0) fail("pages.txt: a line is cut short");
+      break;
+    end
     e.start = start;
     e.beats = beats;
     e.err_beat = int'(err_beat);
     e.page_type = page_type;
     e.wl_group = wl_group;
+    e.fault_kind = fault_kind;
+    e.fault_beat = fault_beat;
     pages[page_key(stream, addr, offset[7:0])] = e;
   end
   $fclose(fd);
@@ -284,12 +302,15 @@ task automatic submit(input int j);
   for (int b = 0; b < jobs[j].pay_beats; b++) begin
     host_owner[at(first, b)] = j;
     host_mem[at(first, b)]   = sentinel(at(first, b));
-    // a job that never completes (lost to a fatal error) may still write its payload
-    if ((jobs[j].status_mask & WRITE_STATUSES) != 0 || jobs[j].status_mask == 0)
+    // a job that never completes (lost to a fatal error) may still write its payload, and a
+    // soft read writes its decisions whatever its outcome
+    if ((jobs[j].status_mask & WRITE_STATUSES) != 0 || jobs[j].status_mask == 0 ||
+        jobs[j].pay_start >= 0)
       host_writable[at(first, b)] = 1'b1;
   end
   host_owner[at(first, jobs[j].pay_beats)] = -3;
   host_mem[at(first, jobs[j].pay_beats)] = sentinel(at(first, jobs[j].pay_beats));
+  if (is_encode(j)) enc_prepare(j);
   cookie_job[job_cookie(j)] = j;
   if (jobs[j].desc[0][7:0] == OP_READ && jobs[j].desc[1] != 0) page_job[jobs[j].desc[1]] = j;
   jobs[j].nand_reqs = 0;
@@ -368,6 +389,10 @@ function automatic void consume(input logic [255:0] e);
            jobs[j].fields
            ));
   end
+  if (is_encode(j)) begin
+    enc_consume(j, status);
+    return;
+  end
   case (status)
     ST_OK:
     if (!payload_matches(j))
@@ -376,10 +401,29 @@ function automatic void consume(input logic [255:0] e);
     if (!buffer_untouched(j) && !payload_matches(j))
       fail($sformatf("job %0d aborted with a partial or wrong payload", j));
     ST_HOST_WRITE_ERR: ;
+    ST_UNCORRECTABLE, ST_CHECK_MISMATCH:
+    if (jobs[j].pay_start >= 0 && status == jobs[j].cpl[0][23:16]) begin
+      if (!payload_matches(j))
+        fail($sformatf("job %0d tag %0d soft decisions differ from the model", j, job_tag(j)));
+    end else if (!buffer_untouched(j))
+      fail($sformatf("job %0d status %h but its buffer was written", j, status));
     default:
     if (!buffer_untouched(j))
       fail($sformatf("job %0d status %h but its buffer was written", j, status));
   endcase
+  if (report_cpl)
+    $display(
+        "CPL job %0d tag %0d status %0d step %0d iterations %0d senses %0d final %0d",
+        j,
+        job_tag(
+            j
+        ),
+        status,
+        w[0][27:24],
+        w[1][7:0],
+        w[1][15:8],
+        w[2][31:16]
+    );
   for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
   consumed_total++;
 endfunction
@@ -436,6 +480,8 @@ function automatic int job_progress(input int j, input int what);
     2: return jobs[j].nand_lasts;
     3: return jobs[j].pay_aws;
     4: return jobs[j].pay_ws;
+    6: return is_encode(j) ? enc_jobs[j].ars : 0;
+    7: return is_encode(j) ? enc_jobs[j].r_beats : 0;
     default: return jobs[j].consumed;
   endcase
 endfunction
@@ -530,7 +576,230 @@ task automatic do_reset(input int cycles, input int first_access);
   if (first_access == 2) apb_expect(REG_INT_ENABLE, 32'h3, 32'h3, 1'b0);
 endtask
 
-task automatic measure(input int j0, input int j1, input int limit);
+task automatic measure(input int j0, input int j1, input int limit, input int kind,
+                       input int cores);
+  longint unsigned first;
+  longint unsigned last;
+  real per_job;
+  string name;
+  name  = kind == 1 ? "sdec-top-cycles" : "hdec-top-cycles";
+  first = '1;
+  last  = 0;
+  for (int j = j0; j <= j1; j++) begin
+    if (jobs[j].cpl_cycle < first) first = jobs[j].cpl_cycle;
+    if (jobs[j].cpl_cycle > last) last = jobs[j].cpl_cycle;
+  end
+  // per codeword per decoder, with every decoder kept busy
+  per_job = real'(last - first) * real'(cores) / real'(j1 - j0);
+  $display("%s: %0.1f cycles per default codeword per core over %0d jobs, %0d cores (target %0d)",
+           name, per_job, j1 - j0, cores, limit);
+  if (per_job > real'(limit))
+    fail($sformatf("%s: %0.1f cycles per codeword, above %0d", name, per_job, limit));
+endtask
+
+// encode jobs: information beats and the start of the initial image, which follows the
+// expected buffer in the payload file
+int enc_dump_fd = 0;
+
+task automatic load_enc();
+  int fd;
+  int n;
+  int idx;
+  int info_beats;
+  int init_start;
+  fd = $fopen({test_dir, "/enc.txt"}, "r");
+  if (fd == 0) return;
+  forever begin
+    tb_enc_job_t e;
+    n = $fscanf(fd, "%d %d %d", idx, info_beats, init_start);
+    if (n != 3) break;
+    e = '{default: 0};
+    e.info_beats = info_beats;
+    e.init_start = init_start;
+    enc_jobs[idx] = e;
+  end
+  $fclose(fd);
+  enc_dump_fd = $fopen({test_dir, "/enc_dump.txt"}, "w");
+  if (enc_dump_fd == 0) fail("cannot write enc_dump.txt");
+endtask
+
+// the buffer holds the initial image; only the information beats are readable, and only the
+// crc beat and the parity are writable
+function automatic void enc_prepare(input int j);
+  longint unsigned first;
+  first = job_buf_beat(j);
+  for (int b = 0; b < jobs[j].pay_beats; b++) begin
+    host_mem[at(first, b)] = pay_mem[enc_jobs[j].init_start+b];
+    if (b < enc_jobs[j].info_beats) host_readable[at(first, b)] = 1'b1;
+    if (b < enc_jobs[j].info_beats - 1) host_writable.delete(at(first, b));
+  end
+  enc_jobs[j].ars = 0;
+  enc_jobs[j].reads_open = 0;
+  enc_jobs[j].r_beats = 0;
+  enc_jobs[j].parity_ws = 0;
+  enc_jobs[j].first_ar_cycle = 0;
+  enc_jobs[j].last_ar_cycle = 0;
+  enc_jobs[j].first_w_cycle = 0;
+  enc_jobs[j].set_free_cycle = 0;
+  enc_jobs[j].error_cycle = 0;
+  enc_jobs[j].abort_cycle = 0;
+  enc_jobs[j].write_error = 1'b0;
+  enc_jobs[j].order = enc_submitted++;
+endfunction
+
+function automatic bit enc_buffer_is(input int j, input int start);
+  longint unsigned first;
+  first = job_buf_beat(j);
+  for (int b = 0; b < jobs[j].pay_beats; b++)
+  if (host_read(at(first, b)) != pay_mem[start+b]) return 1'b0;
+  return host_read(at(first, jobs[j].pay_beats)) == sentinel(at(first, jobs[j].pay_beats));
+endfunction
+
+// after a failed write each beat holds its old or its new value
+function automatic bit enc_buffer_beatwise(input int j);
+  longint unsigned first;
+  beat_t value;
+  first = job_buf_beat(j);
+  for (int b = 0; b < jobs[j].pay_beats; b++) begin
+    value = host_read(at(first, b));
+    if (value != pay_mem[enc_jobs[j].init_start+b] && value != pay_mem[jobs[j].pay_start+b])
+      return 1'b0;
+  end
+  return host_read(at(first, jobs[j].pay_beats)) == sentinel(at(first, jobs[j].pay_beats));
+endfunction
+
+function automatic void enc_consume(input int j, input logic [7:0] status);
+  longint unsigned first;
+  bit done;
+  bit untouched;
+  first = job_buf_beat(j);
+  done = jobs[j].pay_start >= 0 && enc_buffer_is(j, jobs[j].pay_start);
+  untouched = enc_buffer_is(j, enc_jobs[j].init_start);
+  case (status)
+    ST_OK: begin
+      if (!done)
+        fail($sformatf("encode job %0d tag %0d buffer differs from the model", j, job_tag(j)));
+      if (enc_jobs[j].r_beats != enc_jobs[j].info_beats)
+        fail($sformatf(
+             "encode job %0d read %0d beats, expected %0d",
+             j,
+             enc_jobs[j].r_beats,
+             enc_jobs[j].info_beats
+             ));
+      if (enc_dump_fd != 0) begin
+        $fwrite(enc_dump_fd, "%0d %0d\n", j, jobs[j].pay_beats);
+        for (int b = 0; b < jobs[j].pay_beats; b++)
+        $fwrite(enc_dump_fd, "%064h\n", host_read(at(first, b)));
+        $fflush(enc_dump_fd);
+      end
+    end
+    ST_ABORTED:
+    if (enc_jobs[j].write_error ? !enc_buffer_beatwise(j) : !done && !untouched)
+      fail($sformatf("encode job %0d aborted with a partial or wrong buffer", j));
+    ST_HOST_WRITE_ERR:
+    if (!enc_buffer_beatwise(j))
+      fail($sformatf("encode job %0d buffer holds beats of neither image", j));
+    default:
+    if (!untouched)
+      fail($sformatf("encode job %0d status %h but its buffer was written", j, status));
+  endcase
+  for (int b = 0; b < enc_jobs[j].info_beats; b++) host_readable.delete(at(first, b));
+  for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(first, b));
+  consumed_total++;
+endfunction
+
+// the encoded buffer, xored into a page image that holds an error pattern
+task automatic enc_to_page(input int j, input int start);
+  longint unsigned first;
+  first = job_buf_beat(j);
+  for (int b = 0; b < jobs[j].pay_beats; b++)
+    page_mem[start+b] = page_mem[start+b] ^ host_read(at(first, b));
+endtask
+
+// no payload read may start while every accumulator set is held by a job whose parity has not
+// been taken; only jobs that wrote all their parity are counted
+task automatic enc_sets(input int sets);
+  int held;
+  int checked;
+  checked = 0;
+  foreach (enc_jobs[j]) begin
+    if (!jobs[j].submitted || jobs[j].lost || enc_jobs[j].ars == 0) continue;
+    held = 0;
+    foreach (enc_jobs[k]) begin
+      if (k == j || !jobs[k].submitted || jobs[k].lost || enc_jobs[k].ars == 0) continue;
+      if (enc_jobs[k].set_free_cycle == 0) continue;
+      if (enc_jobs[k].first_ar_cycle <= enc_jobs[j].first_ar_cycle &&
+          enc_jobs[k].set_free_cycle > enc_jobs[j].first_ar_cycle)
+        held++;
+    end
+    if (held >= sets)
+      fail($sformatf(
+           "encode job %0d started its payload reads at %0d while %0d jobs held sets",
+           j,
+           enc_jobs[j].first_ar_cycle,
+           held
+           ));
+    checked++;
+  end
+  note($sformatf("accumulator sets checked for %0d encode jobs", checked));
+  if (checked == 0) fail("no encode job to check the accumulator sets on");
+endtask
+
+// only a job seen reading is known to be admitted, so only its abort is marked
+function automatic void enc_abort_taken(input int tag);
+  foreach (enc_jobs[j]) begin
+    bit open;
+    open = jobs[j].submitted && !jobs[j].lost && jobs[j].consumed == 0;
+    if (open && job_tag(j) == tag && enc_jobs[j].ars != 0) enc_jobs[j].abort_cycle = cycle;
+  end
+endfunction
+
+// encode jobs that ended OK read, write and complete in the order they were submitted
+task automatic enc_order();
+  int by_order[int];
+  int prev;
+  int checked;
+  foreach (enc_jobs[j]) begin
+    if (jobs[j].submitted && !jobs[j].lost && jobs[j].consumed == 1 && jobs[j].status_seen == ST_OK)
+      by_order[enc_jobs[j].order] = j;
+  end
+  prev = -1;
+  checked = 0;
+  foreach (by_order[o]) begin
+    int j;
+    j = by_order[o];
+    if (prev >= 0) begin
+      if (enc_jobs[j].first_ar_cycle <= enc_jobs[prev].last_ar_cycle)
+        fail($sformatf("encode job %0d reads before job %0d has issued its reads", j, prev));
+      if (enc_jobs[j].first_w_cycle <= enc_jobs[prev].set_free_cycle)
+        fail($sformatf("encode job %0d writes before job %0d has written its parity", j, prev));
+      if (jobs[j].cpl_cycle <= jobs[prev].cpl_cycle)
+        fail($sformatf("encode job %0d completes before job %0d", j, prev));
+    end
+    prev = j;
+    checked++;
+  end
+  note($sformatf("order checked over %0d encode jobs", checked));
+  if (checked < 2) fail("fewer than two encode jobs to check the order on");
+endtask
+
+// every status of the mask must have ended some encode job
+task automatic enc_reached(input logic [15:0] wanted);
+  int seen[16];
+  seen = '{default: 0};
+  foreach (enc_jobs[j]) begin
+    if (jobs[j].submitted && !jobs[j].lost && jobs[j].consumed == 1 && jobs[j].status_seen < 16)
+      seen[jobs[j].status_seen[3:0]]++;
+  end
+  for (int status = 0; status < 16; status++) begin
+    if (seen[status] != 0)
+      note($sformatf("encode jobs ended with status %0d: %0d", status, seen[status]));
+    if (wanted[status] && seen[status] == 0)
+      fail($sformatf("no encode job ended with status %0d", status));
+  end
+endtask
+
+task automatic enc_measure(input int j0, input int j1, input int read_beats);
   longint unsigned first;
   longint unsigned last;
   real per_job;
@@ -541,11 +810,13 @@ task automatic measure(input int j0, input int j1, input int limit);
     if (jobs[j].cpl_cycle > last) last = jobs[j].cpl_cycle;
   end
   per_job = real'(last - first) / real'(j1 - j0);
-  $display("hdec-top-cycles: %0.1f cycles per default codeword over %0d jobs (target %0d)",
-           per_job, j1 - j0, limit);
-  if (per_job > real'(limit))
+  $display("enc-top-cycles: %0.1f cycles per codeword over %0d jobs (AXI read rate %0d beats)",
+           per_job, j1 - j0, read_beats);
+  if (per_job > real'(read_beats))
     fail($sformatf(
-         "hard decode at the top level takes %0.1f cycles per codeword, above %0d", per_job, limit
+         "encode takes %0.1f cycles per codeword, above the AXI read rate of %0d beats",
+         per_job,
+         read_beats
          ));
 endtask
 
@@ -619,7 +890,10 @@ task automatic run_script();
       "wait_job": wait_job(int'(a[0]), int'(a[1]), int'(a[2]), int'(a[3]));
       "wait_all": wait_all(int'(a[0]));
       "wait_cycles": repeat (int'(a[0])) @(posedge clk);
-      "abort": apb_write(REG_ABORT, a[0][31:0], 1'b0);
+      "abort": begin
+        apb_write(REG_ABORT, a[0][31:0], 1'b0);
+        enc_abort_taken(int'(a[0]));
+      end
       "ignored_mark": begin
         logic err;
         apb_read(12'h064, ignored_mark, err);
@@ -632,7 +906,29 @@ task automatic run_script();
                    32'hFFFF_FFFF, 1'b0);
       end
       "reset": do_reset(int'(a[0]), int'(a[1]));
-      "measure": measure(int'(a[0]), int'(a[1]), int'(a[2]));
+      "hold_reads": axi_hold_read = a[0] != 0;
+      "enc_expect_ars": begin
+        if (enc_jobs[int'(a[0])].ars != int'(a[1]))
+          fail($sformatf(
+               "encode job %0d has issued %0d payload reads, expected %0d",
+               int'(a[0]),
+               enc_jobs[int'(a[0])].ars,
+               int'(a[1])
+               ));
+      end
+      "enc_to_page": enc_to_page(int'(a[0]), int'(a[1]));
+      "enc_sets": enc_sets(int'(a[0]));
+      "enc_order": enc_order();
+      "enc_reached": enc_reached(a[0][15:0]);
+      "enc_measure": enc_measure(int'(a[0]), int'(a[1]), int'(a[2]));
+      "measure":
+      measure(int'(a[0]), int'(a[1]), int'(a[2]), int'(a[3]), a[4] == 0 ? 1 : int'(a[4]));
+      "report_cpl": report_cpl = a[0] != 0;
+      "expect_reqs": begin
+        if (jobs[int'(a[0])].nand_reqs != int'(a[1]))
+          fail($sformatf(
+               "job %0d issued %0d senses, expected %0d", a[0], jobs[int'(a[0])].nand_reqs, a[1]));
+      end
       "expect_fatal": begin
         if (fatal_seen != (a[0] != 0))
           fail($sformatf("fatal interrupt seen %0d, expected %0d", fatal_seen, a[0]));
@@ -657,6 +953,7 @@ initial begin
   if (!$value$plusargs("dir=%s", test_dir)) test_dir = ".";
   if (!$value$plusargs("timeout=%d", timeout_cycles)) timeout_cycles = 200000;
   load_jobs();
+  load_enc();
   load_pages();
   $readmemh({test_dir, "/payload.hex"}, pay_mem);
   #1 rst_n = 1'b0;

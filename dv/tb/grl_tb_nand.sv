@@ -21,11 +21,19 @@ module grl_tb_nand
     int start;
     int beats;
     int err_beat;
+    int fault_kind;
+    int fault_beat;
     int beat;
     longint unsigned ready_at;
   } sense_t;
 
   sense_t sense_q[$];
+
+  // senses of a soft group follow one another on the stream
+  int group_left = 0;
+  logic [TAG_W-1:0] group_tag;
+  logic [SENSE_POS_W-1:0] group_next;
+  logic [SENSE_POS_W-1:0] group_size;
 
   function automatic void take_request(input nand_req_t r);
     sense_t s;
@@ -42,6 +50,8 @@ module grl_tb_nand
       s.start = pages[key].start;
       s.beats = pages[key].beats;
       s.err_beat = pages[key].err_beat;
+      s.fault_kind = pages[key].fault_kind;
+      s.fault_beat = pages[key].fault_beat;
       if (int'(r.beats) != s.beats)
         fail($sformatf(
              "stream %0d tag %0d asks %0d beats of page %s, image has %0d",
@@ -66,15 +76,9 @@ module grl_tb_nand
       s.start = 0;
       s.beats = int'(r.beats);
       s.err_beat = -1;
+      s.fault_kind = FAULT_NONE;
+      s.fault_beat = 0;
     end
-    if (r.position != 0 || r.group_size != 1)
-      fail($sformatf(
-           "stream %0d tag %0d position %0d group %0d on a hard read",
-           STREAM,
-           r.tag,
-           r.position,
-           r.group_size
-           ));
     if (j < 0 || !jobs[j].submitted) begin
       fail($sformatf(
            "stream %0d sense of page %h for tag %0d, which has no job", STREAM, r.page_addr, r.tag
@@ -95,17 +99,45 @@ module grl_tb_nand
                r.voffset,
                jobs[j].senses
                ));
-        else if (r.voffset != jobs[j].sense_offsets[jobs[j].nand_reqs])
+        else if (r.voffset != jobs[j].sense_offsets[jobs[j].nand_reqs] ||
+                 r.position != jobs[j].sense_positions[jobs[j].nand_reqs] ||
+                 r.group_size != jobs[j].sense_groups[jobs[j].nand_reqs])
           fail($sformatf(
-               "job %0d tag %0d sense %0d at offset %h, expected %h",
+               "job %0d tag %0d sense %0d at offset %h position %0d group %0d, expected %h %0d %0d",
                j,
                r.tag,
                jobs[j].nand_reqs,
                r.voffset,
-               jobs[j].sense_offsets[jobs[j].nand_reqs]
+               r.position,
+               r.group_size,
+               jobs[j].sense_offsets[jobs[j].nand_reqs],
+               jobs[j].sense_positions[jobs[j].nand_reqs],
+               jobs[j].sense_groups[jobs[j].nand_reqs]
                ));
       end
       jobs[j].nand_reqs++;
+    end
+    if (group_left > 0) begin
+      if (r.tag != group_tag || r.position != group_next || r.group_size != group_size)
+        fail($sformatf(
+             "stream %0d tag %0d position %0d of %0d inside the group of tag %0d at position %0d",
+             STREAM,
+             r.tag,
+             r.position,
+             r.group_size,
+             group_tag,
+             group_next
+             ));
+      group_left--;
+      group_next = group_next + 1'b1;
+    end else if (r.group_size > 1) begin
+      if (r.position != 0)
+        fail($sformatf(
+             "stream %0d tag %0d starts a group at position %0d", STREAM, r.tag, r.position));
+      group_left = int'(r.group_size) - 1;
+      group_tag  = r.tag;
+      group_next = 1;
+      group_size = r.group_size;
     end
     sense_q.push_back(s);
   endfunction
@@ -113,19 +145,23 @@ module grl_tb_nand
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sense_q.delete();
+      group_left = 0;
       req_ready  <= 1'b0;
       data_valid <= 1'b0;
       data       <= '0;
     end else begin
       if (req_valid && req_ready) take_request(req);
 
+      // the page ends on its beat count, whatever the last flag says
       if (data_valid && data_ready) begin
+        bit page_end;
+        page_end = sense_q[0].beat == sense_q[0].beats - 1;
         if (sense_q[0].job >= 0) begin
           jobs[sense_q[0].job].nand_beats++;
-          if (data.last) jobs[sense_q[0].job].nand_lasts++;
+          if (page_end) jobs[sense_q[0].job].nand_lasts++;
         end
         sense_q[0].beat++;
-        if (data.last) void'(sense_q.pop_front());
+        if (page_end) void'(sense_q.pop_front());
       end
 
       if (!data_valid || data_ready) begin
@@ -133,10 +169,15 @@ module grl_tb_nand
                 nand_gap_pct[STREAM]
             )) begin
           sense_t s;
+          bit at_fault;
           s = sense_q[0];
+          at_fault = s.fault_kind != FAULT_NONE && s.beat == s.fault_beat;
           data_valid <= 1'b1;
-          data.tag   <= s.req.tag;
-          data.last  <= (s.beat == s.beats - 1);
+          data.tag   <= (at_fault && s.fault_kind == FAULT_TAG) ? s.req.tag ^ TAG_W'(1) : s.req.tag;
+          if (at_fault && (s.fault_kind == FAULT_EXTRA_LAST || s.fault_kind == FAULT_MOVED_LAST))
+            data.last <= 1'b1;
+          else if (s.beat == s.beats - 1) data.last <= s.fault_kind != FAULT_MOVED_LAST;
+          else data.last <= 1'b0;
           data.error <= (s.beat == s.err_beat);
           data.data  <= page_mem[s.start+s.beat];
         end else begin

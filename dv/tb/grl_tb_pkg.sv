@@ -3,7 +3,8 @@ package grl_tb_pkg;
   import grl_pkg::*;
 
   localparam int unsigned JOBS_MAX = 4096;
-  localparam int unsigned PAGE_MEM_BEATS = 1 << 17;
+  localparam int unsigned PAGE_MEM_BEATS = 1 << 19;
+  localparam int unsigned JOB_SENSES_MAX = 16;
   localparam int unsigned PAY_MEM_BEATS = 1 << 16;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
@@ -71,7 +72,15 @@ package grl_tb_pkg;
     int err_beat;
     int page_type;
     int wl_group;
+    int fault_kind;
+    int fault_beat;
   } page_entry_t;
+
+  // channel faults a page can carry on one beat
+  localparam int unsigned FAULT_NONE = 0;
+  localparam int unsigned FAULT_TAG = 1;
+  localparam int unsigned FAULT_EXTRA_LAST = 2;
+  localparam int unsigned FAULT_MOVED_LAST = 3;
 
   page_entry_t pages[string];
 
@@ -94,7 +103,9 @@ package grl_tb_pkg;
     int pay_start;
     int pay_beats;
     int senses;
-    logic [RETRY_MAX:0][7:0] sense_offsets;
+    logic [JOB_SENSES_MAX-1:0][7:0] sense_offsets;
+    logic [JOB_SENSES_MAX-1:0][2:0] sense_positions;
+    logic [JOB_SENSES_MAX-1:0][2:0] sense_groups;
     // progress seen at the ports
     bit submitted;
     bit lost;
@@ -143,10 +154,50 @@ package grl_tb_pkg;
   int axi_valid_gap_pct = 0;
   bit axi_hold_write = 1'b0;
 
+  // completions printed one a line, for figures taken from the run
+  bit report_cpl = 1'b0;
+
   function automatic bit chance(input int pct);
     if (pct >= 100) return 1'b1;
     if (pct <= 0) return 1'b0;
     return ($urandom_range(99, 0) < pct);
+  endfunction
+
+  // encode jobs, by job index
+  typedef struct {
+    int info_beats;
+    int init_start;
+    int ars;
+    int reads_open;
+    int r_beats;
+    int parity_ws;
+    int order;
+    bit write_error;
+    longint unsigned first_ar_cycle;
+    longint unsigned last_ar_cycle;
+    longint unsigned first_w_cycle;
+    longint unsigned set_free_cycle;
+    longint unsigned error_cycle;
+    longint unsigned abort_cycle;
+  } tb_enc_job_t;
+
+  tb_enc_job_t enc_jobs[int];
+  int enc_submitted = 0;
+  // holds the data of encode payload reads only, so descriptors are still fetched
+  bit axi_hold_read = 1'b0;
+
+  // a read already on its way when an abort or a read error is taken may still be issued; the
+  // testbench allows this many cycles for it
+  localparam int unsigned ENC_READ_STOP_CYCLES = 16;
+
+  function automatic bit is_encode(input int idx);
+    return enc_jobs.exists(idx);
+  endfunction
+
+  // beats a job writes: the payload of a read, or the crc beat and the parity of an encode
+  function automatic int job_write_beats(input int idx);
+    if (is_encode(idx)) return jobs[idx].pay_beats - enc_jobs[idx].info_beats + 1;
+    return jobs[idx].pay_beats;
   endfunction
 
 endpackage

@@ -54,6 +54,54 @@ $(eval $(call TOP_TEST,test-top-flip-client,client,flip))
 $(eval $(call TOP_TEST,test-top-flip-enterprise,enterprise,flip))
 $(eval $(call TOP_TEST,hdec-top-cycles,client,hdec_cycles))
 
+# soft reads
+$(eval $(call TOP_TEST,test-top-soft-client,client,soft))
+$(eval $(call TOP_TEST,test-top-soft-enterprise,enterprise,soft))
+$(eval $(call TOP_TEST,test-top-soft-start-client,client,soft_start))
+$(eval $(call TOP_TEST,test-top-soft-start-enterprise,enterprise,soft_start))
+$(eval $(call TOP_TEST,test-top-soft-tables-client,client,soft_tables))
+$(eval $(call TOP_TEST,test-top-soft-tables-enterprise,enterprise,soft_tables))
+$(eval $(call TOP_TEST,test-top-soft-miscorrect-client,client,soft_miscorrect))
+$(eval $(call TOP_TEST,test-top-soft-miscorrect-enterprise,enterprise,soft_miscorrect))
+$(eval $(call TOP_TEST,test-top-soft-nand-error-client,client,soft_nand_error))
+$(eval $(call TOP_TEST,test-top-soft-nand-error-enterprise,enterprise,soft_nand_error))
+$(eval $(call TOP_TEST,test-top-soft-abort-client,client,soft_abort))
+$(eval $(call TOP_TEST,test-top-soft-abort-enterprise,enterprise,soft_abort))
+$(eval $(call TOP_TEST,test-top-soft-flip-client,client,soft_flip))
+$(eval $(call TOP_TEST,test-top-soft-flip-enterprise,enterprise,soft_flip))
+$(eval $(call TOP_TEST,test-top-soft-reset-client,client,soft_reset))
+$(eval $(call TOP_TEST,test-top-soft-reset-enterprise,enterprise,soft_reset))
+$(eval $(call TOP_TEST,test-top-soft-mixed,enterprise,soft_mixed))
+$(eval $(call TOP_TEST,test-top-nand-fault-client,client,nand_fault))
+$(eval $(call TOP_TEST,test-top-nand-fault-enterprise,enterprise,nand_fault))
+$(eval $(call TOP_TEST,sdec-top-cycles,client,sdec_cycles))
+$(eval $(call TOP_TEST,sdec-top-cycles-enterprise,enterprise,sdec_cycles_enterprise))
+
+# recovery of aged pages, the first 100 in CI and the whole set of 1,000 outside it
+$(eval $(call TOP_TEST,test-top-uc3-client,client,uc3))
+$(eval $(call TOP_TEST,test-top-uc3-enterprise,enterprise,uc3))
+# a slice runs about four minutes on a loaded machine, so its wall-clock limit is raised
+test-top-uc3-client test-top-uc3-enterprise: export SIM_TIMEOUT := 1200
+
+UC3_SLICES := 0 1 2 3 4 5 6 7 8 9
+
+define UC3_SET
+.PHONY: uc3-$(1)
+uc3-$(1): $(TB_BUILD)/$(1)/Vgrl_tb_top
+	@for i in $(UC3_SLICES); do \
+		GEN_ARGS="--uc3-first $$$$((i * 100)) --uc3-pages 100" SIM_TIMEOUT=7200 \
+			$(TB_RUN) uc3-$(1)-$$$$i $(1) uc3 "$(PYTHON)" "$(TB_BUILD)" "$(SIM_RUN_FLAGS)" || true; \
+	done
+	@$(PYTHON) dv/tb/uc3.py collect $(1) $(foreach i,$(UC3_SLICES),$(TB_BUILD)/uc3-$(1)-$(i))
+endef
+
+$(eval $(call UC3_SET,client))
+$(eval $(call UC3_SET,enterprise))
+
+.PHONY: uc3-model
+uc3-model:
+	$(PYTHON) dv/tb/uc3.py model
+
 
 
 # lint of the testbench's own files; the design has its own lint
@@ -70,3 +118,42 @@ tb-lint:
 	done; echo "tb lint clean"
 
 .PHONY: tb-build tb-lint
+
+# encode tests: the simulation, then H c = 0 and the crc on every codeword it dumped
+define ENC_TEST
+TESTS += $(1)
+.PHONY: $(1)
+$(1): $(TB_BUILD)/$(2)/Vgrl_tb_top
+	@$(TB_RUN) $(1) $(2) $(3) "$(PYTHON)" "$(TB_BUILD)" "$(SIM_RUN_FLAGS)" | grep -v '^PASS '; \
+		[ $$$${PIPESTATUS[0]} -eq 0 ] || exit 1; \
+		$(PYTHON) dv/tb/sc_encode.py check $(TB_BUILD)/$(1) || { echo "FAIL $(1): codeword check"; exit 1; }; \
+		echo "PASS $(1)"
+endef
+
+$(eval $(call ENC_TEST,test-top-enc-codes-client,client,enc_codes))
+$(eval $(call ENC_TEST,test-top-enc-codes-enterprise,enterprise,enc_codes))
+$(eval $(call ENC_TEST,enc-top-cycles,client,enc_cycles))
+$(eval $(call ENC_TEST,test-top-enc-stall-client,client,enc_stall))
+$(eval $(call ENC_TEST,test-top-enc-stall-enterprise,enterprise,enc_stall))
+$(eval $(call ENC_TEST,test-top-enc-abort-client,client,enc_abort))
+$(eval $(call ENC_TEST,test-top-enc-abort-enterprise,enterprise,enc_abort))
+$(eval $(call ENC_TEST,test-top-enc-errors-client,client,enc_errors))
+$(eval $(call ENC_TEST,test-top-enc-errors-enterprise,enterprise,enc_errors))
+$(eval $(call ENC_TEST,test-top-enc-mixed-client,client,enc_mixed))
+$(eval $(call ENC_TEST,test-top-enc-mixed-enterprise,enterprise,enc_mixed))
+$(eval $(call ENC_TEST,test-top-enc-flip-client,client,enc_flip))
+$(eval $(call ENC_TEST,test-top-enc-flip-enterprise,enterprise,enc_flip))
+$(eval $(call ENC_TEST,test-top-enc-roundtrip-client,client,enc_roundtrip))
+$(eval $(call ENC_TEST,test-top-enc-roundtrip-enterprise,enterprise,enc_roundtrip))
+$(eval $(call ENC_TEST,test-top-enc-edge-client,client,enc_edge))
+$(eval $(call ENC_TEST,test-top-enc-edge-enterprise,enterprise,enc_edge))
+$(eval $(call ENC_TEST,test-top-enc-random-client,client,enc_random))
+$(eval $(call ENC_TEST,test-top-enc-random-enterprise,enterprise,enc_random))
+
+# statistics
+$(eval $(call TOP_TEST,test-top-stats-client,client,stats))
+$(eval $(call TOP_TEST,test-top-stats-enterprise,enterprise,stats))
+$(eval $(call TOP_TEST,test-top-stats-live-client,client,stats_live))
+$(eval $(call TOP_TEST,test-top-stats-live-enterprise,enterprise,stats_live))
+$(eval $(call TOP_TEST,test-top-stats-reset-client,client,stats_reset))
+$(eval $(call TOP_TEST,test-top-stats-reset-enterprise,enterprise,stats_reset))

@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import mapper, sdec
 from .checker import check
 from .code import to_columns
 from .hdec import decode
@@ -34,6 +35,7 @@ class JobDesc:
     stop_default: bool = False
     start_soft: bool = False
     soft_wide: bool = False
+    soft_center: int = 0
 
 
 @dataclass
@@ -41,6 +43,8 @@ class PageConfig:
     offsets: list
     wide_threshold: int = 0
     soft_step: int = 1
+    # LLR tables of the job's page type and wordline group, by sense count (3 and 7)
+    llr_tables: dict = None
 
 
 @dataclass
@@ -55,6 +59,19 @@ class JobResult:
     best_offset: int = 0
     payload: np.ndarray = None
     offsets_sensed: list = field(default_factory=list)
+    soft: "SoftRead" = None
+
+
+@dataclass
+class SoftRead:
+    center: int
+    senses: int
+    offsets: list
+    ones: list
+    histogram: list
+    llr: np.ndarray
+    decode: object
+    check: object
 
 
 def _field(obj, name, default=None):
@@ -82,18 +99,75 @@ def soft_need(enterprise, best_weight, wide_threshold):
     return SOFT_NEED_NARROW
 
 
-def predict_read_job(code, desc, page_cfg, enterprise, sense) -> JobResult:
-    """Outcome of a read job whose page answers sense(offset) with N - S bits."""
+def signed8(value):
+    value = int(value) & 0xFF
+    return value - 256 if value & 0x80 else value
+
+
+def soft_senses(enterprise, wide, left):
+    """Group size of a soft read with `left` senses of budget."""
+    if left < SOFT_NEED_NARROW:
+        return 0
+    if enterprise and wide and left >= SOFT_NEED_WIDE:
+        return SOFT_NEED_WIDE
+    return SOFT_NEED_NARROW
+
+
+def soft_read(code, center, senses, page_cfg, sense) -> SoftRead:
+    """One soft read: the group's senses, regions, LLRs, soft decode and check."""
+    step = int(_field(page_cfg, "soft_step", 1))
+    offsets = [signed8(o) for o in mapper.sense_offsets(center, step, senses)]
+    bits = [np.asarray(sense(o), dtype=np.uint8).reshape(-1) for o in offsets]
+    regions = mapper.regions(bits)
+    tables = _field(page_cfg, "llr_tables", None)
+    if tables is None:
+        tables = mapper.DEFAULT_TABLES
+    llr = mapper.map_llr(code, regions, tables[senses])
+    decoded = sdec.decode(code, llr)
+    verdict = check(code, decoded.x)
+    return SoftRead(center=signed8(center), senses=senses, offsets=offsets,
+                    ones=[int(b.sum()) for b in bits],
+                    histogram=[int(v) for v in mapper.histogram(regions)],
+                    llr=llr, decode=decoded, check=verdict)
+
+
+def _finish_soft(result, code, soft):
+    result.soft = soft
+    result.senses += soft.senses
+    result.offsets_sensed += soft.offsets
+    result.step = STEP_SOFT
+    result.iterations = soft.decode.iterations
+    result.final_weight = soft.check.weight
+    # a soft read always writes its decisions
+    decisions = np.asarray(soft.decode.x, dtype=np.uint8).reshape(-1)
+    result.payload = decisions[code.shorten:code.k].copy()
+    if soft.check.passed:
+        result.status = ST_OK
+        result.corrected = int(soft.decode.corrected)
+    elif soft.decode.converged:
+        result.status = ST_CHECK_MISMATCH
+    else:
+        result.status = ST_UNCORRECTABLE
+    return result
+
+
+def predict_read_job(code, desc, page_cfg, enterprise, sense, hard_decode=None) -> JobResult:
+    """Outcome of a read job whose page answers sense(offset) with N - S bits. A caller may
+    pass hard_decode(offset, received) to reuse hard decodes across builds."""
     retries = int(_field(desc, "retries"))
     budget = int(_field(desc, "budget"))
     flags = _flags(desc)
-    offsets = [int(o) for o in _field(page_cfg, "offsets")]
+    offsets = [signed8(o) for o in _field(page_cfg, "offsets")]
     wide_threshold = int(_field(page_cfg, "wide_threshold", 0))
 
     result = JobResult(status=ST_UNCORRECTABLE, step=STEP_NONE)
     if flags["start_soft"]:
-        # the soft read is not built: nothing runs
-        return result
+        center = signed8(_field(desc, "soft_center", 0))
+        result.best_offset = center
+        senses = soft_senses(enterprise, flags["soft_wide"], budget)
+        if senses == 0:
+            return result
+        return _finish_soft(result, code, soft_read(code, center, senses, page_cfg, sense))
 
     best_weight = None
     first = True
@@ -109,8 +183,10 @@ def predict_read_job(code, desc, page_cfg, enterprise, sense) -> JobResult:
         received = np.asarray(sense(offset), dtype=np.uint8)
         result.senses += 1
         result.offsets_sensed.append(offset)
-        y = to_columns(code, received).reshape(-1)
-        decoded = decode(code, y)
+        if hard_decode is not None:
+            decoded = hard_decode(offset, received)
+        else:
+            decoded = decode(code, to_columns(code, received).reshape(-1))
         weight0 = decoded.weights[0]
         if first:
             result.initial_weight = weight0
@@ -132,6 +208,12 @@ def predict_read_job(code, desc, page_cfg, enterprise, sense) -> JobResult:
             result.payload = decoded.x[code.shorten:code.k].copy()
             return result
 
-    # the soft read is not built: the job ends on its last hard decode
     result.status = ST_CHECK_MISMATCH if last_converged else ST_UNCORRECTABLE
-    return result
+    if flags["stop_default"]:
+        return result
+    left = budget - result.senses
+    wide = best_weight is not None and best_weight > wide_threshold
+    senses = soft_senses(enterprise, wide, left)
+    if senses == 0:
+        return result
+    return _finish_soft(result, code, soft_read(code, result.best_offset, senses, page_cfg, sense))

@@ -1,0 +1,207 @@
+#!/usr/bin/env python3
+"""Recovery of retention-aged pages through the whole read flow."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "plant"))
+
+from grl_model import encoder, hdec, mapper, seqmodel  # noqa: E402
+from grl_model.code import Code  # noqa: E402
+import plant  # noqa: E402
+
+CODE = ROOT / "dv" / "tests" / "cases" / "codes" / "default.json"
+PAGES = 1000
+SLICE = 100
+SET_SEED = 3
+TARGET = 0.99
+
+# every page is read at 1.0% raw bit error rate by its default read
+DEFAULT_RBER = 0.01
+FRESH_RBER = 1e-3
+# one retry, at the offset that suits the aged page type best, keeps the simulated set short
+RETRIES = 1
+BUDGET = 31
+OFFSETS = [[0, -5 if p < 2 else -4, -8, -12, 4, 8, -16, 12, 16] for p in range(4)]
+SOFT_STEP = mapper.DEFAULT_SOFT_STEP
+# every aged page is far above a threshold of zero, so the enterprise build reads 7 senses
+WIDE = 0
+SENSES = {"client": 3, "enterprise": 7}
+
+
+def retention_for(code, page_type):
+    """Retention at which the plant's default read has DEFAULT_RBER, by bisection."""
+    word = np.zeros(code.n, dtype=np.uint8)
+    low, high = 0.0, 8.0
+    for _ in range(50):
+        mid = 0.5 * (low + high)
+        rate = plant.make_page(code, word, page_type, FRESH_RBER, mid, 0).expected_rber(0)
+        if rate < DEFAULT_RBER:
+            low = mid
+        else:
+            high = mid
+    return 0.5 * (low + high)
+
+
+def page_specs(count=PAGES, first=0):
+    code = Code.load(CODE)
+    retention = [retention_for(code, p) for p in range(4)]
+    specs = []
+    for index in range(first, first + count):
+        page_type = index % 4
+        specs.append(dict(index=index, seed=SET_SEED * 1_000_003 + index, page_type=page_type,
+                          wl_group=(index // 4) % 4, retention=retention[page_type]))
+    return code, specs
+
+
+def make_cell(code, spec):
+    word = encoder.random_codeword(code, np.random.default_rng([spec["seed"], 0xC0DE]))
+    cell = plant.make_page(code, word, spec["page_type"], FRESH_RBER, spec["retention"],
+                           spec["seed"])
+    return word, cell
+
+
+def hard_reads(code, cells):
+    """Hard decodes of every retry offset of every page, batched; keyed by page and offset."""
+    cache = [dict() for _ in cells]
+    for k in range(RETRIES + 1):
+        received = [cell.sense(OFFSETS[spec["page_type"]][k]) for spec, cell in cells]
+        for (spec, _), cached, result in zip(cells, cache, hdec.decode_batch(code, received)):
+            cached[OFFSETS[spec["page_type"]][k] & 0xFF] = result
+    return cache
+
+
+def run_page(code, spec, cell, cache, enterprise):
+    desc = seqmodel.JobDesc(retries=RETRIES, budget=BUDGET, page_type=spec["page_type"])
+    cfg = seqmodel.PageConfig(offsets=OFFSETS[spec["page_type"]], wide_threshold=WIDE,
+                              soft_step=SOFT_STEP, llr_tables=mapper.DEFAULT_TABLES)
+    sensed = {}
+
+    def sense(offset):
+        key = offset & 0xFF
+        if key not in sensed:
+            sensed[key] = cell.sense(seqmodel.signed8(key))
+        return sensed[key]
+
+    def hard_decode(offset, received):
+        key = offset & 0xFF
+        if key not in cache:
+            cache[key] = hdec.decode(code, received)
+        return cache[key]
+
+    return seqmodel.predict_read_job(code, desc, cfg, enterprise, sense, hard_decode)
+
+
+def outcome_line(spec, status, senses, final, offsets=None):
+    text = f"page {spec['index']} seed {spec['seed']} status {status} senses {senses}"
+    if offsets is not None:
+        text += " offsets " + ",".join(str(o) for o in offsets)
+    return text + f" final weight {final}"
+
+
+def figure(build, source, recovered, total):
+    rate = 100.0 * recovered / total if total else 0.0
+    return f"uc3 {build}: {recovered}/{total} recovered ({rate:.1f}%) [{source}]"
+
+
+def model(args):
+    code, specs = page_specs(args.pages)
+    cells = [(spec, make_cell(code, spec)[1]) for spec in specs]
+    cache = hard_reads(code, cells)
+    failed = False
+    for build in ("enterprise", "client"):
+        recovered = 0
+        for (spec, cell), cached in zip(cells, cache):
+            result = run_page(code, spec, cell, cached, build == "enterprise")
+            if result.status == seqmodel.ST_OK:
+                recovered += 1
+            else:
+                print("miss " + build + " " + outcome_line(spec, result.status, result.senses,
+                                                          result.final_weight,
+                                                          result.offsets_sensed))
+        print(figure(build, "model", recovered, len(specs)))
+        if build == "enterprise" and recovered < TARGET * len(specs):
+            print(f"uc3 enterprise: below the target of {100 * TARGET:.0f}%")
+            failed = True
+    return 1 if failed else 0
+
+
+def rtl(directory):
+    """Figures of one simulated slice from its completion lines; the testbench has already
+    compared every completion with the model."""
+    directory = Path(directory)
+    manifest = json.loads((directory / "uc3.json").read_text())
+    pattern = re.compile(r"^CPL job (\d+) tag \d+ status (\d+) step \d+ iterations \d+ "
+                         r"senses (\d+) final (\d+)")
+    seen = {}
+    for line in (directory / "sim.log").read_text().splitlines():
+        match = pattern.match(line)
+        if match:
+            seen[int(match.group(1))] = tuple(int(v) for v in match.groups()[1:])
+    recovered = 0
+    for page in manifest["pages"]:
+        if page["job"] not in seen:
+            print(f"uc3: job {page['job']} of page {page['index']} has no completion")
+            return 1
+        status, senses, final = seen[page["job"]]
+        if status == seqmodel.ST_OK:
+            recovered += 1
+        else:
+            print("miss " + manifest["build"] + " " +
+                  outcome_line(page, status, senses, final, page["offsets"]))
+    print(figure(manifest["build"], f"rtl, pages {manifest['first']} to "
+                 f"{manifest['first'] + len(manifest['pages']) - 1}", recovered,
+                 len(manifest["pages"])))
+    return 0
+
+
+def collect(build, directories):
+    recovered = total = 0
+    for directory in directories:
+        manifest = json.loads((Path(directory) / "uc3.json").read_text())
+        text = (Path(directory) / "sim.log").read_text()
+        if "TB PASS" not in text:
+            print(f"uc3 {build}: slice {directory} did not pass")
+            return 1
+        statuses = {int(m.group(1)): int(m.group(2)) for m in
+                    re.finditer(r"^CPL job (\d+) tag \d+ status (\d+)", text, re.M)}
+        for page in manifest["pages"]:
+            total += 1
+            recovered += statuses.get(page["job"], -1) == seqmodel.ST_OK
+    print(figure(build, f"rtl, {len(directories)} slices", recovered, total))
+    if total < PAGES:
+        print(f"uc3 {build}: {total} of {PAGES} pages ran")
+        return 1
+    if build == "enterprise" and recovered < TARGET * total:
+        print(f"uc3 enterprise: below the target of {100 * TARGET:.0f}%")
+        return 1
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="what", required=True)
+    run = sub.add_parser("model")
+    run.add_argument("--pages", type=int, default=PAGES)
+    one = sub.add_parser("rtl")
+    one.add_argument("dir")
+    many = sub.add_parser("collect")
+    many.add_argument("build")
+    many.add_argument("dirs", nargs="+")
+    args = parser.parse_args()
+    if args.what == "model":
+        return model(args)
+    if args.what == "rtl":
+        return rtl(args.dir)
+    return collect(args.build, args.dirs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
