@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. The recomputed budgets close: the soft core needs about 1,140 cycles per default codeword at five iterations, the hard decoder about 490 at three, the checker is about 42% busy and the AXI write side about 49% busy in the enterprise build, and drain plus load (254 cycles) hides behind either decode. A second reading of the plan against the requirements followed. Every fault that could be shown is listed below with its fix. A row whose covering test belongs to a unit that is not built yet says so.
+The architecture was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it (operations meeting on the same state, full queues, errors and resets in mid-operation) and recomputed its budgets. The recomputed budgets close: the soft core needs about 1,140 cycles per default codeword at five iterations, the hard decoder about 490 at three, the checker is about 42% busy and the AXI write side about 49% busy in the enterprise build, and drain plus load (254 cycles) hides behind either decode. A second reading of the plan against the requirements followed. Every fault that could be shown is listed below with its fix.
 
 .. list-table::
    :header-rows: 1
@@ -14,7 +14,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - Two soft codewords back to back: loading bank 1 reset the one set of column rotation registers while bank 0 was mid-decode, so bank 0 read and drained with the wrong rotations.
      - high
      - One rotation file per posterior bank, reset at that bank's load, updated at the write, read by the drain.
-     - soft core back-to-back test (soft core not built yet)
+     - ``test-sdec`` (alternating banks with different rotations, every iteration compared)
    * - A hard decode converges to a wrong codeword (CRC mismatch) and is drained into an output buffer that only a host write response could free. Two such steps hold both buffers and the block hangs.
      - high
      - The sequencer frees an output buffer at once when the check fails on a step that is not the job's last.
@@ -26,23 +26,23 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - A soft decode converges in iteration 3 while layer 0 of iteration 4 is already reading. Its writes change the posteriors after the model stopped, or, if suppressed, its scoreboard bits never clear and the next codeword stalls.
      - high
      - A decode end squashes the speculative layer: no writes to posteriors, edge signs, row state or rotation files, and the scoreboard and FIFO are cleared.
-     - soft core early-stop test (soft core not built yet)
+     - ``test-sdec`` (convergence in mid-limit with the speculative layer squashed, then a clean codeword; the old sign carried through the message FIFO)
    * - A Z = 256 code with shift 10 on a 512-lane shifter pulls lanes 0 to 9 from the unused upper half, so every Z = 256 encode and read fails.
      - high
      - The shifter takes Z. At Z = 256 each half is its own ring, and all rotation arithmetic is mod Z.
-     - ``test-cshift``, ``test-hdec``, ``test-chk`` (Z = 256 code)
+     - ``test-cshift``, ``test-hdec``, ``test-chk``, ``test-sdec``, ``test-enc`` (Z = 256 code)
    * - The encode source of K - S - 32 bits is 127 beats and 28 bytes. Reading 128 beats crosses the buffer end, and reading 127 drops 224 bits.
      - medium
      - An encode job works in place on one buffer of N - S bits, reads K - S bits, ignores the last 32 and writes back the CRC and the parity.
-     - encoder test (encoder not built yet)
+     - ``test-top-enc-edge-client``, ``test-top-enc-edge-enterprise``, ``test-top-enc-codes-client``, ``test-top-enc-codes-enterprise``
    * - Enterprise build: 3-sense and 7-sense reads of one page type share an LLR table, but region {h, 1} is strong with 3 senses and weak with 7.
      - medium
      - The LLR table is chosen by sense count as well as page type and wordline group.
-     - mapper test (soft combiner not built yet)
+     - ``test-top-soft-tables-enterprise``, ``test-comb``
    * - The encoder is rated at 512 bits per cycle but the 256-bit AXI port delivers about 227 payload bits per cycle at best when the whole codeword is written.
      - medium
      - In-place encode writes back only the CRC and the parity beats. The encoder unit sustains a column per cycle on its own ports, and an encode job runs at the AXI read rate.
-     - encoder throughput test (encoder not built yet)
+     - ``enc-cycles``, ``enc-top-cycles``
    * - With R = 8 and a budget under 16, failing retries leave 3 to 6 senses, so the 7-sense read never runs.
      - medium
      - A retry runs only if the budget left after it is at least the soft read's need (7 when the build allows it and the best weight is above the wide threshold, 3 otherwise).
@@ -50,7 +50,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - The early-stop sign test compares phase B's new sign with phase A's old sign about 30 cycles earlier, which nothing stored.
      - medium
      - The message FIFO carries the old posterior sign of every lane.
-     - soft core early-stop test (soft core not built yet)
+     - ``test-sdec`` (convergence in mid-limit with the speculative layer squashed, then a clean codeword; the old sign carried through the message FIFO)
    * - A reset in mid-traffic leaves a sense or an AXI read outstanding in the fabric. A new job reusing the tag then takes the old page or old descriptor beats as its own, and reports success.
      - high
      - The interface specification requires the host fabric and the NAND channel interface to be reset with ``rst_n`` and to discard every request outstanding at reset. The testbench models do so.
@@ -62,12 +62,12 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - An aborted encode job completes while its payload reads are outstanding. A new encode with the same tag takes the old beats, or late parity lands in a reused buffer.
      - high
      - An encode job keeps its tag until every read has returned, the encoder has discarded its codeword and no write remains, after an abort or a host read error alike. The rule is in the specification for the encoder.
-     - encoder abort test (encoder not built yet)
+     - ``test-top-enc-abort-client``, ``test-top-enc-abort-enterprise``, ``test-top-enc-errors-client``, ``test-top-enc-errors-enterprise``
    * - A long AXI write stall: encode jobs A, B and C back to back fill both accumulator sets while A's parity waits, and C accumulates over A's unsent parity.
      - high
      - An encode job reserves an accumulator set before its payload is requested and frees it when its last parity beat has been accepted.
-     - encoder write-stall test (encoder not built yet)
+     - ``test-top-enc-stall-client``, ``test-top-enc-stall-enterprise``
    * - A job that starts at the soft read has no initial syndrome weight, so neither its center nor its sense count is defined.
      - medium
      - Start-at-soft jobs take the center offset from the descriptor's soft center field and use 7 senses only when the descriptor's soft wide flag is set, the build allows 7 and the budget holds 7, and 3 otherwise.
-     - soft read test (soft read not built yet)
+     - ``test-top-soft-start-client``, ``test-top-soft-start-enterprise``, ``test-seq``

@@ -25,7 +25,15 @@ Reference model
    * - ``checker``
      - syndrome weight, zero syndrome, CRC match
    * - ``seqmodel``
-     - the sequencer's choices for a read job: offsets sensed, budget rule, status and completion fields
+     - the sequencer's choices for a read job: offsets sensed, budget rule, soft read, status and completion fields
+   * - ``sdec``
+     - the soft decoder's layered offset min-sum, bit-exact, with every iteration's check weight and sign changes
+   * - ``mapper``
+     - soft read offsets, region indices, histograms, LLR mapping, LLR register words and the default tables
+   * - ``bp``
+     - floating-point layered sum-product, for the fixed-point gap only
+   * - ``stats``
+     - the statistics registers: counters, histograms, soft-read records, snapshot and clear
 
 The code family is made by ``dv/model/gen_codes.py`` with fixed seeds and committed in ``dv/tests/cases/codes``: the default code (8 by 72 at Z = 512, 220 circulants, girth at least 6, no column in three consecutive layers), a Z = 256 code, a shortened code (S = 3,328) and a code at the limits (80 columns, 256 circulants, a row of weight 64, a column of weight 8). ``make rank-check`` checks with galois that every parity part has full rank over GF(2) and in NumPy that H c = 0 for encoded codewords.
 
@@ -68,8 +76,26 @@ Every test is a make target that ``make test`` runs, from random initial state (
      - hard decoder handshakes and a small built-in schedule model
    * - ``hdec-cycles``
      - hard decode cycles per default codeword at three iterations, back to back, at the unit's ports
+   * - ``test-model-sdec``
+     - the soft decoder model against a plain scalar version of the same specification text on four codes, and its simple facts
+   * - ``test-sdec``, ``test-sdec-b``
+     - soft decoder core on 2,041 model codewords over five codes and many noise levels (every iteration's summary compared), and directed cases: erasures, saturated wrong signs, shortening, a code whose columns sit in three consecutive layers, mid-limit convergence followed by a clean codeword, alternating banks, the old sign, stops in every phase, code reload and invalidation, backpressure, reset
+   * - ``sdec-cycles``
+     - soft decode cycles per default codeword at five iterations, back to back, at the core's ports
+   * - ``test-sdec-smoke``
+     - soft decoder handshakes against a small built-in model
+   * - ``test-enc``, ``enc-cycles``
+     - encoder on every code, back to back with input gaps and output backpressure, parity and CRC against the model, H c = 0 in NumPy, and its cycles per default codeword
+   * - ``test-comb-regs``
+     - LLR table registers, refusals and the tables at the combiner port in both builds
+   * - ``test-stats``
+     - statistics unit against the model in both stream counts: every register after random events, snapshot, clear, saturation of the totals
    * - ``test-top-*``
-     - the whole block in both builds, with a firmware model, an AXI host memory model with backpressure and injected errors, and NAND die models serving plant or hand-made page images: traffic on every stream, retries, miscorrection caught by the CRC, registers, ring wraps, 64 tags, descriptor checks, aborts at every stage with tag reuse, NAND errors, AXI errors, fatal errors, reset in mid-traffic, bank flips
+     - the whole block in both builds, with a firmware model, an AXI host memory model with backpressure and injected errors, and NAND die models serving plant or hand-made page images: traffic on every stream, retries, miscorrection caught by the CRC, registers, ring wraps, 64 tags, descriptor checks, aborts at every stage with tag reuse, NAND errors and data-channel faults, AXI errors, fatal errors, reset in mid-traffic, bank flips; soft reads of 3 and 7 senses model-exact, start-at-soft, LLR table writes during a group, soft miscorrection, aborts at every soft stage; encode jobs of every code with H c = 0, write stalls, aborts, host errors, round trips through a read job; statistics registers against the model after mixed traffic, while jobs complete and after reset
+   * - ``test-top-uc3-*``
+     - the first 100 pages of the recovery set through the whole flow, every outcome equal to the model's
+   * - ``sdec-top-cycles``, ``enc-top-cycles``
+     - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
      - hard decode cycles per default codeword measured at the top level, NAND returning one beat per cycle
 
@@ -81,4 +107,4 @@ Mutants
 Not yet run
 -----------
 
-Coverage collection, formal proofs, layout and gate-level simulation have not been run for this release. Synthesis (``make synth``) has been run on both builds, and its figures are in the README. The soft decoder, encoder and statistics tests wait for those units.
+Coverage collection, formal proofs, layout and gate-level simulation have not been run for this release. Synthesis was run on the soft decoder core alone (``make synth-sdec``), whose figure is in the README; ``make synth`` has not been run on the whole design since the soft cores were added.
