@@ -37,7 +37,7 @@ clean:
 	rm -rf $(BUILD)
 
 # deliberate test bugs, each applied to a copy of the repository
-MUTANT_UNITS := hif hdec seq disp ct comb chk cshift fifo
+MUTANT_UNITS := hif hdec seq disp ct comb chk cshift fifo sdec enc stats
 
 .PHONY: mutants
 mutants:

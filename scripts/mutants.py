@@ -18,6 +18,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # fixed operator list, tried in this order on a drawn line; " <= " is left out because it is
@@ -184,12 +185,54 @@ def run_one(row):
     return row["id"], "killed"
 
 
+def file_list(root, listing):
+    """Absolute source paths of a .f list under root, nested lists expanded."""
+    files = []
+    for line in (root / listing).read_text().splitlines():
+        line = line.strip()
+        if line.startswith("-f "):
+            files += file_list(root, line[3:].strip())
+        elif line and not line.startswith(("-", "//")):
+            files.append(str(root / line))
+    return files
+
+
+def prove_equivalent(row, module):
+    """Yosys equivalence of the mutated module against the original, its submodules as black boxes."""
+    workdir = ROOT / "build" / "mutants" / row["id"]
+    script = []
+    for name, root in (("gold", ROOT), ("gate", workdir)):
+        sources = " ".join(file_list(root, "rtl/units.f"))
+        script += [f"read_slang --keep-hierarchy {sources} --top {module}",
+                   f"hierarchy -top {module}", "blackbox A:top %n", "proc", "opt_clean",
+                   f"rename {module} {name}", f"design -stash {name}"]
+    script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
+               "async2sync", "equiv_make gold gate equiv", "hierarchy -top equiv",
+               "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert"]
+    (workdir / "equiv.ys").write_text("\n".join(script) + "\n")
+    log = workdir / "equiv.log"
+    result = subprocess.run(["yosys", "-ql", str(log), str(workdir / "equiv.ys")],
+                            stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    proven = result.returncode == 0 and "Equivalence successfully proven" in log.read_text()
+    return "equivalent" if proven else "not proven"
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
     if not rows:
         sys.exit("no mutant rows for the requested units")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict(pool.map(run_one, rows))
+    # a survivor listed as equivalent counts only when the proof succeeds on this run
+    equivalent = {}
+    if EQUIVALENT.exists():
+        with EQUIVALENT.open() as handle:
+            equivalent = {row["id"]: row["module"] for row in csv.DictReader(handle, delimiter="\t")}
+    proofs = [row for row in rows if results[row["id"]] == "survived" and row["id"] in equivalent]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for name, outcome in pool.map(lambda row: (row["id"], prove_equivalent(row, equivalent[row["id"]])),
+                                      proofs):
+            results[name] = outcome
     killed = 0
     for row in rows:
         outcome = results[row["id"]]
@@ -197,9 +240,10 @@ def run(args):
         print(f"{row['id']} {row['unit']:6} {row['kind']:7} {outcome:11} {row['file']}:{row['line']}")
     with WAIVED.open() as handle:
         waived = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
-    survivors = [row["id"] for row in rows if results[row["id"]] != "killed"]
+    proved = sum(results[row["id"]] == "equivalent" for row in rows)
+    survivors = [row["id"] for row in rows if results[row["id"]] not in ("killed", "equivalent")]
     unwaived = [name for name in survivors if name not in waived]
-    print(f"mutants: {killed} killed of {len(rows)}, "
+    print(f"mutants: {killed} killed of {len(rows)}, {proved} proved equivalent, "
           f"{len(survivors) - len(unwaived)} waived")
     if unwaived:
         print("not killed: " + " ".join(unwaived))
