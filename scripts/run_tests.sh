@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 logs=${LOG_DIR:-build/logs}
 mkdir -p "$logs"
 known=dv/known_failing.txt
-parallel=${TEST_PARALLEL:-4}
+parallel=${TEST_PARALLEL:-6}
 
 run_one() {
   local target=$1

@@ -91,6 +91,8 @@ The test command is `make lint test elab mutants`, which `.ci/run` calls after i
 | encoded codewords, H c = 0 in NumPy, parity equal to the model's | every codeword | every codeword of the unit and top-level tests | `make test-enc`, `make test-top-enc-*` |
 | checker, default code, back to back | about 110 cycles | 111 cycles | `make test-chk` |
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
+| lint, test, elaboration | pass | lint 0 findings in both builds, 94 tests pass, elaboration passes in both builds | `make lint test elab` |
+| deliberate test bugs killed | 30, at most two waived | 39 rows: 34 killed, 3 proved equivalent (loop bounds past an array), 2 waived (their faults reach no port) | `make mutants` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 579,608 cells, 372 register-file macros, setup -2,673.5 ps (period 5,174 ps), hold +47.9 ps | `make synth-sdec` |
 
 Synthesis of the whole design (`make synth`) was last run before the soft cores, the encoder and the statistics unit were added, and its figures no longer apply; it has not been run on this release. Layout (`make pnr`), gate-level simulation, coverage and formal proofs have not been run either.
@@ -102,6 +104,8 @@ Targets missed or not yet measured:
 - The soft decoder core misses 400 MHz: one synthesis run (`make synth-sdec`) shows -2,673.5 ps of setup slack at the slow corner. The failing paths end on nets of very large fanout (the row-state write address into 136 register-file macros, the message FIFO and posterior bank macros, the FIFO pointers) rather than on deep logic. Reshaping the row-state RAM and registering or replicating those nets per macro group is the planned fix, followed by a second run.
 - `make synth` of both builds has not been run since the soft cores were added, so the block's timing is unknown.
 - The soft read's outcome is model-exact, but the recovery set does not separate the options: the model recovers the whole set with 3 senses and without retries, so it shows neither the value of 7 senses nor of retries.
+
+- CI (`bash .ci/run`) takes well over the aim of ten minutes: on this machine about 8 minutes to install, lint and build the testbenches, about 20 for the 94 tests, about 30 for the elaboration (the flattened check of the enterprise build alone runs for about 20 minutes in about 12 GB) and about 35 for the mutants.
 
 Not built:
 
