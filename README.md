@@ -105,7 +105,7 @@ Targets missed or not yet measured:
 - `make synth` of both builds has not been run since the soft cores were added, so the block's timing is unknown.
 - The soft read's outcome is model-exact, but the recovery set does not separate the options: the model recovers the whole set with 3 senses and without retries, so it shows neither the value of 7 senses nor of retries.
 
-- CI (`bash .ci/run`) takes well over the aim of ten minutes: on this machine about 8 minutes to install, lint and build the testbenches, about 20 for the 94 tests, about 30 for the elaboration (the flattened check of the enterprise build alone runs for about 20 minutes in about 12 GB) and about 35 for the mutants.
+- CI (`bash .ci/run`) takes well over the aim of ten minutes: on this machine about 8 minutes to install, lint and build the testbenches, about 10 for the 94 tests, about 27 for the elaboration (the flattened check of the enterprise build alone runs for about 16 minutes in about 12 GB) and, from the runs of each unit's rows, about 25 for the mutants.
 
 Not built:
 
