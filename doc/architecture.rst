@@ -209,17 +209,21 @@ Pipeline
    * - A4
      - magnitude clipped to 31, min update, FIFO write
    * - B0
-     - FIFO read, and at a layer's first edge the commit, which writes the row state and counts the checks
+     - FIFO read, and at a layer's first edge the commit, which selects the row state and checks of the layer's slot
    * - B1
      - new message rebuilt, edge signs written
    * - B2
      - add with saturation, pinned lanes set to 127, sign change
    * - B3
-     - posterior write, rotation update, scoreboard clear, sign changes counted
+     - posterior write, scoreboard clear, sign changes counted
 
 The cuts follow the row and column weight analysis above. A layer's edges stream through phase A at one per cycle, and the layer's state is complete only after its last edge, so the stages between the read and the min update are cut as finely as the 2.5 ns cycle needs: each holds one 512-lane step, either half of the nine mux levels of the shifter, a 10-bit subtract with saturation, or a 5-bit compare and select. Phase B is cut after the reconstruction, which follows the FIFO's macro output, and after the add, so the posterior write leaves a register. A layer's first edge is written 9 cycles after the layer's last issue and the others follow one per cycle. With the project's edge order (columns shared with the next row first, those shared with the previous row last) the next layer rarely reads a column before its write.
 
-Posteriors are stored in the orientation of their last write. Each bank has a rotation file of 80 by 9 bits in flops, cleared when a column is loaded and set to the edge's shift when it is written. A read rotates by the edge's shift minus the stored rotation, mod Z, so no shifter is needed on the write side. A scoreboard bit per column is set at issue and cleared at the write. An edge whose column has a write in flight waits at issue, unless that write lands in the same cycle, in which case the write data and shift are forwarded to the read. Pinned positions read as 127 and are written as 127, from a mask computed from the column, the shift and S.
+Every array of the core is written one cycle after the stage that produces the write. ``grl_sdec_ram`` registers the write enable, address and data in front of ``grl_ram_1r1w`` and splits the array by width into slices of 8 to 17 platform macros (eight bits of flops for the FIFO edge fields). Each slice has its own copy of the write enable and address in a ``grl_keep_reg`` instance, which synthesis keeps as a separate hierarchy, so the copies are not merged and no control net drives more than one slice. The read addresses of the row state, the edge signs and the message FIFO are copied per slice in the same way. The FIFO arrays are read every cycle at the copied read pointer, and only the words of a pop are used. The commit's choice of slot is copied per auxiliary unit, and the layer's checks enter their popcount from a register. Loads and commands are registered at the core's ports and take effect one cycle after they are accepted.
+
+The late writes need no extra stall except on the posteriors. A row's state is next read by the row's first edge in the next iteration, which waits at issue for the write of its column, at least three cycles after the commit. An edge's signs are next read after the edge's own column write, two cycles after B1, and a FIFO entry is popped at least two cycles after its write. These distances are checked by the bound assertions of the core.
+
+Posteriors are stored in the orientation of their last write. Each bank has a rotation file of 80 by 9 bits in flops, cleared when a column is loaded and set to the edge's shift when it is written. A read rotates by the edge's shift minus the stored rotation, mod Z, so no shifter is needed on the write side. A scoreboard bit per column is set at issue and cleared at the write. An edge whose column has a write in flight waits at issue, unless that write leaves B3 in the same cycle, in which case the write data and shift are forwarded to the read. The bank array and the rotation file take the write from the write register a cycle later, so an edge of that column also waits in the cycle after B3. Pinned positions read as 127 and are written as 127, from a mask computed from the column, the shift and S.
 
 Layers and iterations
 ~~~~~~~~~~~~~~~~~~~~~
@@ -245,27 +249,27 @@ Memories
      - use
    * - posteriors, per bank
      - 80 x 4,096
-     - ``grl_ram_1r1w``
+     - ``grl_sdec_ram``
      - load, phase A read, phase B write, drain
    * - channel signs, per bank
      - 80 x 512
-     - ``grl_ram_1r1w``
+     - ``grl_sdec_ram``
      - load, drain (corrected count)
    * - message FIFO
      - 72 x 4,608
-     - ``grl_ram_1r1w``
+     - ``grl_sdec_ram``
      - q and old posterior sign per lane
    * - FIFO edge fields
      - 72 x 47
-     - ``grl_ram_1r1w``
+     - ``grl_sdec_ram``
      - column, shift, edge index and flags
    * - edge signs
      - 256 x 512
-     - ``grl_ram_1r1w``
+     - ``grl_sdec_ram``
      - sign of q per edge and lane
    * - row state
      - 8 x 8,704
-     - ``grl_ram_1r1w``
+     - ``grl_sdec_ram``
      - min1, min2 (after the offset), index of min1, sign product per lane
    * - edge lists, per copy
      - 256 x 20
@@ -284,7 +288,7 @@ Throughput
 
 Each edge takes one cycle per iteration when it does not wait. An iteration of the default code (220 edges) takes 221 cycles, and a default codeword at five iterations takes 1,147 cycles per codeword back to back at the core's ports, against a requirement of 1,700 (``make sdec-cycles``). The codes with the longest rows wait more: the 256-edge test code ``limits`` takes 342 cycles per iteration (``make test-sdec``).
 
-Synthesis of the core alone (``make synth-sdec``) gives 579,608 cells, 170,056 square microns and 372 register-file macros, with a worst setup slack of -2,673.5 ps at the slow corner before placement, so the core does not yet meet 400 MHz. The failing paths are short in logic levels but end on nets with large fanout that the synthesis step leaves unbuffered or buffers as chains: the address, enable and data pins of the macro grids (136 macros for the row state, 72 for the message FIFO, 64 per posterior bank), the decode of the FIFO edge fields held in flops, and the rotation files' load clear.
+Synthesis of the core alone (``make synth-sdec``) gives 579,608 cells, 170,056 square microns and 372 register-file macros, with a worst setup slack of -2,673.5 ps at the slow corner before placement, so the core does not yet meet 400 MHz. The failing paths are short in logic levels but end on nets with large fanout that the synthesis step leaves unbuffered or buffers as chains: the address, enable and data pins of the macro grids (136 macros for the row state, 72 for the message FIFO, 64 per posterior bank), the decode of the FIFO edge fields held in flops, and the rotation files' load clear. The write registers, copies and port registers described under Pipeline were added for these paths, and synthesis has not been repeated since.
 
 Checker
 -------

@@ -1,5 +1,6 @@
 rtl/common/grl_pkg.sv
 rtl/common/grl_reset_sync.sv
+rtl/common/grl_keep_reg.sv
 rtl/common/grl_ram_1r1w.sv
 rtl/common/grl_ram_1rw.sv
 rtl/common/grl_fifo.sv

@@ -40,6 +40,10 @@ module grl_sdec
     input  logic          ct_sdec_inval_bank
 );
 
+  // bank array slices, each with its own copy of the write port
+  localparam int unsigned POST_SLICE_W = 512;
+  localparam int unsigned POST_SLICES = Z_MAX * POST_W / POST_SLICE_W;
+
   typedef enum logic [2:0] {
     BANK_FREE,
     BANK_LOADING,
@@ -59,6 +63,12 @@ module grl_sdec
   logic [SDEC_BANKS-1:0] done_pending_q;
   logic done_first_q;
   logic queue_first_q;
+
+  // port registers
+  logic load_valid_q;
+  sdec_load_t load_q;
+  logic cmd_valid_q;
+  sdec_cmd_t cmd_q;
 
   // loads
   logic load_fire;
@@ -131,6 +141,9 @@ module grl_sdec
   logic [SDEC_BANKS-1:0][Z_MAX-1:0][POST_W-1:0] ram_post_read_data;
   logic [SDEC_BANKS-1:0][Z_MAX-1:0] ram_sign_read_data;
   logic [SDEC_BANKS-1:0][NB_MAX-1:0][SHIFT_W-1:0] rotation_q;
+  logic [SDEC_BANKS-1:0] rotation_write_s1;
+  logic [SDEC_BANKS-1:0][COL_W-1:0] rotation_col_s1;
+  logic [SDEC_BANKS-1:0][SHIFT_W-1:0] rotation_shift_s1;
 
   // ports are closed during reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,32 +155,49 @@ module grl_sdec
   end
 
   assign sdec_disp_load_ready = alive_q;
-  assign sdec_disp_cmd_ready = alive_q;
-  assign load_fire = disp_sdec_load_valid && sdec_disp_load_ready;
-  assign cmd_fire = disp_sdec_cmd_valid && sdec_disp_cmd_ready;
+  assign sdec_disp_cmd_ready  = alive_q;
+
+  // loads and commands take effect a cycle after they are accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+      cmd_valid_q  <= 1'b0;
+    end else begin
+      load_valid_q <= disp_sdec_load_valid && sdec_disp_load_ready;
+      cmd_valid_q  <= disp_sdec_cmd_valid && sdec_disp_cmd_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_q <= disp_sdec_load;
+    cmd_q  <= disp_sdec_cmd;
+  end
+
+  assign load_fire = load_valid_q;
+  assign cmd_fire  = cmd_valid_q;
 
   always_comb begin
     for (int b = 0; b < SDEC_BANKS; b++) begin
-      load_hit[b] = load_fire && (disp_sdec_load.bank == SDEC_BANK_W'(b));
-      load_claim[b] = load_hit[b] && disp_sdec_load.first;
-      cmd_hit[b] = cmd_fire && (disp_sdec_cmd.bank == SDEC_BANK_W'(b));
-      cmd_stop_queued[b] = cmd_hit[b] && (disp_sdec_cmd.cmd == BANK_CMD_STOP) &&
+      load_hit[b] = load_fire && (load_q.bank == SDEC_BANK_W'(b));
+      load_claim[b] = load_hit[b] && load_q.first;
+      cmd_hit[b] = cmd_fire && (cmd_q.bank == SDEC_BANK_W'(b));
+      cmd_stop_queued[b] = cmd_hit[b] && (cmd_q.cmd == BANK_CMD_STOP) &&
           (bank_state_q[b] == BANK_QUEUED);
-      cmd_drain[b] = cmd_hit[b] && (disp_sdec_cmd.cmd == BANK_CMD_DRAIN) &&
+      cmd_drain[b] = cmd_hit[b] && (cmd_q.cmd == BANK_CMD_DRAIN) &&
           (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
-      cmd_release[b] = cmd_hit[b] && (disp_sdec_cmd.cmd == BANK_CMD_RELEASE) &&
+      cmd_release[b] = cmd_hit[b] && (cmd_q.cmd == BANK_CMD_RELEASE) &&
           (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
       bank_active[b] = (bank_state_q[b] == BANK_LOADING) || (bank_state_q[b] == BANK_QUEUED) ||
           (bank_state_q[b] == BANK_DECODING);
       bank_queued[b] = (bank_state_q[b] == BANK_QUEUED);
       drain_waiting[b] = (bank_state_q[b] == BANK_DRAINING) &&
           !(drain_active && drain_bank == SDEC_BANK_W'(b));
-      sdec_disp_bank_free[b] = (bank_state_q[b] == BANK_FREE);
+      sdec_disp_bank_free[b] = (bank_state_q[b] == BANK_FREE) && !load_claim[b];
     end
   end
 
-  assign core_stop = cmd_fire && (disp_sdec_cmd.cmd == BANK_CMD_STOP) &&
-      (bank_state_q[disp_sdec_cmd.bank] == BANK_DECODING) && (disp_sdec_cmd.bank == core_bank);
+  assign core_stop = cmd_fire && (cmd_q.cmd == BANK_CMD_STOP) &&
+      (bank_state_q[cmd_q.bank] == BANK_DECODING) && (cmd_q.bank == core_bank);
 
   // decode start in load order, once the code copy is in place
   always_comb begin
@@ -225,13 +255,13 @@ module grl_sdec
         unique case (bank_state_q[b])
           BANK_FREE: begin
             if (load_claim[b]) begin
-              bank_state_q[b] <= disp_sdec_load.last ? BANK_QUEUED : BANK_LOADING;
-              bank_tag_q[b]   <= disp_sdec_load.tag;
-              bank_code_q[b]  <= disp_sdec_load.code;
+              bank_state_q[b] <= load_q.last ? BANK_QUEUED : BANK_LOADING;
+              bank_tag_q[b]   <= load_q.tag;
+              bank_code_q[b]  <= load_q.code;
             end
           end
           BANK_LOADING: begin
-            if (load_hit[b] && disp_sdec_load.last) begin
+            if (load_hit[b] && load_q.last) begin
               bank_state_q[b] <= BANK_QUEUED;
             end
           end
@@ -287,7 +317,7 @@ module grl_sdec
 
       // load order of queued banks
       for (int b = 0; b < SDEC_BANKS; b++) begin
-        if (load_hit[b] && disp_sdec_load.last && !bank_queued[1-b]) begin
+        if (load_hit[b] && load_q.last && !bank_queued[1-b]) begin
           queue_first_q <= 1'(b);
         end
       end
@@ -314,7 +344,7 @@ module grl_sdec
       .clk                (clk),
       .rst_n              (rst_n),
       .bank_claim_valid   (load_claim),
-      .bank_claim_code    (disp_sdec_load.code),
+      .bank_claim_code    (load_q.code),
       .bank_active        (bank_active),
       .bank_copy_ready    (bank_copy_ready),
       .bank_copy          (bank_copy),
@@ -402,15 +432,15 @@ module grl_sdec
 
   // loads write sign-extended channel llrs and the channel hard bits
   for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_load_lane
-    assign load_post[lane] = POST_W'($signed(disp_sdec_load.llr[lane]));
-    assign load_sign[lane] = disp_sdec_load.llr[lane][LLR_W-1];
+    assign load_post[lane] = POST_W'($signed(load_q.llr[lane]));
+    assign load_sign[lane] = load_q.llr[lane][LLR_W-1];
   end
 
   // bank arrays: loads write the free bank, the core writes the decoding one, core or drain reads
   always_comb begin
     for (int b = 0; b < SDEC_BANKS; b++) begin
       ram_post_write[b] = load_hit[b] || (core_post_write && core_bank == SDEC_BANK_W'(b));
-      ram_write_col[b] = load_hit[b] ? disp_sdec_load.col : core_post_write_col;
+      ram_write_col[b] = load_hit[b] ? load_q.col : core_post_write_col;
       ram_post_write_data[b] = load_hit[b] ? load_post : core_post_write_data;
       if (drain_active && drain_bank == SDEC_BANK_W'(b)) begin
         ram_read_enable[b] = drain_bank_read;
@@ -422,40 +452,50 @@ module grl_sdec
     end
   end
 
-  // a column's rotation is that of its last write, zero once loaded
+  // a column's rotation is that of its last write, zero once loaded, updated with the array
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rotation_write_s1 <= '0;
+      rotation_col_s1 <= '0;
+      rotation_shift_s1 <= '0;
       rotation_q <= '0;
     end else begin
       for (int b = 0; b < SDEC_BANKS; b++) begin
-        if (ram_post_write[b]) begin
-          rotation_q[b][ram_write_col[b]] <= load_hit[b] ? '0 : core_post_write_shift;
+        rotation_write_s1[b] <= ram_post_write[b];
+        rotation_col_s1[b]   <= ram_write_col[b];
+        rotation_shift_s1[b] <= load_hit[b] ? '0 : core_post_write_shift;
+        if (rotation_write_s1[b]) begin
+          rotation_q[b][rotation_col_s1[b]] <= rotation_shift_s1[b];
         end
       end
     end
   end
 
   for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_bank
-    grl_ram_1r1w #(
-        .WIDTH(Z_MAX * POST_W),
-        .DEPTH(NB_MAX)
+    grl_sdec_ram #(
+        .WIDTH  (Z_MAX * POST_W),
+        .DEPTH  (NB_MAX),
+        .SLICE_W(POST_SLICE_W)
     ) u_post_ram (
         .clk         (clk),
+        .rst_n       (rst_n),
         .write_enable(ram_post_write[b]),
         .write_addr  (ram_write_col[b]),
         .write_data  (ram_post_write_data[b]),
-        .read_enable (ram_read_enable[b]),
-        .read_addr   (ram_read_col[b]),
+        .read_enable ({POST_SLICES{ram_read_enable[b]}}),
+        .read_addr   ({POST_SLICES{ram_read_col[b]}}),
         .read_data   (ram_post_read_data[b])
     );
 
-    grl_ram_1r1w #(
-        .WIDTH(Z_MAX),
-        .DEPTH(NB_MAX)
+    grl_sdec_ram #(
+        .WIDTH  (Z_MAX),
+        .DEPTH  (NB_MAX),
+        .SLICE_W(Z_MAX)
     ) u_sign_ram (
         .clk         (clk),
+        .rst_n       (rst_n),
         .write_enable(load_hit[b]),
-        .write_addr  (disp_sdec_load.col),
+        .write_addr  (load_q.col),
         .write_data  (load_sign),
         .read_enable (ram_read_enable[b]),
         .read_addr   (ram_read_col[b]),

@@ -45,6 +45,15 @@ module grl_sdec_core
     output logic [  Z_MAX-1:0][ POST_W-1:0] post_write_data
 );
 
+  // ram slices, each with its own copy of the write port and read address
+  localparam int unsigned STATE_SLICE_W = SLICE_LANES * ROW_STATE_W;
+  localparam int unsigned SIGN_SLICE_W = 256;
+  localparam int unsigned SIGN_SLICES = Z_MAX / SIGN_SLICE_W;
+  localparam int unsigned MSG_SLICE_W = 512;
+  localparam int unsigned MSG_SLICES = (Z_MAX * MSG_LANE_W + MSG_SLICE_W - 1) / MSG_SLICE_W;
+  localparam int unsigned META_SLICE_W = 8;
+  localparam int unsigned META_SLICES = (EDGE_META_W + META_SLICE_W - 1) / META_SLICE_W;
+
   typedef enum logic [1:0] {
     CORE_IDLE,
     CORE_RUN,
@@ -85,6 +94,14 @@ module grl_sdec_core
   logic [Z_MAX-1:0][MSG_LANE_W-1:0] msg_write_data;
   logic [MSG_PTR_W-1:0] msg_write_ptr_q;
   logic issue_quiet;
+  // verilator lint_off UNUSEDSIGNAL
+  // the copied read addresses need only the row, index and first flag
+  sdec_edge_t read_edge;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SLICES-1:0] state_read_s1;
+  logic [SLICES-1:0][ROW_W-1:0] state_row_s1;
+  logic [SIGN_SLICES-1:0] sign_read_s1;
+  logic [SIGN_SLICES-1:0][EDGE_IDX_W-1:0] sign_index_s1;
 
   // layer in the min update, then the slots
   sdec_layer_t acc_layer_q;
@@ -107,6 +124,13 @@ module grl_sdec_core
   logic pop_slot;
   sdec_layer_t next_layer;
   logic [MSG_PTR_W-1:0] msg_read_ptr_q;
+  logic msg_ptr_clear;
+  logic [MSG_SLICES-1:0][MSG_PTR_W-1:0] msg_read_ptr_copy;
+  logic [META_SLICES-1:0][MSG_PTR_W-1:0] meta_read_ptr_copy;
+  logic [SLICES-1:0] commit_slot_copy;
+  logic check_valid_s1;
+  logic [Z_MAX-1:0] check_bits_s1;
+  logic check_parity_s1;
   row_state_t [Z_MAX-1:0] commit_state;
   logic [Z_MAX-1:0] commit_check;
   logic b1_valid_q;
@@ -243,6 +267,7 @@ module grl_sdec_core
       .layer_close   (layer_close),
       .post_read     (post_read),
       .post_read_col (post_read_col),
+      .post_read_edge(read_edge),
       .a1_valid      (a1_valid),
       .a1_edge       (a1_edge),
       .a1_delta      (a1_delta),
@@ -274,30 +299,59 @@ module grl_sdec_core
       .out_data (a3_post)
   );
 
+  // a1 read addresses, one copy per ram slice
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_state_read
+    grl_keep_reg #(
+        .WIDTH(1 + ROW_W)
+    ) u_state_read (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     ({post_read && read_edge.first, read_edge.row}),
+        .q     ({state_read_s1[slice], state_row_s1[slice]})
+    );
+  end
+
+  for (genvar slice = 0; slice < SIGN_SLICES; slice++) begin : g_sign_read
+    grl_keep_reg #(
+        .WIDTH(1 + EDGE_IDX_W)
+    ) u_sign_read (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     ({post_read, read_edge.index}),
+        .q     ({sign_read_s1[slice], sign_index_s1[slice]})
+    );
+  end
+
   // stored row state of the layer and the edge's stored signs, read at a1 and held
-  grl_ram_1r1w #(
-      .WIDTH(Z_MAX * ROW_STATE_W),
-      .DEPTH(M_MAX)
+  grl_sdec_ram #(
+      .WIDTH  (Z_MAX * ROW_STATE_W),
+      .DEPTH  (M_MAX),
+      .SLICE_W(STATE_SLICE_W)
   ) u_row_state (
       .clk         (clk),
+      .rst_n       (rst_n),
       .write_enable(commit),
       .write_addr  (next_layer.row),
       .write_data  (commit_state),
-      .read_enable (a1_valid && a1_edge.first),
-      .read_addr   (a1_edge.row),
+      .read_enable (state_read_s1),
+      .read_addr   (state_row_s1),
       .read_data   (a2_state)
   );
 
-  grl_ram_1r1w #(
-      .WIDTH(Z_MAX),
-      .DEPTH(EDGE_MAX)
+  grl_sdec_ram #(
+      .WIDTH  (Z_MAX),
+      .DEPTH  (EDGE_MAX),
+      .SLICE_W(SIGN_SLICE_W)
   ) u_edge_sign (
       .clk         (clk),
+      .rst_n       (rst_n),
       .write_enable(b1_valid_q),
       .write_addr  (b1_edge.index),
       .write_data  (b1_sign),
-      .read_enable (a1_valid),
-      .read_addr   (a1_edge.index),
+      .read_enable (sign_read_s1),
+      .read_addr   (sign_index_s1),
       .read_data   (a2_edge_sign)
   );
 
@@ -382,7 +436,7 @@ module grl_sdec_core
         .move_slot    (fill_slot_q),
         .move_offset  (move_offset),
         .acc_check    (slice_acc_check[slice]),
-        .commit_slot  (next_slot_q),
+        .commit_slot  (commit_slot_copy[slice]),
         .commit_state (commit_state[BASE+:SLICE_LANES]),
         .commit_check (commit_check[BASE+:SLICE_LANES]),
         .b1_valid     (b1_valid_q),
@@ -403,35 +457,66 @@ module grl_sdec_core
     assign b1_sign[lane] = b1_msg[lane][POST_W-1];
   end
 
-  grl_ram_1r1w #(
-      .WIDTH(Z_MAX * MSG_LANE_W),
-      .DEPTH(MSG_DEPTH)
-  ) u_msg (
-      .clk         (clk),
-      .write_enable(a4_valid_q),
-      .write_addr  (msg_write_ptr_q),
-      .write_data  (msg_write_data),
-      .read_enable (pop),
-      .read_addr   (msg_read_ptr_q),
-      .read_data   (b1_msg)
-  );
-
-  grl_ram_1r1w #(
-      .WIDTH(EDGE_META_W),
-      .DEPTH(MSG_DEPTH)
-  ) u_msg_edge (
-      .clk         (clk),
-      .write_enable(a4_valid_q),
-      .write_addr  (msg_write_ptr_q),
-      .write_data  (a4_edge_q),
-      .read_enable (pop),
-      .read_addr   (msg_read_ptr_q),
-      .read_data   (b1_edge)
-  );
-
   function automatic logic [MSG_PTR_W-1:0] next_msg_ptr(input logic [MSG_PTR_W-1:0] ptr);
     return (ptr == MSG_PTR_W'(MSG_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
+
+  // fifo rams read every cycle at a copy of the read pointer, only popped words are used
+  assign msg_ptr_clear = squash_q || (core_idle && start_valid);
+
+  for (genvar slice = 0; slice < MSG_SLICES; slice++) begin : g_msg_ptr
+    grl_keep_reg #(
+        .WIDTH(MSG_PTR_W)
+    ) u_read_ptr (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(msg_ptr_clear || pop),
+        .d     (msg_ptr_clear ? '0 : next_msg_ptr(msg_read_ptr_q)),
+        .q     (msg_read_ptr_copy[slice])
+    );
+  end
+
+  for (genvar slice = 0; slice < META_SLICES; slice++) begin : g_meta_ptr
+    grl_keep_reg #(
+        .WIDTH(MSG_PTR_W)
+    ) u_read_ptr (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(msg_ptr_clear || pop),
+        .d     (msg_ptr_clear ? '0 : next_msg_ptr(msg_read_ptr_q)),
+        .q     (meta_read_ptr_copy[slice])
+    );
+  end
+
+  grl_sdec_ram #(
+      .WIDTH  (Z_MAX * MSG_LANE_W),
+      .DEPTH  (MSG_DEPTH),
+      .SLICE_W(MSG_SLICE_W)
+  ) u_msg (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(a4_valid_q),
+      .write_addr  (msg_write_ptr_q),
+      .write_data  (msg_write_data),
+      .read_enable ('1),
+      .read_addr   (msg_read_ptr_copy),
+      .read_data   (b1_msg)
+  );
+
+  grl_sdec_ram #(
+      .WIDTH  (EDGE_META_W),
+      .DEPTH  (MSG_DEPTH),
+      .SLICE_W(META_SLICE_W)
+  ) u_msg_edge (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(a4_valid_q),
+      .write_addr  (msg_write_ptr_q),
+      .write_data  (a4_edge_q),
+      .read_enable ('1),
+      .read_addr   (meta_read_ptr_copy),
+      .read_data   (b1_edge)
+  );
 
   // end of phase a: the layer's state moves to a free slot with the iteration's offset
   assign move = acc_ready_q && !slot_valid_q[fill_slot_q];
@@ -449,6 +534,19 @@ module grl_sdec_core
       (!next_layer.iter_first || next_layer.iter == ITER_W'(1) || go_on_q ||
        (nonzero_q && !stopping_q));
   assign pop = commit || pop_busy_q;
+
+  // commit slot, one copy per kernel slice
+  for (genvar slice = 0; slice < SLICES; slice++) begin : g_commit_slot
+    grl_keep_reg #(
+        .WIDTH(1)
+    ) u_commit_slot (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(msg_ptr_clear || commit),
+        .d     (!msg_ptr_clear && !next_slot_q),
+        .q     (commit_slot_copy[slice])
+    );
+  end
   assign pop_slot = commit ? next_slot_q : pop_slot_q;
   assign layer_close = b1_valid_q && b1_edge.last;
 
@@ -594,6 +692,20 @@ module grl_sdec_core
     end
   end
 
+  // checks of a committed layer counted a cycle later, none once the decode ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_s1 <= 1'b0;
+    end else begin
+      check_valid_s1 <= commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    check_bits_s1   <= commit_check & lanes_used;
+    check_parity_s1 <= next_layer.iter[0];
+  end
+
   // check weights and sign changes per iteration
   grl_sdec_result u_result (
       .clk            (clk),
@@ -601,9 +713,9 @@ module grl_sdec_core
       .start_valid    (core_idle && start_valid),
       .start_bank     (start_bank),
       .start_tag      (start_tag),
-      .check_valid    (commit),
-      .check_bits     (commit_check & lanes_used),
-      .check_parity   (next_layer.iter[0]),
+      .check_valid    (check_valid_s1 && !squash_q),
+      .check_bits     (check_bits_s1),
+      .check_parity   (check_parity_s1),
       .change_valid   (post_write),
       .change_bits    (b3_change),
       .change_parity  (b3_edge_q.iter[0]),

@@ -37,6 +37,7 @@ module grl_sdec_issue
     // posterior read and the edge entering the pipeline
     output logic                     post_read,
     output logic       [  COL_W-1:0] post_read_col,
+    output sdec_edge_t               post_read_edge,
     output logic                     a1_valid,
     output sdec_edge_t               a1_edge,
     output logic       [SHIFT_W-1:0] a1_delta,
@@ -76,6 +77,8 @@ module grl_sdec_issue
   logic [OPEN_W-1:0] open_q;
   logic in_layer_q;
   logic forward;
+  logic write_valid_s1;
+  logic [COL_W-1:0] write_col_s1;
   logic column_free;
   logic layer_free;
   logic issue;
@@ -209,8 +212,20 @@ module grl_sdec_issue
   end
 
   // issue: a column with a write in flight waits, unless that write lands now
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_s1 <= 1'b0;
+      write_col_s1   <= '0;
+    end else begin
+      write_valid_s1 <= write_valid;
+      write_col_s1   <= write_col;
+    end
+  end
+
+  // the bank arrays and rotations take a write a cycle late, so the column also waits that cycle
   assign forward = write_valid && (write_col == head.col);
-  assign column_free = !scoreboard_q[head.col] || forward;
+  assign column_free = (!scoreboard_q[head.col] &&
+      !(write_valid_s1 && write_col_s1 == head.col)) || forward;
   assign layer_free = !head.first || ((open_q < OPEN_W'(OPEN_LAYERS_MAX)) && !stopping);
   assign issue = active_q && !squash && head_valid && column_free && layer_free &&
       (msg_alloc_q < MSG_COUNT_W'(MSG_DEPTH));
@@ -218,6 +233,7 @@ module grl_sdec_issue
 
   assign post_read = issue;
   assign post_read_col = head.col;
+  assign post_read_edge = head;
   assign issue_quiet = !in_layer_q && (stopping || (read_done_q && !fetch_valid_q && !head_valid));
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -206,6 +206,12 @@ module grl_sdec_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     post_read && scoreboard[post_read_col] |-> post_write && post_write_col == post_read_col);
 
+  // the bank array takes a write a cycle late, so the next cycle's read must not meet it
+  read_misses_staged_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_read && $past(post_write) && $past(post_write_col) == post_read_col
+    |-> post_write && post_write_col == post_read_col);
+
   write_has_scoreboard_entry :
   assert property (@(posedge clk) disable iff (!rst_n) post_write |-> scoreboard[post_write_col]);
 
@@ -228,6 +234,10 @@ module grl_sdec_sva
   message_fifo_pops_written_entries :
   assert property (@(posedge clk) disable iff (!rst_n) msg_pop |-> msg_filled_q != '0);
 
+  message_fifo_pops_landed_entries :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_pop && $past(msg_write) |-> msg_filled_q > MSG_COUNT_W'(1));
+
   open_layers_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) open_layers <= OPEN_W'(OPEN_LAYERS_MAX));
 
@@ -246,6 +256,15 @@ module grl_sdec_sva
   edge_signs_not_read_while_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     sign_write && sign_read |-> sign_write_index != sign_read_index);
+
+  // both arrays take a write a cycle late
+  row_state_not_read_while_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_read && $past(commit) |-> $past(commit_row) != row_read_row);
+
+  edge_signs_not_read_while_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sign_read && $past(sign_write) |-> $past(sign_write_index) != sign_read_index);
 
   // squash: nothing of the squashed work is written until the next decode starts
   logic ended_q;
@@ -267,5 +286,18 @@ module grl_sdec_sva
   no_write_after_squash :
   assert property (@(posedge clk) disable iff (!rst_n)
     ended_q || squash |-> !post_write && !commit && !sign_write && !msg_pop);
+
+  // cover points of the test plan
+  cover_sdec_converged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sdec_disp_done_valid && disp_sdec_done_ready && sdec_disp_done.converged);
+
+  cover_sdec_iteration_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sdec_disp_done_valid && disp_sdec_done_ready && !sdec_disp_done.converged && !sdec_disp_done.stopped);
+
+  cover_sdec_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sdec_disp_done_valid && disp_sdec_done_ready && sdec_disp_done.stopped);
 
 endmodule
