@@ -98,9 +98,9 @@ Completions come from the sequencer (``seq_hif_cpl``, valid/ready) and from admi
 
 The payload write client takes a command (``disp_hif_wr_cmd``: tag and beat count) and then the beats (``disp_hif_wr_beat``), splits them into bursts at the buffer address of the tag, and reports ``hif_wr_done`` (event, to the dispatcher and the sequencer) with the error flag one cycle after the last write response of the command. A new command is taken once every burst of the previous one has been issued.
 
-Admission hands an encode job to the encode path (``grl_hif_enc``) instead, through a queue of four jobs. The head job reserves an accumulator set on ``hif_enc_job`` (valid/ready) and only then has its payload read with ID 1, one burst every other cycle. The read data is assembled into columns, two beats a column at Z = 512, and passed on ``hif_enc_col`` without waiting, because the encoder takes every column of a job that holds a set. A queue of the issued bursts says which job each beat belongs to. A job whose reads stop for an abort or a read error leaves a stop entry in that queue, and when it reaches the head the read channel is held for one cycle while a drop column ends the job in the encoder. The parity columns leave on ``enc_hif_out`` and are written with ID 3 once the first one is ready: the CRC beat with four byte strobes, then two beats a column at Z = 512. A job that the encoder dropped, or that was aborted before its first parity column reached the write path, is taken without a write. The last parity column is taken from the encoder, and its set freed, when its last beat leaves on the AXI write channel. Per tag, the encode path keeps an in-flight bit, an abort bit and a read-error bit. The status is fixed when its completion is offered. From then on an abort of the tag is ignored and counted. Completions of the sequencer and the encode path take turns into the completion writer.
+Admission hands an encode job to the encode path (``grl_hif_enc``) instead, through a queue of four jobs. The head job reserves an accumulator set on ``hif_enc_job`` (valid/ready) and only then has its payload read with ID 1, one burst every other cycle. The read data is assembled into columns, two beats a column at Z = 512, and passed on ``hif_enc_col`` without waiting, because the encoder takes every column of a job that holds a set. A queue of the issued bursts says which job each beat belongs to. A job whose reads stop for an abort or a read error leaves a stop entry in that queue, and when it reaches the head the read channel is held for one cycle while a drop column ends the job in the encoder. The parity columns leave on ``enc_hif_out`` and are written with ID 3 once the first one is ready: the CRC beat with four byte strobes, then two beats a column at Z = 512. A job that the encoder dropped, or that was aborted before its first parity column reached the write path, is taken without a write. The last parity column is taken from the encoder, and its set freed, in the cycle after its last beat leaves on the AXI write channel, so that ``m_axi_wready`` does not reach the encoder. Per tag, the encode path keeps an in-flight bit, an abort bit and a read-error bit. The status is fixed when its completion is offered. From then on an abort of the tag is ignored and counted. Completions of the sequencer and the encode path take turns into the completion writer.
 
-The unit is split into the register file (``grl_hif_regs``), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``), the encode path (``grl_hif_enc`` with ``grl_hif_enc_rd`` and ``grl_hif_enc_wr``), the AXI read arbiter (``grl_hif_axi_rd``, fetch and encode reads in turn, eight outstanding in all) and the AXI write arbiter (``grl_hif_axi_wr``, payload, completion and encode writes in turn). Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job. A stopped encode job withdraws a read request that the arbiter has not yet granted.
+The unit is split into the register file (``grl_hif_regs``), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``), the encode path (``grl_hif_enc`` with ``grl_hif_enc_rd`` and ``grl_hif_enc_wr``), the AXI read arbiter (``grl_hif_axi_rd``, fetch and encode reads in turn, eight outstanding in all) and the AXI write arbiter (``grl_hif_axi_wr``, payload, completion and encode writes in turn). The write data register of the arbiter has a one-beat skid entry, so the clients' ready signals come from flops and ``m_axi_wready`` goes no further than the arbiter. Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job. A stopped encode job withdraws a read request that the arbiter has not yet granted.
 
 Code table
 ----------
@@ -222,6 +222,8 @@ The cuts follow the row and column weight analysis above. A layer's edges stream
 Every array of the core is written one cycle after the stage that produces the write. ``grl_sdec_ram`` registers the write enable, address and data in front of ``grl_ram_1r1w`` and splits the array by width into slices of 8 to 17 platform macros (eight bits of flops for the FIFO edge fields). Each slice has its own copy of the write enable and address in a ``grl_keep_reg`` instance, which synthesis keeps as a separate hierarchy, so the copies are not merged and no control net drives more than one slice. The read addresses of the row state, the edge signs and the message FIFO are copied per slice in the same way. The FIFO arrays are read every cycle at the copied read pointer, and only the words of a pop are used. The commit's choice of slot is copied per auxiliary unit, and the layer's checks enter their popcount from a register. Loads and commands are registered at the core's ports and take effect one cycle after they are accepted.
 
 The late writes need no extra stall except on the posteriors. A row's state is next read by the row's first edge in the next iteration, which waits at issue for the write of its column, at least three cycles after the commit. An edge's signs are next read after the edge's own column write, two cycles after B1, and a FIFO entry is popped at least two cycles after its write. These distances are checked by the bound assertions of the core.
+
+The posterior banks are read from registers as well. Issue computes the head of its prefetch queue one cycle ahead, and a copy of the head's column and valid bit per posterior slice reads the column every cycle while the head is valid. The word is used only when the head issues, so the read data of an issue are those of the old scheme. The bank of the core's reads and of the rotation file seen by issue, and the load select of the bank write data, are likewise copies per slice (per 16 columns for the rotations). The kernel copies the pin fields of the FIFO word per slice and forms the pin mask at B2, and the auxiliary units take the edge's position in the layer from a counter copied per slice, because a layer's words leave the FIFO in the order of k. The shifter runs every cycle, so the issue valid no longer enables its 4,096 flops of the first stage.
 
 Posteriors are stored in the orientation of their last write. Each bank has a rotation file of 80 by 9 bits in flops, cleared when a column is loaded and set to the edge's shift when it is written. A read rotates by the edge's shift minus the stored rotation, mod Z, so no shifter is needed on the write side. A scoreboard bit per column is set at issue and cleared at the write. An edge whose column has a write in flight waits at issue, unless that write leaves B3 in the same cycle, in which case the write data and shift are forwarded to the read. The bank array and the rotation file take the write from the write register a cycle later, so an edge of that column also waits in the cycle after B3. Pinned positions read as 127 and are written as 127, from a mask computed from the column, the shift and S.
 

@@ -50,7 +50,16 @@ module grl_sdec_bind;
       .sign_write           (u_core.b1_valid_q),
       .sign_write_index     (u_core.b1_edge.index),
       .sign_read            (u_core.a1_valid),
-      .sign_read_index      (u_core.a1_edge.index)
+      .sign_read_index      (u_core.a1_edge.index),
+      .head_valid           (u_core.u_issue.head_valid),
+      .head_col             (u_core.u_issue.head.col),
+      .bank_read            (core_bank_read),
+      .bank_read_col        (core_bank_read_col),
+      .post_bank            (post_bank),
+      .rotation_bank        (rotation_bank),
+      .b1_valid             (u_core.b1_valid_q),
+      .b1_k                 (u_core.b1_k_q),
+      .b1_edge_k            (u_core.b1_edge.k)
   );
 
 endmodule

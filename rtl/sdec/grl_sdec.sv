@@ -41,8 +41,11 @@ module grl_sdec
 );
 
   // bank array slices, each with its own copy of the write port
-  localparam int unsigned POST_SLICE_W = 512;
-  localparam int unsigned POST_SLICES = Z_MAX * POST_W / POST_SLICE_W;
+  localparam int unsigned POST_SLICES = grl_sdec_pkg::POST_READ_COPIES;
+  localparam int unsigned POST_SLICE_W = Z_MAX * POST_W / POST_SLICES;
+  localparam int unsigned POST_SLICE_LANES = POST_SLICE_W / POST_W;
+  localparam int unsigned ROTATION_GROUP = 16;
+  localparam int unsigned ROTATION_COPIES = NB_MAX / ROTATION_GROUP;
 
   typedef enum logic [2:0] {
     BANK_FREE,
@@ -76,6 +79,8 @@ module grl_sdec
   logic [SDEC_BANKS-1:0] load_claim;
   logic [Z_MAX-1:0][POST_W-1:0] load_post;
   logic [Z_MAX-1:0] load_sign;
+  logic [SDEC_BANKS-1:0] load_accept;
+  logic [SDEC_BANKS-1:0][POST_SLICES-1:0] load_select_q;
 
   // commands
   logic cmd_fire;
@@ -113,13 +118,21 @@ module grl_sdec
   logic [SYN_WEIGHT_W-1:0] core_finish_final_weight;
   logic core_edge_read;
   logic [EDGE_IDX_W-1:0] core_edge_index;
+  // verilator lint_off UNUSEDSIGNAL
+  // the issue of a read is seen only by the bound checker, the arrays read from copies
   logic core_post_read;
   logic [COL_W-1:0] core_post_read_col;
+  // verilator lint_on UNUSEDSIGNAL
   logic core_post_write;
   logic [COL_W-1:0] core_post_write_col;
   logic [SHIFT_W-1:0] core_post_write_shift;
   logic [Z_MAX-1:0][POST_W-1:0] core_post_write_data;
-  logic core_read_bank_q;
+  logic [POST_SLICES-1:0] core_bank_read;
+  logic [POST_SLICES-1:0][COL_W-1:0] core_bank_read_col;
+  logic [POST_SLICES-1:0][SDEC_BANK_W-1:0] post_bank;
+  logic [Z_MAX-1:0][POST_W-1:0] core_post_read_data;
+  logic [ROTATION_COPIES-1:0][SDEC_BANK_W-1:0] rotation_bank;
+  logic [NB_MAX-1:0][SHIFT_W-1:0] core_rotation;
 
   // drain
   logic [SDEC_BANKS-1:0] drain_waiting;
@@ -133,8 +146,9 @@ module grl_sdec
   logic drain_read_bank_q;
 
   // bank arrays and rotation files
-  logic [SDEC_BANKS-1:0] ram_read_enable;
-  logic [SDEC_BANKS-1:0][COL_W-1:0] ram_read_col;
+  logic [SDEC_BANKS-1:0] drain_select;
+  logic [SDEC_BANKS-1:0][POST_SLICES-1:0] ram_read_enable;
+  logic [SDEC_BANKS-1:0][POST_SLICES-1:0][COL_W-1:0] ram_read_col;
   logic [SDEC_BANKS-1:0] ram_post_write;
   logic [SDEC_BANKS-1:0][COL_W-1:0] ram_write_col;
   logic [SDEC_BANKS-1:0][Z_MAX-1:0][POST_W-1:0] ram_post_write_data;
@@ -385,10 +399,12 @@ module grl_sdec
       .edge_read          (core_edge_read),
       .edge_index         (core_edge_index),
       .edge_entry         (core_edge_entry),
-      .rotation           (rotation_q[core_bank]),
+      .rotation           (core_rotation),
       .post_read          (core_post_read),
       .post_read_col      (core_post_read_col),
-      .post_read_data     (ram_post_read_data[core_read_bank_q]),
+      .bank_read          (core_bank_read),
+      .bank_read_col      (core_bank_read_col),
+      .post_read_data     (core_post_read_data),
       .post_write         (core_post_write),
       .post_write_col     (core_post_write_col),
       .post_write_shift   (core_post_write_shift),
@@ -418,12 +434,8 @@ module grl_sdec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_read_bank_q  <= 1'b0;
       drain_read_bank_q <= 1'b0;
     end else begin
-      if (core_post_read) begin
-        core_read_bank_q <= core_bank;
-      end
       if (drain_bank_read) begin
         drain_read_bank_q <= drain_bank;
       end
@@ -436,18 +448,78 @@ module grl_sdec
     assign load_sign[lane] = load_q.llr[lane][LLR_W-1];
   end
 
+  // load select of the write data, one copy per array slice, equal to load_hit
+  for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_load_select
+    assign load_accept[b] = disp_sdec_load_valid && sdec_disp_load_ready &&
+        disp_sdec_load.bank == SDEC_BANK_W'(b);
+
+    for (genvar slice = 0; slice < POST_SLICES; slice++) begin : g_slice
+      grl_keep_reg #(
+          .WIDTH(1)
+      ) u_load_select (
+          .clk   (clk),
+          .rst_n (rst_n),
+          .enable(1'b1),
+          .d     (load_accept[b]),
+          .q     (load_select_q[b][slice])
+      );
+    end
+  end
+
+  // bank of the rotations read by issue, one copy per group of columns, equal to core_bank
+  for (genvar group = 0; group < ROTATION_COPIES; group++) begin : g_rotation_bank
+    grl_keep_reg #(
+        .WIDTH(SDEC_BANK_W)
+    ) u_rotation_bank (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(core_idle && start_valid),
+        .d     (start_bank),
+        .q     (rotation_bank[group])
+    );
+
+    for (
+        genvar col = group * ROTATION_GROUP; col < (group + 1) * ROTATION_GROUP; col++
+    ) begin : g_col
+      assign core_rotation[col] = rotation_q[rotation_bank[group]][col];
+    end
+  end
+
+  // bank of the core's posterior reads, one copy per array slice, equal to core_bank
+  for (genvar slice = 0; slice < POST_SLICES; slice++) begin : g_post_bank
+    grl_keep_reg #(
+        .WIDTH(SDEC_BANK_W)
+    ) u_post_bank (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(core_idle && start_valid),
+        .d     (start_bank),
+        .q     (post_bank[slice])
+    );
+
+    assign core_post_read_data[slice*POST_SLICE_LANES+:POST_SLICE_LANES] =
+        ram_post_read_data[post_bank[slice]][slice*POST_SLICE_LANES+:POST_SLICE_LANES];
+  end
+
   // bank arrays: loads write the free bank, the core writes the decoding one, core or drain reads
   always_comb begin
     for (int b = 0; b < SDEC_BANKS; b++) begin
       ram_post_write[b] = load_hit[b] || (core_post_write && core_bank == SDEC_BANK_W'(b));
-      ram_write_col[b] = load_hit[b] ? load_q.col : core_post_write_col;
-      ram_post_write_data[b] = load_hit[b] ? load_post : core_post_write_data;
-      if (drain_active && drain_bank == SDEC_BANK_W'(b)) begin
-        ram_read_enable[b] = drain_bank_read;
-        ram_read_col[b] = drain_bank_read_col;
-      end else begin
-        ram_read_enable[b] = core_post_read && core_bank == SDEC_BANK_W'(b);
-        ram_read_col[b] = core_post_read_col;
+      ram_write_col[b]  = load_hit[b] ? load_q.col : core_post_write_col;
+      for (int slice = 0; slice < POST_SLICES; slice++) begin
+        ram_post_write_data[b][slice*POST_SLICE_LANES+:POST_SLICE_LANES] =
+            load_select_q[b][slice] ? load_post[slice*POST_SLICE_LANES+:POST_SLICE_LANES] :
+            core_post_write_data[slice*POST_SLICE_LANES+:POST_SLICE_LANES];
+      end
+      drain_select[b] = drain_active && drain_bank == SDEC_BANK_W'(b);
+      for (int slice = 0; slice < POST_SLICES; slice++) begin
+        if (drain_select[b]) begin
+          ram_read_enable[b][slice] = drain_bank_read;
+          ram_read_col[b][slice] = drain_bank_read_col;
+        end else begin
+          ram_read_enable[b][slice] = core_bank_read[slice] && post_bank[slice] == SDEC_BANK_W'(b);
+          ram_read_col[b][slice] = core_bank_read_col[slice];
+        end
       end
     end
   end
@@ -482,8 +554,8 @@ module grl_sdec
         .write_enable(ram_post_write[b]),
         .write_addr  (ram_write_col[b]),
         .write_data  (ram_post_write_data[b]),
-        .read_enable ({POST_SLICES{ram_read_enable[b]}}),
-        .read_addr   ({POST_SLICES{ram_read_col[b]}}),
+        .read_enable (ram_read_enable[b]),
+        .read_addr   (ram_read_col[b]),
         .read_data   (ram_post_read_data[b])
     );
 
@@ -497,8 +569,8 @@ module grl_sdec
         .write_enable(load_hit[b]),
         .write_addr  (load_q.col),
         .write_data  (load_sign),
-        .read_enable (ram_read_enable[b]),
-        .read_addr   (ram_read_col[b]),
+        .read_enable (drain_select[b] && drain_bank_read),
+        .read_addr   (drain_bank_read_col),
         .read_data   (ram_sign_read_data[b])
     );
   end

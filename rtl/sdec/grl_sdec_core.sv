@@ -35,14 +35,16 @@ module grl_sdec_core
     input  edge_t                  edge_entry,
 
     // posteriors and rotations of the running bank
-    input  logic [ NB_MAX-1:0][SHIFT_W-1:0] rotation,
-    output logic                            post_read,
-    output logic [  COL_W-1:0]              post_read_col,
-    input  logic [  Z_MAX-1:0][ POST_W-1:0] post_read_data,
-    output logic                            post_write,
-    output logic [  COL_W-1:0]              post_write_col,
-    output logic [SHIFT_W-1:0]              post_write_shift,
-    output logic [  Z_MAX-1:0][ POST_W-1:0] post_write_data
+    input  logic [          NB_MAX-1:0][SHIFT_W-1:0] rotation,
+    output logic                                     post_read,
+    output logic [           COL_W-1:0]              post_read_col,
+    output logic [POST_READ_COPIES-1:0]              bank_read,
+    output logic [POST_READ_COPIES-1:0][  COL_W-1:0] bank_read_col,
+    input  logic [           Z_MAX-1:0][ POST_W-1:0] post_read_data,
+    output logic                                     post_write,
+    output logic [           COL_W-1:0]              post_write_col,
+    output logic [         SHIFT_W-1:0]              post_write_shift,
+    output logic [           Z_MAX-1:0][ POST_W-1:0] post_write_data
 );
 
   // ram slices, each with its own copy of the write port and read address
@@ -128,6 +130,11 @@ module grl_sdec_core
   logic [MSG_SLICES-1:0][MSG_PTR_W-1:0] msg_read_ptr_copy;
   logic [META_SLICES-1:0][MSG_PTR_W-1:0] meta_read_ptr_copy;
   logic [SLICES-1:0] commit_slot_copy;
+  logic [K_W-1:0] pop_k;
+  logic [K_W-1:0] b1_k_q;
+  logic [SLICES-1:0][K_W-1:0] b1_k_copy;
+  logic [SLICES-1:0][$bits(pin_e)-1:0] b2_pin_copy;
+  logic [SLICES-1:0][SHIFT_W-1:0] b2_shift_copy;
   logic check_valid_s1;
   logic [Z_MAX-1:0] check_bits_s1;
   logic check_parity_s1;
@@ -268,6 +275,8 @@ module grl_sdec_core
       .post_read     (post_read),
       .post_read_col (post_read_col),
       .post_read_edge(read_edge),
+      .bank_read     (bank_read),
+      .bank_read_col (bank_read_col),
       .a1_valid      (a1_valid),
       .a1_edge       (a1_edge),
       .a1_delta      (a1_delta),
@@ -288,7 +297,8 @@ module grl_sdec_core
   ) u_shift (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (a1_valid),
+      // runs every cycle to keep a1_valid off its flop enables, a3_valid_q qualifies the output
+      .in_valid (1'b1),
       .in_z512  (z512_q),
       .in_amount(a1_delta),
       .in_data  (shift_in),
@@ -392,6 +402,28 @@ module grl_sdec_core
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_slice
     localparam int unsigned BASE = slice * SLICE_LANES;
 
+    // pin fields of the fifo word, one copy per slice, the mask follows at b2
+    grl_keep_reg #(
+        .WIDTH($bits(pin_e) + SHIFT_W)
+    ) u_b2_pin (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(b1_valid_q),
+        .d     ({b1_edge.pin, b1_edge.shift}),
+        .q     ({b2_pin_copy[slice], b2_shift_copy[slice]})
+    );
+
+    // edge position in the layer, one copy per slice
+    grl_keep_reg #(
+        .WIDTH(K_W)
+    ) u_b1_k (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(pop),
+        .d     (pop_k),
+        .q     (b1_k_copy[slice])
+    );
+
     grl_sdec_kernel #(
         .SLICE(slice)
     ) u_kernel (
@@ -408,8 +440,8 @@ module grl_sdec_core
         .a4_mag   (a4_mag[BASE+:SLICE_LANES]),
         .a4_sign  (a4_sign[BASE+:SLICE_LANES]),
         .b1_valid (b1_valid_q),
-        .b1_pin   (b1_edge.pin),
-        .b1_shift (b1_edge.shift),
+        .b2_pin   (pin_e'(b2_pin_copy[slice])),
+        .b2_shift (b2_shift_copy[slice]),
         .b1_q     (b1_q[BASE+:SLICE_LANES]),
         .b1_hard  (b1_hard[BASE+:SLICE_LANES]),
         .b2_valid (b2_valid_q),
@@ -441,7 +473,7 @@ module grl_sdec_core
         .commit_check (commit_check[BASE+:SLICE_LANES]),
         .b1_valid     (b1_valid_q),
         .b1_slot      (b1_slot_q),
-        .b1_k         (b1_edge.k),
+        .b1_k         (b1_k_copy[slice]),
         .b1_sign      (b1_sign[BASE+:SLICE_LANES]),
         .b2_c2v       (b2_c2v[BASE+:SLICE_LANES])
     );
@@ -534,6 +566,17 @@ module grl_sdec_core
       (!next_layer.iter_first || next_layer.iter == ITER_W'(1) || go_on_q ||
        (nonzero_q && !stopping_q));
   assign pop = commit || pop_busy_q;
+
+  // a layer's words leave the fifo in the order of k, so a counter supplies b1_edge.k
+  assign pop_k = commit ? '0 : b1_k_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b1_k_q <= '0;
+    end else if (pop) begin
+      b1_k_q <= pop_k;
+    end
+  end
 
   // commit slot, one copy per kernel slice
   for (genvar slice = 0; slice < SLICES; slice++) begin : g_commit_slot

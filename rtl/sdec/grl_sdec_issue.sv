@@ -35,13 +35,15 @@ module grl_sdec_issue
     input logic layer_close,
 
     // posterior read and the edge entering the pipeline
-    output logic                     post_read,
-    output logic       [  COL_W-1:0] post_read_col,
-    output sdec_edge_t               post_read_edge,
-    output logic                     a1_valid,
-    output sdec_edge_t               a1_edge,
-    output logic       [SHIFT_W-1:0] a1_delta,
-    output logic                     a1_forward
+    output logic                                         post_read,
+    output logic       [           COL_W-1:0]            post_read_col,
+    output sdec_edge_t                                   post_read_edge,
+    output logic       [POST_READ_COPIES-1:0]            bank_read,
+    output logic       [POST_READ_COPIES-1:0][COL_W-1:0] bank_read_col,
+    output logic                                         a1_valid,
+    output sdec_edge_t                                   a1_edge,
+    output logic       [         SHIFT_W-1:0]            a1_delta,
+    output logic                                         a1_forward
 );
 
   // decode setup
@@ -70,6 +72,9 @@ module grl_sdec_issue
   logic [PREFETCH_COUNT_W-1:0] queue_count_q;
   sdec_edge_t head;
   logic head_valid;
+  logic [PREFETCH_COUNT_W-1:0] queue_left;
+  logic next_head_valid;
+  logic [COL_W-1:0] next_head_col;
 
   // issue
   logic [NB_MAX-1:0] scoreboard_q;
@@ -265,6 +270,24 @@ module grl_sdec_issue
         in_layer_q <= !head.last;
       end
     end
+  end
+
+  // the arrays read the head column every cycle from registers, so the head is known a cycle early
+  assign queue_left = queue_count_q - PREFETCH_COUNT_W'(issue);
+  assign next_head_valid = !start_valid && !squash && ((queue_left != '0) || fetch_valid_q);
+  assign next_head_col = (queue_left != '0) ? queue_q[queue_head_q+PREFETCH_PTR_W'(issue)].col :
+      fetched.col;
+
+  for (genvar copy = 0; copy < POST_READ_COPIES; copy++) begin : g_bank_read
+    grl_keep_reg #(
+        .WIDTH(1 + COL_W)
+    ) u_bank_read (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(1'b1),
+        .d     ({next_head_valid, next_head_col}),
+        .q     ({bank_read[copy], bank_read_col[copy]})
+    );
   end
 
   // a1 registers: read rotation as the difference of the edge's shift and the stored one

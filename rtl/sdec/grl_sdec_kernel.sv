@@ -21,8 +21,8 @@ module grl_sdec_kernel
 
     // phase b: add and pin
     input  logic                               b1_valid,
-    input  pin_e                               b1_pin,
-    input  logic [    SHIFT_W-1:0]             b1_shift,
+    input  pin_e                               b2_pin,
+    input  logic [    SHIFT_W-1:0]             b2_shift,
     input  logic [SLICE_LANES-1:0][POST_W-1:0] b1_q,
     input  logic [SLICE_LANES-1:0]             b1_hard,
     input  logic                               b2_valid,
@@ -112,9 +112,10 @@ module grl_sdec_kernel
     if (b1_valid) begin
       q_b2 <= b1_q;
       hard_b2 <= b1_hard;
-      pin_b2 <= pin_mask(b1_pin, b1_shift);
     end
   end
+
+  assign pin_b2 = pin_mask(b2_pin, b2_shift);
 
   // b2: add
   logic [SLICE_LANES-1:0][POST_W-1:0] post_b2;

@@ -5,6 +5,7 @@ package grl_sdec_pkg;
   // lanes and slices
   localparam int unsigned SLICE_LANES = 64;
   localparam int unsigned SLICES = Z_MAX / SLICE_LANES;
+  localparam int unsigned POST_READ_COPIES = 8;
 
   // message and state widths
   localparam int unsigned MAG_W = C2V_W - 1;

@@ -61,7 +61,18 @@ module grl_sdec_sva
     input logic                  sign_write,
     input logic [EDGE_IDX_W-1:0] sign_write_index,
     input logic                  sign_read,
-    input logic [EDGE_IDX_W-1:0] sign_read_index
+    input logic [EDGE_IDX_W-1:0] sign_read_index,
+
+    // register copies
+    input logic                                         head_valid,
+    input logic [           COL_W-1:0]                  head_col,
+    input logic [POST_READ_COPIES-1:0]                  bank_read,
+    input logic [POST_READ_COPIES-1:0][      COL_W-1:0] bank_read_col,
+    input logic [POST_READ_COPIES-1:0][SDEC_BANK_W-1:0] post_bank,
+    input logic [  NB_MAX/16-1:0][SDEC_BANK_W-1:0]      rotation_bank,
+    input logic                                         b1_valid,
+    input logic [             K_W-1:0]                  b1_k,
+    input logic [             K_W-1:0]                  b1_edge_k
 );
 
   // encodings of the bank states in grl_sdec
@@ -286,6 +297,27 @@ module grl_sdec_sva
   no_write_after_squash :
   assert property (@(posedge clk) disable iff (!rst_n)
     ended_q || squash |-> !post_write && !commit && !sign_write && !msg_pop);
+
+  // register copies hold what they stand for
+  for (genvar copy = 0; copy < POST_READ_COPIES; copy++) begin : g_read_copy
+    bank_read_copy_is_head :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> bank_read[copy] && bank_read_col[copy] == head_col);
+
+    post_bank_copy_is_core_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      post_bank[copy] == core_bank);
+  end
+
+  for (genvar group = 0; group < NB_MAX / 16; group++) begin : g_rotation_copy
+    rotation_bank_copy_is_core_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rotation_bank[group] == core_bank);
+  end
+
+  pop_count_is_edge_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b1_valid |-> b1_k == b1_edge_k);
 
   // cover points of the test plan
   cover_sdec_converged :
