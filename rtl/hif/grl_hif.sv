@@ -218,6 +218,7 @@ module grl_hif
   logic [AXI_DATA_W-1:0] enc_w_data;
   logic [AXI_STRB_W-1:0] enc_w_strb;
   logic enc_w_ready;
+  logic enc_w_skid;
   logic enc_b_valid;
 
   // read clients
@@ -466,6 +467,7 @@ module grl_hif
     .enc_w_data            (enc_w_data),
     .enc_w_strb            (enc_w_strb),
     .enc_w_ready           (enc_w_ready),
+    .enc_w_skid            (enc_w_skid),
     .enc_b_valid           (enc_b_valid),
     .cpl_aw_valid          (cpl_aw_valid),
     .cpl_aw_addr           (cpl_aw_addr),
@@ -542,6 +544,7 @@ module grl_hif
     .w_data           (enc_w_data),
     .w_strb           (enc_w_strb),
     .w_ready          (enc_w_ready),
+    .w_skid           (enc_w_skid),
     .w_port_fire      (m_axi_wvalid && m_axi_wready),
     .b_valid          (enc_b_valid),
     .b_resp           (b_resp),

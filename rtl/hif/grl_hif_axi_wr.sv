@@ -27,6 +27,7 @@ module grl_hif_axi_wr
   input  logic [AXI_DATA_W-1:0] enc_w_data,
   input  logic [AXI_STRB_W-1:0] enc_w_strb,
   output logic                  enc_w_ready,
+  output logic                  enc_w_skid,
   output logic                  enc_b_valid,
 
   // completion entries
@@ -72,6 +73,14 @@ module grl_hif_axi_wr
   logic [AXI_DATA_W-1:0] wdata_q;
   logic [AXI_STRB_W-1:0] wstrb_q;
   logic wlast_q;
+  logic skid_valid_q;
+  logic [AXI_DATA_W-1:0] skid_data_q;
+  logic [AXI_STRB_W-1:0] skid_strb_q;
+  logic skid_last_q;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic [AXI_STRB_W-1:0] beat_strb;
+  logic beat_last;
+  logic w_out_free;
   logic [AXI_LEN_W-1:0] beat_q;
 
   logic aw_slot;
@@ -200,7 +209,9 @@ module grl_hif_axi_wr
     .count     (token_count)
   );
 
-  assign w_slot = !wvalid_q || m_axi_wready;
+  // The channel register has a skid entry, so wready reaches only these flops and never
+  // the ready of a client, which would chain the bus into the encoder and the dispatcher.
+  assign w_slot = !skid_valid_q;
   assign hif_disp_wr_beat_ready = w_slot && token_valid && (token_head.src == WR_SRC_PAYLOAD);
   assign cpl_w_ready = w_slot && token_valid && (token_head.src == WR_SRC_CPL);
   assign enc_w_ready = w_slot && token_valid && (token_head.src == WR_SRC_ENC);
@@ -209,16 +220,34 @@ module grl_hif_axi_wr
   assign enc_beat = enc_w_valid && enc_w_ready;
   assign data_beat = pay_beat || enc_beat;
   assign burst_end = cpl_beat || (data_beat && (beat_q == token_head.len));
+  assign w_out_free = !wvalid_q || m_axi_wready;
+  assign enc_w_skid = !w_out_free;
+
+  always_comb begin
+    beat_data = cpl_w_data;
+    beat_strb = '1;
+    beat_last = 1'b1;
+    if (pay_beat) begin
+      beat_data = disp_hif_wr_beat.data;
+      beat_last = burst_end;
+    end else if (enc_beat) begin
+      beat_data = enc_w_data;
+      beat_strb = enc_w_strb;
+      beat_last = burst_end;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wvalid_q <= 1'b0;
-      beat_q   <= '0;
+      skid_valid_q <= 1'b0;
+      beat_q <= '0;
     end else begin
-      if (data_beat || cpl_beat) begin
-        wvalid_q <= 1'b1;
-      end else if (m_axi_wready) begin
-        wvalid_q <= 1'b0;
+      if (w_out_free) begin
+        wvalid_q <= skid_valid_q || data_beat || cpl_beat;
+        skid_valid_q <= 1'b0;
+      end else if (data_beat || cpl_beat) begin
+        skid_valid_q <= 1'b1;
       end
       if (data_beat) begin
         beat_q <= burst_end ? '0 : beat_q + 1'b1;
@@ -227,18 +256,20 @@ module grl_hif_axi_wr
   end
 
   always_ff @(posedge clk) begin
-    if (pay_beat) begin
-      wdata_q <= disp_hif_wr_beat.data;
-      wstrb_q <= '1;
-      wlast_q <= burst_end;
-    end else if (enc_beat) begin
-      wdata_q <= enc_w_data;
-      wstrb_q <= enc_w_strb;
-      wlast_q <= burst_end;
-    end else if (cpl_beat) begin
-      wdata_q <= cpl_w_data;
-      wstrb_q <= '1;
-      wlast_q <= 1'b1;
+    if (w_out_free) begin
+      if (skid_valid_q) begin
+        wdata_q <= skid_data_q;
+        wstrb_q <= skid_strb_q;
+        wlast_q <= skid_last_q;
+      end else if (data_beat || cpl_beat) begin
+        wdata_q <= beat_data;
+        wstrb_q <= beat_strb;
+        wlast_q <= beat_last;
+      end
+    end else if (data_beat || cpl_beat) begin
+      skid_data_q <= beat_data;
+      skid_strb_q <= beat_strb;
+      skid_last_q <= beat_last;
     end
   end
 
@@ -247,7 +278,7 @@ module grl_hif_axi_wr
   assign cpl_b_valid = b_fire && (m_axi_bid == AXI_ID_COMPLETION);
   assign enc_b_valid = b_fire && (m_axi_bid == AXI_ID_ENC_CODEWORD);
   assign b_resp = m_axi_bresp;
-  assign busy = (writes_q != '0) || awvalid_q || wvalid_q;
+  assign busy = (writes_q != '0) || awvalid_q || wvalid_q || skid_valid_q;
 
   assign m_axi_awid = awid_q;
   assign m_axi_awaddr = awaddr_q;

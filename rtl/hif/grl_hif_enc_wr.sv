@@ -27,6 +27,7 @@ module grl_hif_enc_wr
   output logic [AXI_DATA_W-1:0] w_data,
   output logic [AXI_STRB_W-1:0] w_strb,
   input  logic                  w_ready,
+  input  logic                  w_skid,
   input  logic                  w_port_fire,
   input  logic                  b_valid,
   input  logic [           1:0] b_resp,
@@ -89,6 +90,8 @@ module grl_hif_enc_wr
   logic half_q;
   logic w_done_q;
   logic tail_q;
+  logic tail_skid_q;
+  logic tail_sent_q;
   logic w_fire;
   logic column_end;
 
@@ -247,6 +250,7 @@ module grl_hif_enc_wr
       half_q <= 1'b0;
       w_done_q <= 1'b0;
       tail_q <= 1'b0;
+      tail_skid_q <= 1'b0;
     end else if (start) begin
       crc_due_q <= 1'b1;
       half_q <= 1'b0;
@@ -258,15 +262,26 @@ module grl_hif_enc_wr
       end
       if (column_end && enc_hif_out.last) begin
         w_done_q <= 1'b1;
-        tail_q   <= 1'b1;
+        tail_q <= 1'b1;
+        tail_skid_q <= w_skid;
       end
     end else if (w_port_fire) begin
-      tail_q <= 1'b0;
+      tail_skid_q <= 1'b0;
+      tail_q <= tail_skid_q;
     end
   end
 
-  // the last column is taken, and its set freed, when its last beat leaves on the write channel
-  assign hif_enc_out_ready = (column_end && !enc_hif_out.last) || (tail_q && w_port_fire)
+  // The last column is taken, and its set freed, the cycle after its last beat leaves on the
+  // write channel. The registered release keeps wready out of the encoder.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_sent_q <= 1'b0;
+    end else begin
+      tail_sent_q <= tail_q && !tail_skid_q && w_port_fire;
+    end
+  end
+
+  assign hif_enc_out_ready = (column_end && !enc_hif_out.last) || tail_sent_q
       || (state_q == WR_DISCARD) || (start && enc_hif_out.drop);
 
   // responses of every burst, the job ends at its last one
