@@ -1190,12 +1190,14 @@ sys.modules.setdefault("gen_top", sys.modules[__name__])
 from sc_encode import ENCODE_SCENARIOS  # noqa: E402
 from sc_soft import SOFT_SCENARIOS  # noqa: E402
 from sc_stats import STATS_SCENARIOS  # noqa: E402
+from uc3_stress import STRESS_SCENARIOS  # noqa: E402
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario", choices=sorted(SCENARIOS) + sorted(ENCODE_SCENARIOS)
-                        + sorted(SOFT_SCENARIOS) + sorted(STATS_SCENARIOS))
+                        + sorted(SOFT_SCENARIOS) + sorted(STATS_SCENARIOS)
+                        + sorted(STRESS_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1208,12 +1210,15 @@ def main():
         seed = args.seed * 1000 + 300 + sorted(SOFT_SCENARIOS).index(args.scenario)
     elif args.scenario in STATS_SCENARIOS:
         seed = args.seed * 1000 + 700 + sorted(STATS_SCENARIOS).index(args.scenario)
+    elif args.scenario in STRESS_SCENARIOS:
+        seed = args.seed * 1000 + 800 + sorted(STRESS_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
     sc = Scenario(args.scenario, args.build, args.out, seed)
     sc.args = args
-    {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS}[args.scenario](sc)
+    {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
+     **STRESS_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 

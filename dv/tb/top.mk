@@ -102,6 +102,31 @@ $(eval $(call UC3_SET,enterprise))
 uc3-model:
 	$(PYTHON) dv/tb/uc3.py model
 
+# harder aged pages that need the retries and the 7-sense read, a slice of every kind of page
+# in CI and the whole set of 1,000 outside it
+$(eval $(call TOP_TEST,test-top-uc3-stress-client,client,uc3_stress))
+$(eval $(call TOP_TEST,test-top-uc3-stress-enterprise,enterprise,uc3_stress))
+test-top-uc3-stress-client test-top-uc3-stress-enterprise: export SIM_TIMEOUT := 1200
+
+define UC3_STRESS_SET
+.PHONY: uc3-stress-$(1)
+uc3-stress-$(1): $(TB_BUILD)/$(1)/Vgrl_tb_top
+	@for i in $(UC3_SLICES); do \
+		GEN_ARGS="--uc3-first $$$$((i * 100)) --uc3-pages 100" SIM_TIMEOUT=7200 \
+			$(TB_RUN) uc3-stress-$(1)-$$$$i $(1) uc3_stress_set "$(PYTHON)" "$(TB_BUILD)" \
+			"$(SIM_RUN_FLAGS)" || true; \
+	done
+	@$(PYTHON) dv/tb/uc3_stress.py collect $(1) \
+		$(foreach i,$(UC3_SLICES),$(TB_BUILD)/uc3-stress-$(1)-$(i))
+endef
+
+$(eval $(call UC3_STRESS_SET,client))
+$(eval $(call UC3_STRESS_SET,enterprise))
+
+.PHONY: uc3-stress-model
+uc3-stress-model:
+	$(PYTHON) dv/tb/uc3_stress.py model
+
 
 
 # lint of the testbench's own files; the design has its own lint

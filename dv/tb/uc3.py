@@ -106,9 +106,9 @@ def outcome_line(spec, status, senses, final, offsets=None):
     return text + f" final weight {final}"
 
 
-def figure(build, source, recovered, total):
+def figure(build, source, recovered, total, name="uc3"):
     rate = 100.0 * recovered / total if total else 0.0
-    return f"uc3 {build}: {recovered}/{total} recovered ({rate:.1f}%) [{source}]"
+    return f"{name} {build}: {recovered}/{total} recovered ({rate:.1f}%) [{source}]"
 
 
 def model(args):
@@ -156,9 +156,10 @@ def rtl(directory):
         else:
             print("miss " + manifest["build"] + " " +
                   outcome_line(page, status, senses, final, page["offsets"]))
-    print(figure(manifest["build"], f"rtl, pages {manifest['first']} to "
-                 f"{manifest['first'] + len(manifest['pages']) - 1}", recovered,
-                 len(manifest["pages"])))
+    source = manifest.get("source", f"rtl, pages {manifest['first']} to "
+                          f"{manifest['first'] + len(manifest['pages']) - 1}")
+    print(figure(manifest["build"], source, recovered, len(manifest["pages"]),
+                 manifest.get("set", "uc3")))
     return 0
 
 

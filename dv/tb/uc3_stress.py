@@ -1,0 +1,310 @@
+#!/usr/bin/env python3
+"""Recovery of harder aged pages: a set that needs the retries, the 7-sense soft read and the
+wide threshold, and that keeps pages no read recovers."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+from types import SimpleNamespace
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import uc3  # noqa: E402
+from uc3 import encoder, hdec, mapper, plant, seqmodel  # noqa: E402
+from grl_model.code import Code  # noqa: E402
+
+NAME = "uc3-stress"
+PAGES = 1000
+SET_SEED = 17
+
+# every page has its own wear (fresh raw bit error rate) and a retention that sets its default
+# read between 1.5 and 2.5%; worn pages keep a high rate at every offset, little-worn pages
+# drift far and are recovered by a retry near their best offset
+DEFAULT_RBER = (0.015, 0.025)
+WEAR = (1e-5, 2e-2)
+WEAR_MARGIN = 0.9
+
+# the budget lets a page that needs 7 senses run 2 retries and one that needs 3 run all 5
+RETRIES = 5
+BUDGET = 10
+OFFSETS = [[0, -s, -2 * s, -3 * s, -4 * s, s, -5 * s, -6 * s, -7 * s]
+           for s in (3, 4, 3, 4)]
+WIDE = [700, 900, 800, 1000]
+SOFT_STEP = mapper.DEFAULT_SOFT_STEP
+TABLES = mapper.DEFAULT_TABLES
+
+KINDS = ("default", "retry", "soft3", "soft7", "soft7_only", "miss")
+
+# the CI slice, by the enterprise model's kind of each page (make uc3-stress-model checks it)
+CI_PAGES = {
+    "retry": [6, 13, 79, 126, 164, 200, 232, 956],
+    "soft3": [0, 1, 2, 3, 5, 12],
+    "soft7": [4, 8, 14, 15, 73, 125],
+    "soft7_only": [10, 20, 28, 32, 37, 54, 69, 81, 95, 127, 131, 242],
+    "miss": [25, 50, 66, 101, 219, 303, 504, 584],
+}
+
+
+def expected_rber(page_type, wear, retention, offset=0):
+    """The plant's rate at an offset, from a one-cell page of the same conditions."""
+    tiny = SimpleNamespace(n=1, shorten=0)
+    cell = plant.make_page(tiny, np.zeros(1, dtype=np.uint8), page_type, wear, retention, 0)
+    return cell.expected_rber(offset)
+
+
+def retention_for(page_type, wear, rate):
+    low, high = 0.0, 8.0
+    for _ in range(40):
+        mid = 0.5 * (low + high)
+        if expected_rber(page_type, wear, mid) < rate:
+            low = mid
+        else:
+            high = mid
+    return 0.5 * (low + high)
+
+
+def page_spec(index):
+    rng = np.random.default_rng([SET_SEED, index])
+    page_type = index % 4
+    rate = float(rng.uniform(*DEFAULT_RBER))
+    wear = float(np.exp(rng.uniform(np.log(WEAR[0]), np.log(min(WEAR[1], WEAR_MARGIN * rate)))))
+    return dict(index=index, seed=SET_SEED * 1_000_003 + index, page_type=page_type,
+                wl_group=(index // 4) % 4, rber=rate, wear=wear,
+                retention=retention_for(page_type, wear, rate))
+
+
+def page_specs(indices):
+    return Code.load(uc3.CODE), [page_spec(i) for i in indices]
+
+
+def make_cell(code, spec):
+    word = encoder.random_codeword(code, np.random.default_rng([spec["seed"], 0xC0DE]))
+    cell = plant.make_page(code, word, spec["page_type"], spec["wear"], spec["retention"],
+                           spec["seed"])
+    return word, cell
+
+
+def hard_reads(code, cells, chunk=100):
+    """Hard decodes of every retry offset of every page, batched; keyed by page and offset."""
+    cache = [dict() for _ in cells]
+    for start in range(0, len(cells), chunk):
+        part = cells[start:start + chunk]
+        for k in range(RETRIES + 1):
+            received = [cell.sense(OFFSETS[spec["page_type"]][k]) for spec, cell in part]
+            for (spec, _), cached, result in zip(part, cache[start:start + chunk],
+                                                 hdec.decode_batch(code, received)):
+                cached[OFFSETS[spec["page_type"]][k] & 0xFF] = result
+    return cache
+
+
+def config(page_type):
+    return seqmodel.PageConfig(offsets=OFFSETS[page_type], wide_threshold=WIDE[page_type],
+                               soft_step=SOFT_STEP, llr_tables=TABLES)
+
+
+def sensing(cell):
+    sensed = {}
+
+    def sense(offset):
+        key = offset & 0xFF
+        if key not in sensed:
+            sensed[key] = cell.sense(seqmodel.signed8(key))
+        return sensed[key]
+
+    return sense
+
+
+def run_page(code, spec, cell, cache, enterprise):
+    desc = seqmodel.JobDesc(retries=RETRIES, budget=BUDGET, page_type=spec["page_type"])
+
+    def hard_decode(offset, received):
+        key = offset & 0xFF
+        if key not in cache:
+            cache[key] = hdec.decode(code, received)
+        return cache[key]
+
+    return seqmodel.predict_read_job(code, desc, config(spec["page_type"]), enterprise,
+                                     sensing(cell), hard_decode)
+
+
+def kind_of(code, spec, cell, result):
+    """Kind of a page by its outcome; a 7-sense recovery is read again with 3 senses at the
+    same center to tell whether it needed the 7."""
+    if result.status != seqmodel.ST_OK:
+        return "miss"
+    if result.step == seqmodel.STEP_DEFAULT:
+        return "default"
+    if result.step != seqmodel.STEP_SOFT:
+        return "retry"
+    if result.soft.senses == 3:
+        return "soft3"
+    narrow = seqmodel.soft_read(code, result.soft.center, 3, config(spec["page_type"]),
+                                sensing(cell))
+    return "soft7" if narrow.check.passed else "soft7_only"
+
+
+def shares(counts, total):
+    return ", ".join(f"{kind} {counts[kind]} ({100.0 * counts[kind] / total:.1f}%)"
+                     for kind in KINDS)
+
+
+def model(args):
+    indices = list(range(args.first, args.first + args.pages))
+    code, specs = page_specs(indices)
+    cells = [(spec, make_cell(code, spec)[1]) for spec in specs]
+    cache = hard_reads(code, cells)
+    kinds = {}
+    detail = {"enterprise": {}, "client": {}}
+    failed = False
+    for build in ("enterprise", "client"):
+        counts = dict.fromkeys(KINDS, 0)
+        groups = {3: 0, 7: 0}
+        cut = 0
+        for (spec, cell), cached in zip(cells, cache):
+            result = run_page(code, spec, cell, cached, build == "enterprise")
+            kind = kind_of(code, spec, cell, result)
+            counts[kind] += 1
+            hard = len(result.offsets_sensed) - (result.soft.senses if result.soft else 0)
+            cut += result.soft is not None and hard < RETRIES + 1
+            detail[build][spec["index"]] = dict(kind=kind, hard=hard, status=result.status,
+                                                senses=result.senses)
+            if result.soft is not None:
+                groups[result.soft.senses] += 1
+            if build == "enterprise":
+                kinds[spec["index"]] = kind
+            if kind == "miss":
+                print("miss " + build + " " + uc3.outcome_line(
+                    spec, result.status, result.senses, result.final_weight,
+                    result.offsets_sensed))
+        total = len(specs)
+        recovered = total - counts["miss"]
+        print(uc3.figure(build, "model", recovered, total, NAME))
+        print(f"{NAME} {build}: {shares(counts, total)}")
+        print(f"{NAME} {build}: soft reads {groups[3] + groups[7]} "
+              f"({100.0 * (groups[3] + groups[7]) / total:.1f}%), 3 senses {groups[3]}, "
+              f"7 senses {groups[7]}, retries cut short by the budget {cut}")
+        if build == "enterprise":
+            for kind in ("retry", "soft3", "soft7_only", "miss"):
+                if counts[kind] == 0:
+                    print(f"{NAME} enterprise: no page of kind {kind}")
+                    failed = True
+            if groups[3] == 0 or groups[7] == 0:
+                print(f"{NAME} enterprise: the wide threshold does not split the soft reads")
+                failed = True
+    for kind, listed in CI_PAGES.items():
+        for index in listed:
+            if index in kinds and kinds[index] != kind:
+                print(f"{NAME}: CI page {index} is {kinds[index]}, listed as {kind}")
+                failed = True
+    if args.kinds:
+        Path(args.kinds).write_text(json.dumps(detail, indent=1) + "\n")
+    return 1 if failed else 0
+
+
+def ci_pages():
+    return sorted(i for listed in CI_PAGES.values() for i in listed)
+
+
+def kind_listed(index):
+    return next((kind for kind, listed in CI_PAGES.items() if index in listed), None)
+
+
+def scenario(sc, indices, source):
+    from gen_top import OK, s8, signed8, standard_codes
+    from sc_soft import submit_chunks
+
+    sc.offsets = [[s8(v) for v in row] for row in OFFSETS]
+    sc.wide = list(WIDE)
+    sc.soft_step = [SOFT_STEP] * 4
+    sc.setup(standard_codes())
+    sc.cmd("report_cpl", 1)
+    for stream in range(sc.streams):
+        sc.cmd("cfg_nand", stream, 20, 0, 100)
+    code, specs = page_specs(indices)
+    cells = [(spec, make_cell(code, spec)) for spec in specs]
+    caches = hard_reads(code, [(spec, cell) for spec, (_, cell) in cells])
+    pages = []
+    for (spec, (word, cell)), cache in zip(cells, caches):
+        j = sc.read_job("default", [], code_index=2, retries=RETRIES, budget=BUDGET,
+                        page_type=spec["page_type"], wl_group=spec["wl_group"],
+                        stream=spec["index"] % sc.streams, word=word, cell=cell,
+                        hard_cache=cache)
+        outcome = sc.jobs[j]["outcome"]
+        listed = kind_listed(spec["index"])
+        if sc.enterprise and listed is not None:
+            seen = kind_of(code, spec, cell, SimpleNamespace(**outcome))
+            if seen != listed:
+                raise RuntimeError(f"page {spec['index']} is {seen}, listed as {listed}")
+        pages.append(dict(spec, job=j, offsets=[signed8(o) for o in outcome["offsets"]],
+                          status=outcome["status"], final=outcome["final"],
+                          kind=listed))
+    submit_chunks(sc, 0, sc.next_job - 1, limit=1_500_000)
+    sc.wait_all(1_500_000)
+    build = "enterprise" if sc.enterprise else "client"
+    with open(sc.out / "uc3.json", "w") as handle:
+        json.dump(dict(set=NAME, build=build, first=indices[0], source=source, pages=pages),
+                  handle, indent=1)
+    recovered = sum(page["status"] == OK for page in pages)
+    print(f"{NAME} {build}: {recovered}/{len(pages)} recovered by the model")
+
+
+def sc_uc3_stress(sc):
+    """The CI slice of the harder aged pages, pages of every kind."""
+    pages = ci_pages()
+    scenario(sc, pages, f"rtl, CI slice of {len(pages)} pages")
+
+
+def sc_uc3_stress_set(sc):
+    """A slice of the harder aged pages by first page and count."""
+    first, count = sc.args.uc3_first, sc.args.uc3_pages
+    scenario(sc, list(range(first, first + count)), f"rtl, pages {first} to {first + count - 1}")
+
+
+STRESS_SCENARIOS = {
+    "uc3_stress": sc_uc3_stress,
+    "uc3_stress_set": sc_uc3_stress_set,
+}
+
+
+def collect(build, directories):
+    recovered = total = 0
+    for directory in directories:
+        manifest = json.loads((Path(directory) / "uc3.json").read_text())
+        text = (Path(directory) / "sim.log").read_text()
+        if "TB PASS" not in text:
+            print(f"{NAME} {build}: slice {directory} did not pass")
+            return 1
+        statuses = {int(m.group(1)): int(m.group(2)) for m in
+                    re.finditer(r"^CPL job (\d+) tag \d+ status (\d+)", text, re.M)}
+        for page in manifest["pages"]:
+            total += 1
+            recovered += statuses.get(page["job"], -1) == seqmodel.ST_OK
+    print(uc3.figure(build, f"rtl, {len(directories)} slices", recovered, total, NAME))
+    if total < PAGES:
+        print(f"{NAME} {build}: {total} of {PAGES} pages ran")
+        return 1
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="what", required=True)
+    run = sub.add_parser("model")
+    run.add_argument("--first", type=int, default=0)
+    run.add_argument("--pages", type=int, default=PAGES)
+    run.add_argument("--kinds", help="write each page's kind in both builds to this JSON file")
+    many = sub.add_parser("collect")
+    many.add_argument("build")
+    many.add_argument("dirs", nargs="+")
+    args = parser.parse_args()
+    if args.what == "model":
+        return model(args)
+    return collect(args.build, args.dirs)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
