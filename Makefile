@@ -12,11 +12,26 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
 	-CFLAGS "-O1 -std=c++17" -Irtl/common
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 
+# COVERAGE=1 adds line and user coverage, and every simulator run writes its own data file
+# (the process id and a random number keep the runs of one recipe apart)
+ifeq ($(COVERAGE),1)
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+COVERAGE_DATA ?= $(BUILD)/coverage-data
+COVERAGE_RUN_FLAGS := $(SIM_RUN_FLAGS)
+COVERAGE_FILE = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.$$RANDOM.dat
+SIM_RUN_FLAGS = $(COVERAGE_RUN_FLAGS) $(if $(COVERAGE_DEFER),$$(COVERAGE_FILE),$(COVERAGE_FILE))
+$(shell mkdir -p $(COVERAGE_DATA))
+endif
+
 TESTS :=
 TEST_PREBUILD :=
 
+# rules made by $(eval $(call ...)) expand the flags while the makefiles are read, before the
+# target is known, so the coverage file name is left for the recipe to expand
+COVERAGE_DEFER := 1
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/tb/top.mk)
+COVERAGE_DEFER :=
 
 .PHONY: all lint test elab model-check clean $(TESTS)
 
@@ -28,6 +43,11 @@ lint:
 elab:
 	scripts/elab.sh
 
+# symbiyosys proofs and covers of dv/formal
+.PHONY: formal
+formal:
+	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh
+
 # shared simulator builds are made once before the tests run side by side
 test:
 	$(if $(TEST_PREBUILD),$(MAKE) -j2 $(TEST_PREBUILD))
@@ -35,6 +55,29 @@ test:
 
 clean:
 	rm -rf $(BUILD)
+
+# line, branch and cover-point coverage of the whole test list, in its own build folder
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_NO_SIM := test-model rank-check test-model-sdec
+COVERAGE_SIM_TIMEOUT ?= 900
+
+.PHONY: coverage
+coverage:
+	rm -rf $(COVERAGE_BUILD)/coverage-data $(COVERAGE_BUILD)/logs $(COVERAGE_BUILD)/report
+	mkdir -p $(COVERAGE_BUILD)/coverage-data
+	@start=$$(date +%s); \
+	LOG_DIR=$(COVERAGE_BUILD)/logs SIM_TIMEOUT=$(COVERAGE_SIM_TIMEOUT) $(MAKE) --no-print-directory \
+		COVERAGE=1 BUILD=$(COVERAGE_BUILD) COVERAGE_DATA=$(COVERAGE_BUILD)/coverage-data test; \
+	status=$$?; \
+	echo "coverage: test run took $$(($$(date +%s) - start)) s with TEST_PARALLEL=$${TEST_PARALLEL:-6}"; \
+	runs=$$(find $(COVERAGE_BUILD)/coverage-data -name '*.dat' | sort); \
+	[ -n "$$runs" ] || { echo "FAIL coverage: no coverage data"; exit 1; }; \
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$runs > $(COVERAGE_BUILD)/merge.log 2>&1 \
+		|| { cat $(COVERAGE_BUILD)/merge.log; echo "FAIL coverage: merge"; exit 1; }; \
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_BUILD)/merged.dat --runs $(COVERAGE_BUILD)/coverage-data \
+		--logs $(COVERAGE_BUILD)/logs --no-sim "$(COVERAGE_NO_SIM)" --exclusions dv/coverage/exclusions.txt \
+		--points dv/coverage/points.txt --out $(COVERAGE_BUILD)/report || { echo "FAIL coverage: report"; exit 1; }; \
+	[ $$status -eq 0 ] || { echo "FAIL coverage: a test failed, see $(COVERAGE_BUILD)/logs"; exit 1; }
 
 # deliberate test bugs, each applied to a copy of the repository
 MUTANT_UNITS := hif hdec seq disp ct comb chk cshift fifo sdec enc stats

@@ -99,12 +99,165 @@ Every test is a make target that ``make test`` runs, from random initial state (
    * - ``hdec-top-cycles``
      - hard decode cycles per default codeword measured at the top level, NAND returning one beat per cycle
 
+Coverage
+--------
+
+``make coverage`` measures how much of the design the test list exercises. It builds every simulator of ``make test`` again in ``build/coverage`` with ``COVERAGE=1``, which adds Verilator's line and user coverage (``--coverage-line --coverage-user``) and gives every simulator run its own data file. The test list runs through ``scripts/run_tests.sh`` as in ``make test``, the data files are merged with ``verilator_coverage --write``, and ``dv/coverage/report.py`` prints the figures. The summary is written to ``build/coverage/report/summary.txt`` and the uncovered lines of each unit to ``build/coverage/report/uncovered-<unit>.txt``.
+
+The target fails when a test fails, when a test that passed wrote no data, when the merged data cannot be parsed, when a cover point is absent from the data, or when an exclusion matches no line. A figure under its target or a cover point that was never hit is printed as a missed target and does not fail the target.
+
+Verilator's line coverage places a point on every block of statements and on every arm of an ``if``, a ``case`` and a conditional operator, so its figure is the line and branch figure. It is taken over the design files in ``rtl/`` only, without testbenches and bound checkers (``*_sva.sv`` and ``rtl/bind``). A point is hit when any instance hit it, in either build and in any test. The target is 90 % of the points of every unit (``rtl/<unit>``) and of the whole design.
+
+Exclusions
+~~~~~~~~~~
+
+Lines that cannot run by design are listed in ``dv/coverage/exclusions.txt``, one a line, with the file, the line or line range and the reason. They are default arms of cases that already name every value of their state, and constant functions that the simulator evaluates during elaboration. A point is excluded when the line it is reported on lies in the range. An excluded point that is hit counts as covered and is reported, because its reason is then wrong.
+
+Cover points
+~~~~~~~~~~~~
+
+The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. ``dv/coverage/points.txt`` lists them with the plan item each stands for. The hits of a point are summed over its instances, both builds and every test. They are read from the merged data, because Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. Every one of the 45 cover points was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - unit
+     - points counted
+     - points excluded
+     - hit
+     - coverage
+   * - ``rtl/chk``
+     - 127
+     - 12
+     - 126
+     - 99.2 %
+   * - ``rtl/comb``
+     - 88
+     - 0
+     - 88
+     - 100 %
+   * - ``rtl/common``
+     - 89
+     - 10
+     - 89
+     - 100 %
+   * - ``rtl/ct``
+     - 84
+     - 2
+     - 83
+     - 98.8 %
+   * - ``rtl/disp``
+     - 242
+     - 3
+     - 242
+     - 100 %
+   * - ``rtl/enc``
+     - 184
+     - 0
+     - 182
+     - 98.9 %
+   * - ``rtl/hdec``
+     - 328
+     - 2
+     - 326
+     - 99.4 %
+   * - ``rtl/hif``
+     - 454
+     - 0
+     - 452
+     - 99.6 %
+   * - ``rtl/sdec``
+     - 719
+     - 2
+     - 704
+     - 97.9 %
+   * - ``rtl/seq``
+     - 179
+     - 0
+     - 179
+     - 100 %
+   * - ``rtl/stats``
+     - 97
+     - 0
+     - 97
+     - 100 %
+   * - ``rtl/top``
+     - 1
+     - 0
+     - 1
+     - 100 %
+   * - whole design
+     - 2,592
+     - 31
+     - 2,569
+     - 99.1 %
+
+The run takes about two hours on this machine with four tests side by side (``TEST_PARALLEL=4``, ``JOBS=2``): about 25 minutes to build the two top-level simulators with coverage, about 35 for the unit tests, which build their own simulators, and about 52 for the top-level tests.
+
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs drawn once across the units, half on control lines. ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. Its results are given in the README.
 
+Formal
+------
+
+``make formal`` runs the SymbiYosys jobs of ``dv/formal``, one ``.sby`` file per unit, through ``dv/formal/run.sh``. Each job reads the unit's RTL unchanged with ``read_slang`` and places it in a harness (``grl_<unit>_formal``) that drives every input freely, holds reset in the first cycle only and states the properties as immediate assertions. A proof with ``abc pdr`` is unbounded. A proof by k-induction in ``smtbmc`` with yices is unbounded as well once the induction step passes at the depth given. A cover job per unit reaches the case each bound is about, so the assumptions are known to leave it reachable. A job that fails, times out or ends undecided fails the target. The same properties are written as concurrent assertions in the unit's bound checker, so every simulation checks them too. In simulation the FIFO checker compares every word with a model queue instead of following two marked words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 14 12 6 6
+
+   * - unit
+     - property
+     - size
+     - engine
+     - depth
+     - time
+   * - ``grl_fifo``
+     - two marked words of any value come out once each, in push order, each at the head exactly when the words ahead of it are gone; count, full and empty follow the handshakes exactly
+     - 2 bits wide, depth 1, 2, 3 and 4
+     - ``abc pdr``
+     - none
+     - 6 s
+   * - ``grl_hif_admit`` with ``grl_hif_tags``
+     - a held tag is never admitted and is refused as tag in use, a refusal names a held tag, a tag is held exactly from its admission to its release, a released tag is free on the next cycle, the job count equals admissions less releases
+     - 64 tags
+     - ``smtbmc`` yices
+     - 12
+     - 3 s
+   * - ``grl_hif_admit`` with ``grl_hif_tags``
+     - the above, and the job count equals the number of held tags, which with the free tags make up the pool
+     - 8 and 16 tags
+     - ``smtbmc`` yices
+     - 12
+     - 10 s
+   * - ``grl_disp_bank``
+     - every bank state legal, a bank leaves the free state only by a grant and takes the grant's tag, the owner's tag is kept until the bank is free again, a stopped result puts its bank into release, a bank is free within 6 cycles of entering release, not counting cycles in which the decoder holds off a command
+     - 2 banks, hard and soft
+     - ``abc pdr``
+     - none
+     - 3 s
+   * - ``grl_seq_rr``
+     - one grant, to a requester, with its index; a request held is passed over by at most WIDTH - 1 grants to others, so it is granted within WIDTH cycles when every cycle advances
+     - 3, 4, 5 and 8 requesters
+     - ``abc pdr``
+     - none
+     - 5 s
+
+The harnesses assume only what the neighbouring units guarantee, each of which a bound checker asserts in simulation. The completion path releases only a held tag. The dispatcher grants only a grantable bank, loads only a filling bank, takes only an offered result and starts no drain while a bank of the table drains. The decoder may hold off a command for any time. Both decoders of the product hold their command ready from the first cycle after reset, so there the release bound is 6 clock cycles. The bound is reached by the second bank, whose commands wait behind the first bank's. The time from a stop command to the decoder's stopped result belongs to the decoder and is not bounded here.
+
+The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s. The soft decoder's own bank state machine is not proved.
+
+The times above are those of one ``make formal`` run on a machine shared with other jobs. The whole target took 34 s, with the cover jobs included.
+
 Not yet run
 -----------
 
-Coverage collection, formal proofs, layout and gate-level simulation have not been run for this release. Synthesis was run on the soft decoder core alone (``make synth-sdec``), whose figure is in the README; ``make synth`` has not been run on the whole design since the soft cores were added.
+Layout and gate-level simulation have not been run for this release. Synthesis was run on the soft decoder core alone (``make synth-sdec``), whose figure is in the README; ``make synth`` has not been run on the whole design since the soft cores were added.

@@ -55,6 +55,7 @@ module grl_disp_bind;
       .load_grant_valid      (load_grant_valid),
       .load_grant_dec        (load_grant_dec),
       .load_grant_bank       (load_grant_bank),
+      .load_grant_tag        (load_grant_tag),
       .bank_state            (bank_state),
       .bank_tag              (bank_tag),
       .dec_bank_free         (dec_bank_free),

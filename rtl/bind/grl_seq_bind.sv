@@ -37,4 +37,16 @@ module grl_seq_bind;
     .wr_done_s1           (wr_done_s1)
   );
 
+  bind grl_seq_rr grl_seq_rr_sva #(
+    .WIDTH(WIDTH)
+  ) u_rr_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (request),
+    .advance    (advance),
+    .grant      (grant),
+    .grant_index(grant_index),
+    .grant_valid(grant_valid)
+  );
+
 endmodule

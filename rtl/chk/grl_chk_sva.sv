@@ -125,6 +125,14 @@ module grl_chk_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     chk_disp_verdict_valid |-> chk_disp_verdict.syn_zero == (chk_disp_verdict.weight == '0));
 
+  // cover points of the test plan
+  cover_chk_miscorrection :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    chk_disp_verdict_valid && chk_disp_verdict.syn_zero && !chk_disp_verdict.crc_ok);
+
+  cover_chk_nonzero_syndrome :
+  cover property (@(posedge clk) disable iff (!rst_n) chk_disp_verdict_valid && !chk_disp_verdict.syn_zero);
+
 endmodule
 // verilator lint_on SYNCASYNCNET
 // verilator lint_on UNUSEDSIGNAL

@@ -265,6 +265,17 @@ module grl_comb_sva
   column_llr_symmetric :
   assert property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid |-> !llr_refused_seen);
 
+  // cover points of the test plan
+  cover_comb_nand_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    nand_data_valid && nand_data_ready && nand_data.error);
+
+  cover_comb_sense_error :
+  cover property (@(posedge clk) disable iff (!rst_n) comb_seq_done_valid && comb_seq_done.error);
+
+  cover_comb_column_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid && !disp_comb_col_ready);
+
 endmodule
 // verilator lint_on SYNCASYNCNET
 // verilator lint_on UNUSEDSIGNAL

@@ -229,4 +229,15 @@ module grl_ct_sva
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // cover points of the test plan
+  cover_ct_flip :
+  cover property (@(posedge clk) disable iff (!rst_n) ct_hif_active_bank != $past(ct_hif_active_bank));
+
+  cover_ct_write_refused :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hif_ct_reg_valid && ct_hif_reg_ready && hif_ct_reg_write && ct_hif_reg_error);
+
+  cover_ct_invalidate :
+  cover property (@(posedge clk) disable iff (!rst_n) ct_client_inval_valid);
+
 endmodule

@@ -68,6 +68,7 @@ module grl_disp_sva
   input logic                                                    load_grant_valid,
   input logic        [      DEC_W-1:0]                           load_grant_dec,
   input logic        [ DEC_BANK_W-1:0]                           load_grant_bank,
+  input logic        [      TAG_W-1:0]                           load_grant_tag,
   input bank_state_e [   DECODERS-1:0][DEC_BANKS-1:0]            bank_state,
   input logic        [   DECODERS-1:0][DEC_BANKS-1:0][TAG_W-1:0] bank_tag,
   input logic        [   DECODERS-1:0][DEC_BANKS-1:0]            dec_bank_free,
@@ -305,6 +306,84 @@ module grl_disp_sva
     end
   end
 
+  // bank owner and release time, also proved by make formal on grl_disp_bank
+  localparam int unsigned RELEASE_BOUND = 6;
+
+  logic [DECODERS-1:0] done_taken;
+  logic [DECODERS-1:0] done_stopped;
+
+  assign done_taken[0]   = hdec_disp_done_valid && disp_hdec_done_ready;
+  assign done_stopped[0] = hdec_disp_done.stopped;
+
+  for (genvar k = 0; k < CORES; k++) begin : g_core_done
+    assign done_taken[1+k]   = sdec_disp_done_valid[k] && disp_sdec_done_ready[k];
+    assign done_stopped[1+k] = sdec_disp_done[k].stopped;
+  end
+
+  // cycles in which a decoder holds off a command do not count toward the release bound
+  logic [DECODERS-1:0] cmd_held_off;
+
+  assign cmd_held_off[0] = disp_hdec_cmd_valid && !hdec_disp_cmd_ready;
+
+  for (genvar k = 0; k < CORES; k++) begin : g_core_cmd
+    assign cmd_held_off[1+k] = disp_sdec_cmd_valid[k] && !sdec_disp_cmd_ready[k];
+  end
+
+  logic [DECODERS-1:0][DEC_BANKS-1:0] grant_hit;
+  logic [TAG_W-1:0] grant_tag_q;
+
+  always_comb begin
+    grant_hit = '0;
+    if (load_grant_valid) begin
+      grant_hit[load_grant_dec][load_grant_bank] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    grant_tag_q <= load_grant_tag;
+  end
+
+  for (genvar d = 0; d < DECODERS; d++) begin : g_owner
+    for (genvar b = 0; b < DEC_BANKS; b++) begin : g_bank
+      logic [3:0] release_age_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          release_age_q <= '0;
+        end else if (bank_state[d][b] != BANK_RELEASE) begin
+          release_age_q <= '0;
+        end else if (!cmd_held_off[d] && release_age_q != '1) begin
+          release_age_q <= release_age_q + 1'b1;
+        end
+      end
+
+      bank_state_legal :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        bank_state[d][b] inside {BANK_FREE, BANK_FILL, BANK_BUSY, BANK_RELEASE, BANK_DRAIN});
+
+      owner_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        bank_state[d][b] != BANK_FREE |=>
+          bank_state[d][b] == BANK_FREE || $stable(bank_tag[d][b]));
+
+      owned_only_by_grant :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        bank_state[d][b] == BANK_FREE && !grant_hit[d][b] |=> bank_state[d][b] == BANK_FREE);
+
+      grant_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        grant_hit[d][b] |=> bank_state[d][b] == BANK_FILL && bank_tag[d][b] == grant_tag_q);
+
+      stopped_released :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        done_taken[d] && done_bank[d] == DEC_BANK_W'(b) && done_stopped[d] |=>
+          bank_state[d][b] == BANK_RELEASE);
+
+      release_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(release_age_q) < RELEASE_BOUND);
+    end
+  end
+
   // one bank of all decoders drains at a time, so the end of a drain names it
   logic [DECODERS*DEC_BANKS-1:0] draining;
   for (genvar d = 0; d < DECODERS; d++) begin : g_draining
@@ -393,5 +472,17 @@ module grl_disp_sva
   wr_cmd_after_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_hif_wr_cmd_valid |-> beats_left_q == '0);
+
+  // cover points of the test plan
+  cover_disp_hdec_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    disp_hdec_cmd_valid && hdec_disp_cmd_ready && disp_hdec_cmd.cmd == BANK_CMD_STOP);
+
+  cover_disp_sdec_stop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    |(disp_sdec_cmd_valid & sdec_disp_cmd_ready) && disp_sdec_cmd[0].cmd == BANK_CMD_STOP);
+
+  cover_disp_write_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) disp_hif_wr_beat_valid && !hif_disp_wr_beat_ready);
 
 endmodule

@@ -115,4 +115,11 @@ module grl_enc_sva
   assert property (@(posedge clk) disable iff (!rst_n) load_start && !load_busy |->
     !copy_in_use[load_victim]);
 
+  // cover points of the test plan
+  cover_enc_output_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
+
+  cover_enc_input_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) |set_filling && !col_valid);
+
 endmodule

@@ -260,4 +260,17 @@ module grl_hdec_sva
                   flip_iteration_q[flip_read_addr] == core_iteration &&
                   flip_epoch_q[flip_read_addr] == decode_epoch_q);
 
+  // cover points of the test plan
+  cover_hdec_converged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hdec_disp_done_valid && disp_hdec_done_ready && hdec_disp_done.converged);
+
+  cover_hdec_iteration_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hdec_disp_done_valid && disp_hdec_done_ready && !hdec_disp_done.converged && !hdec_disp_done.stopped);
+
+  cover_hdec_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hdec_disp_done_valid && disp_hdec_done_ready && hdec_disp_done.stopped);
+
 endmodule

@@ -7,8 +7,10 @@ module grl_hif_sva
 
   input logic [      TAGS-1:0] tag_busy,
   input logic [    JOBS_W-1:0] jobs,
+  input logic                  admit,
   input logic                  admit_pass,
   input logic [     TAG_W-1:0] admit_tag,
+  input status_e               fail_status,
   input logic                  cpl_accept,
   input logic [     TAG_W-1:0] cpl_accept_tag,
   input logic                  fail_valid,
@@ -89,6 +91,29 @@ module grl_hif_sva
   jobs_count_busy_tags :
   assert property (@(posedge clk) disable iff (!rst_n) JOBS_W'($countones(tag_busy)) == jobs);
 
+  // tag pool, also proved by make formal
+  logic [TAGS-1:0] admit_mask;
+  logic [TAGS-1:0] release_mask;
+
+  assign admit_mask   = admit_pass ? TAGS'(1) << admit_tag : '0;
+  assign release_mask = release_valid ? TAGS'(1) << release_tag : '0;
+
+  busy_only_by_admission_and_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 tag_busy == (($past(tag_busy) & ~$past(release_mask)) | $past(admit_mask)));
+
+  freed_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && !(admit_pass && admit_tag == release_tag) |=> !tag_busy[$past(release_tag)]);
+
+  held_tag_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit && tag_busy[admit_tag] |-> fail_valid && fail_status == ST_TAG_IN_USE);
+
+  refusal_only_for_held_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fail_valid && fail_status == ST_TAG_IN_USE |-> tag_busy[admit_tag]);
+
   payload_only_for_busy_tag :
   assert property (@(posedge clk) disable iff (!rst_n) wr_cmd_accept |-> tag_busy[wr_cmd_tag]);
 
@@ -120,5 +145,27 @@ module grl_hif_sva
 
   job_handshake_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_valid, job_ready}));
+
+  // cover points of the test plan
+  cover_hif_sq_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sq_mask != '0 && $past(sq_head) == sq_mask && sq_head == '0);
+
+  cover_hif_cq_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cq_mask != '0 && $past(cq_tail) == cq_mask && cq_tail == '0);
+
+  cover_hif_cq_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cq_mask != '0 && ((cq_tail + 1'b1) & cq_mask) == cq_head);
+
+  cover_hif_all_tags_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &tag_busy);
+
+  cover_hif_desc_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_valid);
+
+  cover_hif_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) abort_valid);
 
 endmodule

@@ -288,4 +288,74 @@ module grl_seq_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_disp_outbuf_valid |-> in_flight_q[seq_disp_outbuf.tag]);
 
+  // cover points of the test plan
+  cover_seq_status_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && seq_hif_cpl.status == ST_OK);
+
+  cover_seq_status_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && seq_hif_cpl.status == ST_UNCORRECTABLE);
+
+  cover_seq_status_check_mismatch :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && seq_hif_cpl.status == ST_CHECK_MISMATCH);
+
+  cover_seq_status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && seq_hif_cpl.status == ST_ABORTED);
+
+  cover_seq_status_nand_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && seq_hif_cpl.status == ST_NAND_ERROR);
+
+  cover_seq_status_host_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && seq_hif_cpl.status == ST_HOST_WRITE_ERR);
+
+  cover_seq_retry_ok :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && seq_hif_cpl.status == ST_OK
+    && seq_hif_cpl.step != STEP_DEFAULT && seq_hif_cpl.step != STEP_SOFT);
+
+  cover_seq_soft_ok :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && seq_hif_cpl.status == ST_OK && seq_hif_cpl.step == STEP_SOFT);
+
+  cover_seq_start_soft :
+  cover property (@(posedge clk) disable iff (!rst_n) job_fire && hif_seq_job.flag_start_soft);
+
+  cover_seq_stop_default :
+  cover property (@(posedge clk) disable iff (!rst_n) job_fire && hif_seq_job.flag_stop_default);
+
+  cover_seq_abort_sense :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hif_seq_abort_valid && entry[hif_seq_abort_tag].phase == PHASE_SENSE);
+
+  cover_seq_abort_decode :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hif_seq_abort_valid && entry[hif_seq_abort_tag].phase == PHASE_DECODE);
+
+  cover_seq_abort_check :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hif_seq_abort_valid && entry[hif_seq_abort_tag].phase == PHASE_CHECK);
+
+  cover_seq_abort_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hif_seq_abort_valid && entry[hif_seq_abort_tag].phase == PHASE_DRAIN);
+
+  cover_seq_abort_soft_sense :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hif_seq_abort_valid && entry[hif_seq_abort_tag].phase == PHASE_SENSE
+    && entry[hif_seq_abort_tag].is_soft);
+
+  cover_seq_cpl_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_hif_cpl_valid && !hif_seq_cpl_ready);
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_cover_stream
+    cover_seq_soft_group_3 :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream]
+      && seq_comb_sense[stream].is_soft && seq_comb_sense[stream].req.group_size == 3);
+
+    cover_seq_soft_group_7 :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream]
+      && seq_comb_sense[stream].is_soft && seq_comb_sense[stream].req.group_size == 7);
+  end
+
 endmodule

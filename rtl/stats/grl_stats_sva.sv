@@ -61,4 +61,11 @@ module grl_stats_sva
   cover_snapshot :
   cover property (@(posedge clk) disable iff (!rst_n) snapshot && clear);
 
+  // cover points of the test plan
+  cover_stats_snapshot_only :
+  cover property (@(posedge clk) disable iff (!rst_n) snapshot && !clear);
+
+  cover_stats_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) clear);
+
 endmodule

@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# runs every proof and cover task of dv/formal; anything but a pass fails
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+repo=$(pwd)
+out=${FORMAL_DIR:-build/formal}
+limit=${FORMAL_TIMEOUT:-240}
+for tool in sby yosys yosys-abc yices-smt2; do
+  if ! command -v "$tool" >/dev/null 2>&1; then
+    echo "formal: FAIL ($tool not found)"
+    exit 1
+  fi
+done
+
+mkdir -p "$out/gen"
+ln -sfn "$repo" "$out/repo"
+
+# the tag pool has no parameter of its own, so its counts are proved on package copies
+for size in "8 3" "16 4"; do
+  read -r tags width <<<"$size"
+  copy=$out/gen/grl_pkg_tags$tags.sv
+  sed -e "s/localparam int unsigned TAGS = 64;/localparam int unsigned TAGS = $tags;/" \
+    -e "s/localparam int unsigned TAG_W = 6;/localparam int unsigned TAG_W = $width;/" \
+    rtl/common/grl_pkg.sv >"$copy"
+  if [ "$(grep -c "TAGS = $tags;\|TAG_W = $width;" "$copy")" -ne 2 ]; then
+    echo "formal: FAIL (package copy at $tags tags not made)"
+    exit 1
+  fi
+done
+
+jobs=(
+  "fifo depth1" "fifo depth2" "fifo depth3" "fifo depth4" "fifo cover"
+  "hif_tags tags64" "hif_tags tags8" "hif_tags tags16" "hif_tags cover"
+  "disp_bank soft" "disp_bank hard" "disp_bank cover"
+  "seq_rr width3" "seq_rr width4" "seq_rr width5" "seq_rr width8" "seq_rr cover"
+)
+
+status=0
+passed=0
+total=0
+for job in "${jobs[@]}"; do
+  read -r file task <<<"$job"
+  dir=${file}_$task
+  total=$((total + 1))
+  rm -rf "${out:?}/$dir"
+  start=$(date +%s)
+  (cd "$out" && timeout "$limit" sby -f -d "$dir" "$repo/dv/formal/$file.sby" "$task") \
+    >"$out/$dir.log" 2>&1
+  seconds=$(($(date +%s) - start))
+  result=$(grep -o 'DONE ([A-Z]*' "$out/$dir.log" | tail -n 1 | cut -c7-)
+  if [ "$result" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    status=1
+    result=${result:-NONE}
+    grep -i 'failed\|error\|unreached\|timeout' "$out/$dir.log" | head -n 5
+  fi
+  printf '%-10s %-7s %-8s %4d s\n' "$file" "$task" "$result" "$seconds"
+done
+
+echo "formal: $passed of $total passed"
+if [ $status -ne 0 ]; then
+  echo "formal: FAIL"
+  exit 1
+fi
+echo "formal: PASS"
