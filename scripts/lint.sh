@@ -6,23 +6,30 @@ lint_dir=${LINT_DIR:-build/lint}
 mkdir -p "$lint_dir"
 status=0
 bind_tops=$(for file in rtl/bind/*.sv; do echo "--top $(basename "$file" .sv)"; done)
-for build in client enterprise; do
-  log=$lint_dir/verilator_$build.log
-  if ! verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$build.f --top-module grl_top >"$log" 2>&1; then
+# layout builds tile the rams into the platform macros, linted against the macro models
+macro_files=(rtl/common/grl_ram_macro_1r1w.sv rtl/common/grl_ram_macro_1rw.sv dv/tb/macros/*.sv)
+for variant in client enterprise client-macros enterprise-macros; do
+  build=${variant%-macros}
+  extra=()
+  if [ "$variant" != "$build" ]; then
+    extra=(-DGRL_RAM_MACROS "${macro_files[@]}")
+  fi
+  log=$lint_dir/verilator_$variant.log
+  if ! verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/$build.f "${extra[@]}" --top-module grl_top >"$log" 2>&1; then
     status=1
   fi
   if grep -q '%Warning\|%Error' "$log"; then
     status=1
   fi
-  echo "verilator $build: $(grep -c '%Warning\|%Error' "$log" || true) findings"
-  log=$lint_dir/slang_$build.log
-  if ! slang -f rtl/$build.f -f rtl/sva.f --top grl_top $bind_tops >"$log" 2>&1; then
+  echo "verilator $variant: $(grep -c '%Warning\|%Error' "$log" || true) findings"
+  log=$lint_dir/slang_$variant.log
+  if ! slang -f rtl/$build.f -f rtl/sva.f "${extra[@]}" --top grl_top $bind_tops >"$log" 2>&1; then
     status=1
   fi
   if grep -q 'warning:\|error:' "$log"; then
     status=1
   fi
-  echo "slang $build: $(grep -c 'warning:\|error:' "$log" || true) findings"
+  echo "slang $variant: $(grep -c 'warning:\|error:' "$log" || true) findings"
 done
 if [ "$status" -ne 0 ]; then
   cat $lint_dir/*.log | grep -A3 '%Warning\|%Error\|warning:\|error:' | head -60

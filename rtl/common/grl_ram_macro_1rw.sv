@@ -13,11 +13,12 @@ module grl_ram_macro_1rw #(
 
   // platform single-port rams: depth, width and area in square microns
   localparam int unsigned SHAPES = 3;
+  localparam int unsigned SHAPE_W = $clog2(SHAPES);
   localparam int unsigned SHAPE_DEPTH[SHAPES] = '{2048, 256, 256};
   localparam int unsigned SHAPE_WIDTH[SHAPES] = '{39, 32, 256};
   localparam int unsigned SHAPE_AREA[SHAPES] = '{3354, 344, 2752};
 
-  function automatic int unsigned tile_count(input int unsigned shape);
+  function automatic int unsigned tile_count(input logic [SHAPE_W-1:0] shape);
     return ((DEPTH + SHAPE_DEPTH[shape] - 1) / SHAPE_DEPTH[shape])
         * ((WIDTH + SHAPE_WIDTH[shape] - 1) / SHAPE_WIDTH[shape]);
   endfunction
@@ -26,8 +27,8 @@ module grl_ram_macro_1rw #(
   function automatic int unsigned pick_shape();
     int unsigned best = 0;
     for (int unsigned shape = 1; shape < SHAPES; shape++) begin
-      int unsigned count = tile_count(shape);
-      int unsigned best_count = tile_count(best);
+      int unsigned count = tile_count(SHAPE_W'(shape));
+      int unsigned best_count = tile_count(SHAPE_W'(best));
       if (count < best_count || (count == best_count && SHAPE_AREA[shape] < SHAPE_AREA[best])) begin
         best = shape;
       end

@@ -414,8 +414,9 @@ module grl_hdec
 
   for (genvar b = 0; b < HDEC_BANKS; b++) begin : g_bank
     grl_ram_1r1w #(
-        .WIDTH(Z_MAX),
-        .DEPTH(NB_MAX)
+        .WIDTH    (Z_MAX),
+        .DEPTH    (NB_MAX),
+        .HOLD_READ(1'b1)
     ) u_received_ram (
         .clk         (clk),
         .write_enable(ram_received_write[b]),
@@ -427,8 +428,9 @@ module grl_hdec
     );
 
     grl_ram_1r1w #(
-        .WIDTH(Z_MAX),
-        .DEPTH(NB_MAX)
+        .WIDTH    (Z_MAX),
+        .DEPTH    (NB_MAX),
+        .HOLD_READ(1'b1)
     ) u_decision_ram (
         .clk         (clk),
         .write_enable(ram_decision_write[b]),

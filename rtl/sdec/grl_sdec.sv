@@ -545,9 +545,10 @@ module grl_sdec
 
   for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_bank
     grl_sdec_ram #(
-        .WIDTH  (Z_MAX * POST_W),
-        .DEPTH  (NB_MAX),
-        .SLICE_W(POST_SLICE_W)
+        .WIDTH    (Z_MAX * POST_W),
+        .DEPTH    (NB_MAX),
+        .SLICE_W  (POST_SLICE_W),
+        .HOLD_READ(1'b1)
     ) u_post_ram (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -560,9 +561,10 @@ module grl_sdec
     );
 
     grl_sdec_ram #(
-        .WIDTH  (Z_MAX),
-        .DEPTH  (NB_MAX),
-        .SLICE_W(Z_MAX)
+        .WIDTH    (Z_MAX),
+        .DEPTH    (NB_MAX),
+        .SLICE_W  (Z_MAX),
+        .HOLD_READ(1'b1)
     ) u_sign_ram (
         .clk         (clk),
         .rst_n       (rst_n),

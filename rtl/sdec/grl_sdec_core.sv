@@ -336,9 +336,10 @@ module grl_sdec_core
 
   // stored row state of the layer and the edge's stored signs, read at a1 and held
   grl_sdec_ram #(
-      .WIDTH  (Z_MAX * ROW_STATE_W),
-      .DEPTH  (M_MAX),
-      .SLICE_W(STATE_SLICE_W)
+      .WIDTH    (Z_MAX * ROW_STATE_W),
+      .DEPTH    (M_MAX),
+      .SLICE_W  (STATE_SLICE_W),
+      .HOLD_READ(1'b1)
   ) u_row_state (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -1,9 +1,10 @@
 module grl_sdec_ram #(
-    parameter  int unsigned WIDTH   = 64,
-    parameter  int unsigned DEPTH   = 64,
-    parameter  int unsigned SLICE_W = 64,
-    localparam int unsigned SLICES  = (WIDTH + SLICE_W - 1) / SLICE_W,
-    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH     = 64,
+    parameter  int unsigned DEPTH     = 64,
+    parameter  int unsigned SLICE_W   = 64,
+    parameter  bit          HOLD_READ = 1'b0,
+    localparam int unsigned SLICES    = (WIDTH + SLICE_W - 1) / SLICE_W,
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -39,8 +40,9 @@ module grl_sdec_ram #(
     end
 
     grl_ram_1r1w #(
-        .WIDTH(BITS),
-        .DEPTH(DEPTH)
+        .WIDTH    (BITS),
+        .DEPTH    (DEPTH),
+        .HOLD_READ(HOLD_READ)
     ) u_ram (
         .clk         (clk),
         .write_enable(write_enable_s1),
