@@ -90,8 +90,9 @@ mutants:
 SYNTH_BUILDS ?= client enterprise
 
 .PHONY: synth
+# one build at a time, because a flattened build with its soft cores needs most of the machine's memory
 synth:
-	$(MAKE) --no-print-directory -j2 -O $(addprefix synth-,$(SYNTH_BUILDS))
+	$(MAKE) --no-print-directory $(addprefix synth-,$(SYNTH_BUILDS))
 
 synth-%:
 	scripts/synth.sh $*
@@ -100,3 +101,7 @@ synth-%:
 .PHONY: synth-sdec
 synth-sdec:
 	scripts/synth.sh client grl_sdec
+
+# any other unit alone, for example make synth-unit-grl_comb
+synth-unit-%:
+	scripts/synth.sh client $*

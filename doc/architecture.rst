@@ -290,7 +290,7 @@ Throughput
 
 Each edge takes one cycle per iteration when it does not wait. An iteration of the default code (220 edges) takes 221 cycles, and a default codeword at five iterations takes 1,147 cycles per codeword back to back at the core's ports, against a requirement of 1,700 (``make sdec-cycles``). The codes with the longest rows wait more: the 256-edge test code ``limits`` takes 342 cycles per iteration (``make test-sdec``).
 
-Synthesis of the core alone (``make synth-sdec``) gives 579,608 cells, 170,056 square microns and 372 register-file macros, with a worst setup slack of -2,673.5 ps at the slow corner before placement, so the core does not yet meet 400 MHz. The failing paths are short in logic levels but end on nets with large fanout that the synthesis step leaves unbuffered or buffers as chains: the address, enable and data pins of the macro grids (136 macros for the row state, 72 for the message FIFO, 64 per posterior bank), the decode of the FIFO edge fields held in flops, and the rotation files' load clear. The write registers, copies and port registers described under Pipeline were added for these paths, and synthesis has not been repeated since.
+Synthesis of the core alone (``make synth-sdec``) gives 598,340 cells, 178,893 square microns and 372 register-file macros, with a worst setup slack of +1,054.3 ps at the slow corner before placement (a shortest period of 1,446 ps) and a worst hold slack of +47.3 ps. The worst paths start at the drain's ready port, whose input delay takes 40% of the cycle; the worst register-to-register path has +1,299.4 ps. A first run, before the write registers, copies and port registers described under Pipeline, gave -2,673.5 ps, on nets of large fanout into the macro grids. The run was made before the read-hold registers of the row state, posteriors and signs were added, which put a 2-to-1 select after those macros' outputs.
 
 Checker
 -------

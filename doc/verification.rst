@@ -121,7 +121,7 @@ The scenarios of the test plan that can be seen at a unit's ports are ``cover pr
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. Every one of the 45 cover points was hit.
+The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. The run was made before the RAM wrappers' read-hold change and the host interface's write skid entry. Every one of the 45 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -260,4 +260,4 @@ The times above are those of one ``make formal`` run on a machine shared with ot
 Not yet run
 -----------
 
-Layout and gate-level simulation have not been run for this release. Synthesis was run on the soft decoder core alone (``make synth-sdec``), whose figure is in the README; ``make synth`` has not been run on the whole design since the soft cores were added.
+Layout and gate-level simulation have not been run for this release. Synthesis was run on every unit alone (``make synth-sdec`` and ``make synth-unit-<module>``), whose figures are in the README. ``make synth`` of the whole builds has not completed since the soft cores were added, because the flattened enterprise build needs more memory than the machine has. ``make coverage`` runs for about two hours, so it is outside CI.

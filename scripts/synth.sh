@@ -22,8 +22,14 @@ fi
 
 reports=$work/reports/asap7/$design/base
 echo "synth $build $design"
-grep -m1 'cells' "$reports/synth_stat.txt"
-grep 'Chip area' "$reports/synth_stat.txt"
-grep 'fake' "$reports/synth_stat.txt" || true
+# kept register copies leave a hierarchy, whose totals follow its last heading
+sed -n '/=== design hierarchy ===/,$p' "$reports/synth_stat.txt" | grep -m1 'cells' ||
+  grep -m1 'cells' "$reports/synth_stat.txt"
+grep 'Chip area for top module' "$reports/synth_stat.txt" || grep 'Chip area' "$reports/synth_stat.txt"
+if grep -q '=== design hierarchy ===' "$reports/synth_stat.txt"; then
+  sed -n '/=== design hierarchy ===/,$p' "$reports/synth_stat.txt" | grep 'fake' || true
+else
+  grep 'fake' "$reports/synth_stat.txt" || true
+fi
 grep 'worst slack\|period_min' "$reports/1_Post_synthesis.rpt"
 sed -n '/^corner/,$p' "$work/logs/asap7/$design/base/paths.log"

@@ -209,8 +209,8 @@ module grl_hif_axi_wr
     .count     (token_count)
   );
 
-  // The channel register has a skid entry, so wready reaches only these flops and never
-  // the ready of a client, which would chain the bus into the encoder and the dispatcher.
+  // the channel register has a skid entry, so wready reaches only these flops and never
+  // the ready of a client, which would chain the bus into the encoder and the dispatcher
   assign w_slot = !skid_valid_q;
   assign hif_disp_wr_beat_ready = w_slot && token_valid && (token_head.src == WR_SRC_PAYLOAD);
   assign cpl_w_ready = w_slot && token_valid && (token_head.src == WR_SRC_CPL);

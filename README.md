@@ -57,19 +57,25 @@ NAND->| soft merge,   |       +---v-------+  +-----+ CRC-32C    |
 
 ## Building and testing
 
-The test command is `make lint test elab mutants`, which `.ci/run` calls after installing what it needs. It needs Verilator 5, slang, Yosys with `read_slang`, Verible and Python 3 with NumPy, galois and crc32c.
+The test command is `make lint test formal elab mutants`, which `.ci/run` calls after installing what it needs. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Verible and Python 3 with NumPy, galois and crc32c.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models |
 | `make test` | every unit and top-level test, with a closing count |
+| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table and the round-robin arbiter, with their cover tasks (`dv/formal`) |
+| `make coverage` | the test list again with line, branch and cover-point coverage, a figure per unit (outside CI, about two hours) |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
 | `make rank-check` | full rank of every code's parity part with galois, H c = 0 in NumPy (also in `make test`) |
 | `make hdec-sweep` | frame error rate of the hard decoder model against raw bit error rate (outside CI) |
 | `make sdec-sweep` | fixed-point and floating-point soft decoder models on binary-input AWGN, Eb/N0 at frame error rate 1e-2 (outside CI, about 30 minutes) |
 | `make uc3-model`, `make uc3-client`, `make uc3-enterprise` | the recovery set of 1,000 aged plant pages through the model and through the RTL (outside CI; the RTL runs take hours) |
+| `make uc3-stress-model`, `make uc3-stress-client`, `make uc3-stress-enterprise` | a harder set of 1,000 aged pages (default read at 1.5 to 2.5%, 5 retries, budget 10) that needs the retries, the wide threshold and the 7-sense read, through the model and the RTL (outside CI, about 1.5 hours a build) |
+| `make test-sdec-macros`, `make test-top-macros-client`, `make test-top-macros-enterprise` | the soft decoder testbench and two top-level scenarios on the RAM wrappers' macro bodies with the macro models (outside CI, each simulator build takes 4 to 6 minutes) |
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
+| `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
+| `make synth` | the same flow on the whole client and enterprise builds, one after the other (outside CI) |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
@@ -77,11 +83,12 @@ The test command is `make lint test elab mutants`, which `.ci/run` calls after i
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| soft decode matches the fixed-point model (decisions, iterations, final weight, every iteration's check weight and sign changes, corrected count) | 2,000 codewords, model-exact | 2,041 of 2,041 codewords, 12,215 iterations | `make test-sdec test-sdec-b` |
+| soft decode matches the fixed-point model (decisions, iterations, final weight, every iteration's check weight and sign changes, corrected count) | 2,000 codewords, model-exact | 2,039 of 2,039 compared codewords (the others are stopped or cut by reset and checked by the stop rules), 12,216 iterations | `make test-sdec test-sdec-b` |
 | soft decode, default code, five iterations, back to back, at the core's ports | 1,700 cycles | 1,147 cycles | `make sdec-cycles` |
 | soft decode, start-at-soft default-code jobs, five iterations, at the top level | 1,700 cycles per core | 1,147 cycles (client), 1,110 cycles per core with both cores busy (enterprise) | `make sdec-top-cycles sdec-top-cycles-enterprise` |
 | fixed-point against floating-point layered sum-product, Eb/N0 at frame error rate 1e-2, binary-input AWGN, default code, 20 iterations, 5,000 codewords a point | within 0.3 dB | 3.710 dB against 3.643 dB, gap 0.067 dB; the 7-sense (3-bit) path 3.822 dB | `make sdec-sweep` |
 | recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%), the RTL equal to the model on every page; 100 of 100 in CI | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client` |
+| recovery of harder aged pages, default read at 1.5 to 2.5% | none stated | the RTL equal to the model on every page: enterprise 972 of 1,000 (97.2%), client 889 of 1,000 (88.9%); soft read on 899 pages, 7 senses on 328 of them, 83 recovered only with 7 senses, 101 by a retry alone, 28 not recovered; 40 of 40 model-exact in CI in each build | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
 | hard decode, default code, three iterations, back to back, at the decoder's ports | 600 cycles | 504 cycles | `make hdec-cycles` |
 | hard decode, default code, three iterations, back to back, at the top level | 600 cycles | 504 cycles | `make hdec-top-cycles` |
 | hard decoder matches the model (decisions, every pass's weight, iterations) | model-exact | 2,000 of 2,000 codewords | `make test-hdec` |
@@ -91,29 +98,36 @@ The test command is `make lint test elab mutants`, which `.ci/run` calls after i
 | encoded codewords, H c = 0 in NumPy, parity equal to the model's | every codeword | every codeword of the unit and top-level tests | `make test-enc`, `make test-top-enc-*` |
 | checker, default code, back to back | about 110 cycles | 111 cycles | `make test-chk` |
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
-| lint, test, elaboration | pass | lint 0 findings in both builds, 94 tests pass, elaboration passes in both builds | `make lint test elab` |
+| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 17 of 17 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
+| RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
+| line and branch coverage of the RTL | 90% | 99.1% (2,569 of 2,592 points, 31 excluded), every unit 97.9% or more, 45 of 45 cover points hit; measured in parts (see Known issues) | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 39 rows: 34 killed, 3 proved equivalent (loop bounds past an array), 2 waived (their faults reach no port) | `make mutants` |
-| synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 579,608 cells, 372 register-file macros, setup -2,673.5 ps (period 5,174 ps), hold +47.9 ps | `make synth-sdec` |
+| synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 598,340 cells, 372 register-file macros, setup +1,054.3 ps (shortest period 1,446 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
+| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
-Synthesis of the whole design (`make synth`) was last run before the soft cores, the encoder and the statistics unit were added, and its figures no longer apply; it has not been run on this release. Layout (`make pnr`), gate-level simulation, coverage and formal proofs have not been run either.
+Synthesis of the whole design (`make synth`) has not completed on this release (see Known issues). Layout (`make pnr`) and gate-level simulation have not been run.
 
 ## Known issues
 
 Targets missed or not yet measured:
 
-- The soft decoder core misses 400 MHz: one synthesis run (`make synth-sdec`) shows -2,673.5 ps of setup slack at the slow corner. The failing paths end on nets of very large fanout (the row-state write address into 136 register-file macros, the message FIFO and posterior bank macros, the FIFO pointers) rather than on deep logic. Reshaping the row-state RAM and registering or replicating those nets per macro group is the planned fix, followed by a second run.
-- `make synth` of both builds has not been run since the soft cores were added, so the block's timing is unknown.
-- The soft read's outcome is model-exact, but the recovery set does not separate the options: the model recovers the whole set with 3 senses and without retries, so it shows neither the value of 7 senses nor of retries.
-
-- CI (`bash .ci/run`) takes well over the aim of ten minutes: on this machine about 8 minutes to install, lint and build the testbenches, about 10 for the 94 tests, about 27 for the elaboration (the flattened check of the enterprise build alone runs for about 16 minutes in about 12 GB) and, from the runs of each unit's rows, about 25 for the mutants.
+- The soft decoder core's figure (`make synth-sdec`, +1,054.3 ps) was measured before the read-hold registers of the RAM wrappers were added, which put a register and a 2-to-1 select behind the row-state, posterior and sign macros; it has not been measured again. Its hold slack at the fast corner is -2.3 ps before placement, with no clock tree.
+- `make synth` of the whole client and enterprise builds has not completed since the soft cores were added. One run of the client build was stopped after 48 minutes, at 10 GB, to leave memory for the soft decoder's run. One soft core alone peaks at 12.5 GB, so the flattened enterprise build, with two cores, is expected to need more than this machine's 23 GB. In its place every other unit was synthesized alone with the same flow and constraints (`make synth-unit-<module>`), and none shows negative slack: comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps. Paths between units are not timed in these runs: the 40% of the cycle that the constraints put outside a unit on each port stands in for the other side.
+- Two paths between units were judged from the unit runs to fit with little margin, and are not cut: the encode-set reservation from the host interface's descriptor FIFO through the encoder's code compare back to admission (about 2.0 ns estimated), and the code table's active bank through the host interface's admission back to the code table's load ready (about 1.35 ns).
+- `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
+- CI (`bash .ci/run`) takes well over the aim of half an hour: on this machine, with nothing else running, about 4 minutes for lint, 15 to 20 for the 99 tests, half a minute for the formal proofs, about 27 for the elaboration (the flattened check of the enterprise build alone runs for about 16 minutes in about 12 GB) and about 20 for the mutants.
 
 Not built:
 
-- The RAM wrappers map arrays over 4,096 bits to the platform's register files and one-port RAMs only when `GRL_RAM_MACROS` is defined (synthesis). The macro tiling is not simulated, because the platform's Verilog models of these macros don't match their libraries, and it is not linted, because the macros exist only as libraries.
 - Synthesis builds arrays below the macro threshold as flops (`--no-implicit-memories`), so a plain array over 4,096 bits in unit RTL would become flops instead of being refused.
+- The read-hold select of the RAM wrappers (`HOLD_READ`) is a flop without reset, because the wrappers have no reset port; its output is undefined only until the first read, which every user waits for.
 
 Weaknesses found:
 
+- The first recovery set does not separate the options (the model recovers it whole with 3 senses and without retries). The second set (`uc3-stress`) does, but it keeps one LLR table and one soft step for every page type and wordline group, and has no page recovered at the default read and no miscorrection.
+- The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
+- Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
+- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
 - A soft core's sign-change count D_i saturates at 65,535, which the specification does not mention.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - A NAND die that stops sending after an early last flag stalls its stream, because the block counts beats and has no time-out.
