@@ -115,7 +115,7 @@ Targets missed or not yet measured:
 - `make synth` of the whole client and enterprise builds has not completed since the soft cores were added. One run of the client build was stopped after 48 minutes, at 10 GB, to leave memory for the soft decoder's run. One soft core alone peaks at 12.5 GB, so the flattened enterprise build, with two cores, is expected to need more than this machine's 23 GB. In its place every other unit was synthesized alone with the same flow and constraints (`make synth-unit-<module>`), and none shows negative slack: comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps. Paths between units are not timed in these runs: the 40% of the cycle that the constraints put outside a unit on each port stands in for the other side.
 - Two paths between units were judged from the unit runs to fit with little margin, and are not cut: the encode-set reservation from the host interface's descriptor FIFO through the encoder's code compare back to admission (about 2.0 ns estimated), and the code table's active bank through the host interface's admission back to the code table's load ready (about 1.35 ns).
 - `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
-- CI (`bash .ci/run`) takes well over the aim of half an hour: on this machine, with nothing else running, about 4 minutes for lint, 15 to 20 for the 99 tests, half a minute for the formal proofs, about 27 for the elaboration (the flattened check of the enterprise build alone runs for about 16 minutes in about 12 GB) and about 20 for the mutants.
+- CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour.
 
 Not built:
 
