@@ -86,7 +86,7 @@ module grl_ram_1rw #(
       if (enable && !write) begin
         read_data <= mem[addr];
       end else begin
-        // an x fill of a word over 8,192 bits (the row state) exceeds verilator's replication limit
+        // an x fill of a word over 8,192 bits exceeds verilator's replication limit
         // verilator lint_off WIDTHCONCAT
         read_data <= 'x;
         // verilator lint_on WIDTHCONCAT
