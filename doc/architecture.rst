@@ -180,6 +180,8 @@ Each bank holds received bits and decisions in ``grl_ram_1r1w`` of 80 by 512 bit
 
 The first pass takes T + 8 cycles and each iteration T + D + 6 (pipeline drain, then a four-stage weight sum). Flips wait in a store of eight columns, indexed by column mod 8, which suffices because every column has at least two edges. Decodes start strictly in load order. A stopped decode reports the iterations it completed, W_0 if the first pass finished, and the last weight it computed. A stop that meets a decode's natural end in the same cycle, or reaches a bank whose result is already reported, is ignored. A bank is freed after its drain's last column or at a release. Lanes below S and, at Z = 256, lanes 256 and up read as zero everywhere, the drain included.
 
+Bound assertions cover the two local code copies. The copy bound to a loading, queued or decoding bank must carry that bank's code, the running decode must read its bank's copy, and the decode's setup registers (Z, S, edge count, iteration limit, channel weight, bands and thresholds) must hold that copy's record. The soft decoder's checker does the same for its copies and for the setup registers of its core and issue stage.
+
 Soft decoder
 ------------
 
@@ -224,6 +226,49 @@ Every array of the core is written one cycle after the stage that produces the w
 The late writes need no extra stall except on the posteriors. A row's state is next read by the row's first edge in the next iteration, which waits at issue for the write of its column, at least three cycles after the commit. An edge's signs are next read after the edge's own column write, two cycles after B1, and a FIFO entry is popped at least two cycles after its write. These distances are checked by the bound assertions of the core.
 
 The posterior banks are read from registers as well. Issue computes the head of its prefetch queue one cycle ahead, and a copy of the head's column and valid bit per posterior slice reads the column every cycle while the head is valid. The word is used only when the head issues, so the read data of an issue are those of the old scheme. The bank of the core's reads and of the rotation file seen by issue, and the load select of the bank write data, are likewise copies per slice (per 16 columns for the rotations). The kernel copies the pin fields of the FIFO word per slice and forms the pin mask at B2, and the auxiliary units take the edge's position in the layer from a counter copied per slice, because a layer's words leave the FIFO in the order of k. The shifter runs every cycle, so the issue valid no longer enables its 4,096 flops of the first stage.
+
+A bound assertion checks each copy, in every slice, against the signal or register it copies, in the cycles where the copy is used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 14 50
+
+   * - copy
+     - copies
+     - checked against
+   * - write enable and address of each ``grl_sdec_ram``
+     - one a slice
+     - the write one cycle late
+   * - row state read enable and row
+     - 8
+     - the A1 edge, read when it is the row's first
+   * - edge sign read enable and index
+     - 2
+     - the A1 edge
+   * - message FIFO and edge-field read pointers
+     - 9 and 6
+     - the read pointer, at every pop
+   * - commit slot
+     - 8
+     - the slot of the next layer, at every commit
+   * - pin fields and shift of the FIFO word
+     - 8
+     - the B2 edge, while B2 is valid
+   * - edge position in the layer
+     - 8
+     - the B1 edge's k, while B1 is valid
+   * - head column and valid of issue
+     - 8
+     - the head, while it is valid
+   * - bank of the core's posterior reads
+     - 8
+     - ``core_bank``
+   * - bank of the rotation file seen by issue
+     - 5
+     - ``core_bank``
+   * - load select of the bank write data
+     - 8 a bank
+     - the load's bank, at every bank write
 
 Posteriors are stored in the orientation of their last write. Each bank has a rotation file of 80 by 9 bits in flops, cleared when a column is loaded and set to the edge's shift when it is written. A read rotates by the edge's shift minus the stored rotation, mod Z, so no shifter is needed on the write side. A scoreboard bit per column is set at issue and cleared at the write. An edge whose column has a write in flight waits at issue, unless that write leaves B3 in the same cycle, in which case the write data and shift are forwarded to the read. The bank array and the rotation file take the write from the write register a cycle later, so an edge of that column also waits in the cycle after B3. Pinned positions read as 127 and are written as 127, from a mask computed from the column, the shift and S.
 

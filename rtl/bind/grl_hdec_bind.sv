@@ -46,7 +46,20 @@ module grl_hdec_bind;
       .flip_write_col       (u_core.end_col_e4),
       .flip_read            (u_core.u_write.valid_w0 && !u_core.u_write.slot_w0.first_pass),
       .core_stopping        (u_core.stop_q),
-      .flip_read_col        (u_core.u_write.read_col_w0)
+      .flip_read_col        (u_core.u_write.read_col_w0),
+      .bank_code            (bank_code_q),
+      .copies_bank_code     (u_copies.bank_code_q),
+      .copy_rec             (copy_rec),
+      .edge_read            (core_edge_read),
+      .edge_read_copy       (u_copies.read_copy_q),
+      .core_z512            (u_core.z512_q),
+      .core_shorten         (u_core.shorten_q),
+      .core_last_slot       (u_core.last_slot_q),
+      .core_odd_edges       (u_core.odd_edges_q),
+      .core_iter_max        (u_core.iter_max_q),
+      .core_chan_weight     (u_core.chan_weight_q),
+      .core_band_bounds     (u_core.band_bounds_q),
+      .core_thresholds      (u_core.thresholds_q)
   );
 
 endmodule

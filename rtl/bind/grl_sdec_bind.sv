@@ -59,7 +59,69 @@ module grl_sdec_bind;
       .rotation_bank        (rotation_bank),
       .b1_valid             (u_core.b1_valid_q),
       .b1_k                 (u_core.b1_k_q),
-      .b1_edge_k            (u_core.b1_edge.k)
+      .b1_edge_k            (u_core.b1_edge.k),
+      .ram_post_write       (ram_post_write),
+      .load_hit             (load_hit),
+      .load_select          (load_select_q),
+      .bank_copy            (bank_copy),
+      .bank_bound           (u_copies.bound_q),
+      .bank_code            (bank_code_q),
+      .copies_bank_code     (u_copies.bank_code_q),
+      .copy_tag             (u_copies.copy_tag_q),
+      .copy_rec             (copy_rec),
+      .core_copy            (core_copy),
+      .edge_read            (core_edge_read),
+      .edge_read_copy       (u_copies.read_copy_q),
+      .core_z512            (u_core.z512_q),
+      .core_iter_max        (u_core.iter_max_q),
+      .core_offsets         (u_core.offsets_q),
+      .issue_edges          (u_core.u_issue.edges_q),
+      .issue_iter_max       (u_core.u_issue.iter_max_q),
+      .issue_z512           (u_core.u_issue.z512_q),
+      .issue_shorten        (u_core.u_issue.shorten_q)
+  );
+
+  bind grl_sdec_core grl_sdec_core_sva #(
+      .SIGN_SLICES(SIGN_SLICES),
+      .MSG_SLICES (MSG_SLICES),
+      .META_SLICES(META_SLICES)
+  ) u_core_sva (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .row_read          (a1_valid && a1_edge.first),
+      .row_read_row      (a1_edge.row),
+      .state_read_copy   (state_read_s1),
+      .state_row_copy    (state_row_s1),
+      .sign_read         (a1_valid),
+      .sign_read_index   (a1_edge.index),
+      .sign_read_copy    (sign_read_s1),
+      .sign_index_copy   (sign_index_s1),
+      .pop               (pop),
+      .msg_read_ptr      (msg_read_ptr_q),
+      .msg_read_ptr_copy (msg_read_ptr_copy),
+      .meta_read_ptr_copy(meta_read_ptr_copy),
+      .commit            (commit),
+      .next_slot         (next_slot_q),
+      .commit_slot_copy  (commit_slot_copy),
+      .b1_valid          (b1_valid_q),
+      .b1_edge_k         (b1_edge.k),
+      .b1_k_copy         (b1_k_copy),
+      .b2_valid          (b2_valid_q),
+      .b2_pin            (b2_edge_q.pin),
+      .b2_shift          (b2_edge_q.shift),
+      .b2_pin_copy       (b2_pin_copy),
+      .b2_shift_copy     (b2_shift_copy)
+  );
+
+  bind grl_sdec_ram grl_sdec_ram_sva #(
+      .WIDTH  (WIDTH),
+      .DEPTH  (DEPTH),
+      .SLICE_W(SLICE_W)
+  ) u_ram_sva (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(write_enable),
+      .write_addr  (write_addr)
   );
 
 endmodule

@@ -52,7 +52,22 @@ module grl_hdec_sva
     input logic      [             COL_W-1:0] flip_write_col,
     input logic                               flip_read,
     input logic                               core_stopping,
-    input logic      [             COL_W-1:0] flip_read_col
+    input logic      [             COL_W-1:0] flip_read_col,
+
+    // code copies and the decode that runs on one
+    input code_ref_t [   HDEC_BANKS-1:0]                                   bank_code,
+    input code_ref_t [   HDEC_BANKS-1:0]                                   copies_bank_code,
+    input code_rec_t [              1:0]                                   copy_rec,
+    input logic                                                            edge_read,
+    input logic                                                            edge_read_copy,
+    input logic                                                            core_z512,
+    input logic      [    SHORTEN_W-1:0]                                   core_shorten,
+    input logic      [   EDGE_IDX_W-2:0]                                   core_last_slot,
+    input logic                                                            core_odd_edges,
+    input logic      [       ITER_W-1:0]                                   core_iter_max,
+    input logic      [CHAN_WEIGHT_W-1:0]                                   core_chan_weight,
+    input logic      [     BAND_NUM-2:0][  SYN_WEIGHT_W-1:0]               core_band_bounds,
+    input logic      [     BAND_NUM-1:0][THRESH_CLASSES-1:0][THRESH_W-1:0] core_thresholds
 );
 
   localparam int unsigned FLIP_DEPTH = 8;
@@ -225,6 +240,46 @@ module grl_hdec_sva
   copy_load_misses_running_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
     copy_write && !core_idle |-> copy_write_copy != core_copy);
+
+  // a busy bank holds its own code in the copy it is bound to
+  for (genvar b = 0; b < HDEC_BANKS; b++) begin : g_code_copy
+    logic [STATE_W-1:0] state;
+    assign state = bank_state[b*STATE_W+:STATE_W];
+
+    copies_bank_code_is_bank_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state != FREE |-> copies_bank_code[b] == bank_code[b]);
+
+    bound_copy_holds_bank_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state inside {LOADING, QUEUED, DECODING} && bank_bound[b]
+      |-> copy_tag[bank_copy[b]] == bank_code[b]);
+  end
+
+  // the running decode reads the copy of its bank, and its setup is that copy's record
+  code_rec_t core_rec;
+  assign core_rec = copy_rec[core_copy];
+
+  core_copy_is_bank_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_idle |-> core_copy == bank_copy[core_bank]);
+
+  edge_read_copy_is_core_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    edge_read |=> edge_read_copy == core_copy);
+
+  code_setup_is_copy_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_idle |-> core_z512 == core_rec.z512 && core_shorten == core_rec.shorten &&
+                   core_iter_max == core_rec.hard_iter_max &&
+                   core_chan_weight == core_rec.chan_weight &&
+                   core_band_bounds == core_rec.band_bounds &&
+                   core_thresholds == core_rec.thresholds);
+
+  edge_count_is_copy_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_idle |-> core_last_slot == (EDGE_IDX_W - 1)'((core_rec.edges - 1'b1) >> 1) &&
+                   core_odd_edges == core_rec.edges[0]);
 
   // every flip read finds the flips of its own column, decided earlier in the same pass, except
   // after a stop, where a column cut off before its last edge is never decided

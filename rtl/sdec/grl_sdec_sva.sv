@@ -72,7 +72,30 @@ module grl_sdec_sva
     input logic [  NB_MAX/16-1:0][SDEC_BANK_W-1:0]      rotation_bank,
     input logic                                         b1_valid,
     input logic [             K_W-1:0]                  b1_k,
-    input logic [             K_W-1:0]                  b1_edge_k
+    input logic [             K_W-1:0]                  b1_edge_k,
+
+    // load select of the bank write data
+    input logic [SDEC_BANKS-1:0]                       ram_post_write,
+    input logic [SDEC_BANKS-1:0]                       load_hit,
+    input logic [SDEC_BANKS-1:0][POST_READ_COPIES-1:0] load_select,
+
+    // code copies and the decode that runs on one
+    input logic      [SDEC_BANKS-1:0]               bank_copy,
+    input logic      [SDEC_BANKS-1:0]               bank_bound,
+    input code_ref_t [SDEC_BANKS-1:0]               bank_code,
+    input code_ref_t [SDEC_BANKS-1:0]               copies_bank_code,
+    input code_ref_t [           1:0]               copy_tag,
+    input code_rec_t [           1:0]               copy_rec,
+    input logic                                     core_copy,
+    input logic                                     edge_read,
+    input logic                                     edge_read_copy,
+    input logic                                     core_z512,
+    input logic      [    ITER_W-1:0]               core_iter_max,
+    input logic      [OFFSET_NUM-1:0][OFFSET_W-1:0] core_offsets,
+    input logic      [EDGE_CNT_W-1:0]               issue_edges,
+    input logic      [    ITER_W-1:0]               issue_iter_max,
+    input logic                                     issue_z512,
+    input logic      [ SHORTEN_W-1:0]               issue_shorten
 );
 
   // encodings of the bank states in grl_sdec
@@ -318,6 +341,53 @@ module grl_sdec_sva
   pop_count_is_edge_position :
   assert property (@(posedge clk) disable iff (!rst_n)
     b1_valid |-> b1_k == b1_edge_k);
+
+  // the load select of every slice picks the load's data for a bank write
+  for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_load_select
+    for (genvar slice = 0; slice < POST_READ_COPIES; slice++) begin : g_slice
+      load_select_copy_is_load :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ram_post_write[b] |-> load_select[b][slice] == load_hit[b]);
+    end
+  end
+
+  // a busy bank holds its own code in the copy it is bound to
+  for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_code_copy
+    logic [STATE_W-1:0] state;
+    assign state = bank_state[b*STATE_W+:STATE_W];
+
+    copies_bank_code_is_bank_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state != FREE |-> copies_bank_code[b] == bank_code[b]);
+
+    bound_copy_holds_bank_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      state inside {LOADING, QUEUED, DECODING} && bank_bound[b]
+      |-> copy_tag[bank_copy[b]] == bank_code[b]);
+  end
+
+  // the running decode reads the copy of its bank, and its setup is that copy's record
+  core_copy_is_bank_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_idle |-> core_copy == bank_copy[core_bank]);
+
+  edge_read_copy_is_core_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    edge_read |=> edge_read_copy == core_copy);
+
+  code_setup_is_copy_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_idle |-> core_z512 == copy_rec[core_copy].z512 &&
+                   issue_z512 == copy_rec[core_copy].z512 &&
+                   core_offsets == copy_rec[core_copy].offsets &&
+                   issue_edges == copy_rec[core_copy].edges &&
+                   issue_shorten == copy_rec[core_copy].shorten);
+
+  iteration_limit_is_copy_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !core_idle |-> core_iter_max == issue_iter_max &&
+                   core_iter_max == ((copy_rec[core_copy].soft_iter_max == '0) ?
+                                     ITER_W'(1) : copy_rec[core_copy].soft_iter_max));
 
   // cover points of the test plan
   cover_sdec_converged :

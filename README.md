@@ -42,7 +42,7 @@ NAND->| soft merge,   |       +---v-------+  +-----+ CRC-32C    |
 - Checker: syndrome recomputed from the decisions with its own shifters and edge copies, CRC-32C over the payload.
 - Encoder: one column per cycle, CRC-32C, circulant accumulation into two accumulator sets, dual-diagonal back-substitution; in-place encode jobs that read the payload and write back the CRC and parity.
 - Statistics: per-status counters, senses and corrected bits, initial-weight and iteration histograms, per-stream and page-type soft-read records with a suggested reference offset, snapshot and clear.
-- Bound checker modules on every handshake, FIFO and AXI and APB port.
+- Bound checker modules on every handshake, FIFO and AXI and APB port, and on the register copies and code copies of the decoders.
 
 ## Layout
 
@@ -125,6 +125,7 @@ Not built:
 Weaknesses found:
 
 - The first recovery set does not separate the options (the model recovers it whole with 3 senses and without retries). The second set (`uc3-stress`) does, but it keeps one LLR table and one soft step for every page type and wordline group, and has no page recovered at the default read and no miscorrection.
+- The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
 - Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
