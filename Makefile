@@ -90,7 +90,8 @@ mutants:
 SYNTH_BUILDS ?= client enterprise
 
 .PHONY: synth
-# one build at a time, because a flattened build with its soft cores needs most of the machine's memory
+# each build is joined from the cores' netlists and the rest of the top, see scripts/synth.sh;
+# one build at a time, and the cores' runs are shared by both
 synth:
 	$(MAKE) --no-print-directory $(addprefix synth-,$(SYNTH_BUILDS))
 

@@ -1,35 +1,84 @@
 #!/usr/bin/env bash
-# stock openroad flow synthesis of one build, or of one unit given its module name
+# stock openroad flow synthesis of one unit given its module name, or of a whole build.
+# a whole build is made in parts, because one soft core flattened takes 12.5 GB: the hard
+# decoder and the soft core alone (their runs are reused while no rtl file is newer), then
+# the rest of grl_top with those two as black boxes, then the three netlists joined and
+# timed as one design.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 build=${1:-client}
 design=${2:-grl_top}
-work=build/synth/$build
-[ "$design" = grl_top ] || work=${work}_$design
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
-  WORK_HOME="$PWD/$work" GRL_BUILD="$build" DESIGN_NAME="$design")
+  GRL_BUILD="$build")
+cores=(grl_hdec grl_sdec)
 
-# the flow tracks only its own files, not the file list, so every run starts clean
-rm -rf "$work"
-mkdir -p "$work"
+# runs the flow into work folder $1 up to target $2, with the extra flow variables after them
+run_flow() {
+  local work=$1 target=$2
+  shift 2
+  # the flow tracks only its own files, not the file list, so every run starts clean
+  rm -rf "$work"
+  mkdir -p "$work"
+  if ! "${flow[@]}" WORK_HOME="$PWD/$work" "$@" "$target" >"$work/flow.log" 2>&1; then
+    tail -30 "$work/flow.log"
+    echo "synth $build $design: FAIL, see $work/flow.log"
+    exit 1
+  fi
+}
 
-if ! "${flow[@]}" synth synth-report >"$work/flow.log" 2>&1; then
-  tail -30 "$work/flow.log"
-  echo "synth $build $design: FAIL, see $work/flow.log"
-  exit 1
+# timing report of a synthesized design in work folder $1
+report_paths() {
+  local work=$1 top=$2
+  "${flow[@]}" WORK_HOME="$PWD/$work" DESIGN_NAME="$top" run RUN_SCRIPT="$PWD/syn/paths.tcl" \
+    RUN_LOG_NAME_STEM=paths >/dev/null
+  sed -n '/^cells/,$p' "$work/logs/asap7/$top/base/paths.log"
+}
+
+netlist() {
+  echo "$1/results/asap7/$2/base/1_2_yosys.v"
+}
+
+if [ "$design" != grl_top ]; then
+  work=build/synth/${build}_$design
+  run_flow "$work" synth DESIGN_NAME="$design"
+  "${flow[@]}" WORK_HOME="$PWD/$work" DESIGN_NAME="$design" synth-report >>"$work/flow.log" 2>&1
+  echo "synth $build $design"
+  report_paths "$work" "$design"
+  exit 0
 fi
-"${flow[@]}" run RUN_SCRIPT="$PWD/syn/paths.tcl" RUN_LOG_NAME_STEM=paths >/dev/null
 
-reports=$work/reports/asap7/$design/base
-echo "synth $build $design"
-# kept register copies leave a hierarchy, whose totals follow its last heading
-sed -n '/=== design hierarchy ===/,$p' "$reports/synth_stat.txt" | grep -m1 'cells' ||
-  grep -m1 'cells' "$reports/synth_stat.txt"
-grep 'Chip area for top module' "$reports/synth_stat.txt" || grep 'Chip area' "$reports/synth_stat.txt"
-if grep -q '=== design hierarchy ===' "$reports/synth_stat.txt"; then
-  sed -n '/=== design hierarchy ===/,$p' "$reports/synth_stat.txt" | grep 'fake' || true
-else
-  grep 'fake' "$reports/synth_stat.txt" || true
-fi
-grep 'worst slack\|period_min' "$reports/1_Post_synthesis.rpt"
-sed -n '/^corner/,$p' "$work/logs/asap7/$design/base/paths.log"
+# the cores are the same modules in both builds; the enterprise build's second soft core
+# differs from the first only in the constant of its code-table client compare, and is
+# timed with the first core's netlist
+parts=()
+for core in "${cores[@]}"; do
+  work=build/synth/client_$core
+  unit=${core#grl_}
+  # sources of the core, the macro bodies and the flow settings
+  sources=($(grep -hv '^-' rtl/common.f "rtl/$unit/$unit.f") rtl/common/grl_ram_macro_*.sv
+    syn/config.mk syn/constraints.sdc)
+  if [ ! -f "$(netlist "$work" "$core")" ] ||
+    [ -n "$(find "${sources[@]}" -newer "$(netlist "$work" "$core")" | head -1)" ]; then
+    "$0" client "$core"
+  fi
+  parts+=("$PWD/$(netlist "$work" "$core")")
+done
+
+rest=build/synth/${build}_rest
+# only to the netlist: the flow's timing database cannot read the black boxes' parameters
+run_flow "$rest" "$PWD/$(netlist "$rest" grl_top)" DESIGN_NAME=grl_top SYNTH_BLACKBOXES="${cores[*]}"
+# the black-box instances keep their parameters, which the cores' netlists do not take
+python3 - "$(netlist "$rest" grl_top)" "$rest/grl_top_rest.v" <<'EOF'
+import re
+import sys
+text = open(sys.argv[1]).read()
+text, count = re.subn(r"\b(grl_[hs]dec) #\([^;]*?\n\s*\) (\\\S+|\w+)\s*\(", r"\1 \2 (", text)
+open(sys.argv[2], "w").write(text)
+print(f"core instances with parameters stripped: {count}")
+EOF
+parts=("$PWD/$rest/grl_top_rest.v" "${parts[@]}")
+
+work=build/synth/$build
+run_flow "$work" synth DESIGN_NAME=grl_top SYNTH_NETLIST_FILES="${parts[*]}"
+echo "synth $build grl_top, joined from ${#parts[@]} netlists"
+report_paths "$work" grl_top

@@ -32,3 +32,8 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
+
+# a whole build is synthesized in parts: the cores alone, then the rest with the
+# cores as black boxes, then the netlists joined (scripts/synth.sh)
+export SYNTH_BLACKBOXES ?=
+export SYNTH_NETLIST_FILES ?=

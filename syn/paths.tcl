@@ -5,6 +5,21 @@ load_design 1_synth.odb 1_synth.sdc
 # resets are not buffered before placement, so only data pins are timed here
 set sta_recovery_removal_checks_enabled 0
 
+# size of the linked design, every hierarchy flattened
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  if {[string match fake* [$master getName]]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts [format "cells %d, of them %d platform macros, area %.0f square microns" $cells $macros $area]
+
 set path_count [expr {[info exists ::env(GRL_PATHS)] ? $::env(GRL_PATHS) : 10}]
 
 foreach corner {WC BC} {
