@@ -53,6 +53,11 @@ test:
 	$(if $(TEST_PREBUILD),$(MAKE) -j2 $(TEST_PREBUILD))
 	scripts/run_tests.sh $(TESTS)
 
+# the top-level tests on other seeds, outside ci (SEEDS, REGRESS_BUILDS, REGRESS_PARALLEL)
+.PHONY: regress
+regress:
+	@scripts/regress.sh
+
 clean:
 	rm -rf $(BUILD)
 

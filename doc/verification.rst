@@ -99,6 +99,40 @@ Every test is a make target that ``make test`` runs, from random initial state (
    * - ``hdec-top-cycles``
      - hard decode cycles per default codeword measured at the top level, NAND returning one beat per cycle
 
+Other seeds
+~~~~~~~~~~~
+
+``make regress`` runs the top-level tests of ``dv/tb/top.mk`` on other seeds, outside CI. Every seed of ``SEEDS`` (default 2 3 4) goes both to the scenario generator, which then draws other codewords, pages and job mixes, and to the simulator, which changes the backpressure, the latencies and the power-up state. ``REGRESS_BUILDS`` chooses the builds (default both), ``REGRESS_PARALLEL`` the number of runs side by side (default 2), and ``REGRESS_TESTS`` and ``REGRESS_SKIP`` keep or drop targets by a regular expression. The simulator binaries are built once and reused. One line is printed per run, and the target fails when any run fails. The folder and log of a failing run are kept in ``build/regress``. The recovery slices take their pages by index, so another seed changes only their timing.
+
+The client build passed these runs of ``make regress``, with every bound checker on. The cycle figures stayed at 504 (``hdec-top-cycles``), 1,147 (``sdec-top-cycles``) and 127.9 to 128.0 (``enc-top-cycles``) cycles per codeword on every seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - targets
+     - seeds
+     - runs
+     - passed
+   * - every top-level target of the build except the recovery slices (37)
+     - 2 to 6
+     - 185
+     - 185, one after the generator fix below
+   * - soft reads, aborts, flips, resets, NAND errors and faults, fatal errors, encode aborts and flips, statistics after reset (17)
+     - 7 to 22
+     - 272
+     - 272
+   * - the other 20, except the recovery slices
+     - 7 to 10
+     - 80
+     - 80
+   * - ``test-top-uc3-client``, ``test-top-uc3-stress-client``
+     - 2 and 3
+     - 4
+     - 4
+
+Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
+
 Coverage
 --------
 

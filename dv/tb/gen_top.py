@@ -396,13 +396,24 @@ class Scenario:
                                      stop_default, start_soft, soft_wide, soft_center,
                                      {} if hard_cache is None else hard_cache)
         sensed = outcome["offsets"]
+        assert err is None or err[0] < len(sensed), "an error beat must hit a sense of the job"
+        err_at = err[0] if err is not None else None
+        fault_at = fault[0] if fault is not None else None
+        broken = min((at for at in (err_at, fault_at) if at is not None), default=None)
+        # the sense in error ends the job once its group is taken
+        ended, step = len(sensed), 9
+        if broken is not None and outcome["groups"][broken] == 1:
+            ended, step = broken + 1, broken
+        # the die flags every sense of a page offset, so the flagged offset must not recur
+        # among the senses the job issues (a later soft center may repeat it)
+        issued = sensed[:ended]
         err_offset = fault_offset = None
-        if err is not None and err[0] < len(sensed):
-            err_offset = sensed[err[0]]
-            assert sensed.count(err_offset) == 1, "an error beat must hit one sense only"
-        if fault is not None:
-            fault_offset = sensed[fault[0]]
-            assert sensed.count(fault_offset) == 1, "a fault must hit one sense only"
+        if err_at is not None:
+            err_offset = sensed[err_at]
+            assert issued.count(err_offset) == 1, "an error beat must hit one sense only"
+        if fault_at is not None:
+            fault_offset = sensed[fault_at]
+            assert issued.count(fault_offset) == 1, "a fault must hit one sense only"
         for key, bits in images.items():
             err_beat = err[1] if key == err_offset else -1
             channel = (fault[1], fault[2]) if key == fault_offset else (0, 0)
@@ -410,18 +421,7 @@ class Scenario:
         self.jobs[idx]["outcome"] = outcome
         self.jobs[idx]["code_obj"] = code
         self.jobs[idx]["senses"] = list(zip(sensed, outcome["positions"], outcome["groups"]))
-        broken = None
-        if err_offset is not None:
-            broken = err[0]
-        if fault_offset is not None:
-            broken = fault[0] if broken is None else min(broken, fault[0])
         if broken is not None:
-            # the sense in error ends the job once its group is taken
-            group = outcome["groups"][broken]
-            if group == 1:
-                ended, step = broken + 1, broken
-            else:
-                ended, step = len(sensed), 9
             self.jobs[idx]["senses"] = self.jobs[idx]["senses"][:ended]
             self.expect(idx, NAND_ERROR, step=step, senses=ended)
             self.jobs[idx]["fields"] = NAND_FIELDS
