@@ -335,7 +335,7 @@ Throughput
 
 Each edge takes one cycle per iteration when it does not wait. An iteration of the default code (220 edges) takes 221 cycles, and a default codeword at five iterations takes 1,147 cycles per codeword back to back at the core's ports, against a requirement of 1,700 (``make sdec-cycles``). The codes with the longest rows wait more: the 256-edge test code ``limits`` takes 342 cycles per iteration (``make test-sdec``).
 
-Synthesis of the core alone (``make synth-sdec``) gives 598,340 cells, 178,893 square microns and 372 register-file macros, with a worst setup slack of +1,054.3 ps at the slow corner before placement (a shortest period of 1,446 ps) and a worst hold slack of +47.3 ps. The worst paths start at the drain's ready port, whose input delay takes 40% of the cycle; the worst register-to-register path has +1,299.4 ps. A first run, before the write registers, copies and port registers described under Pipeline, gave -2,673.5 ps, on nets of large fanout into the macro grids. The run was made before the read-hold registers of the row state, posteriors and signs were added, which put a 2-to-1 select after those macros' outputs.
+Synthesis of the core alone (``make synth-sdec``) gives 659,184 cells, 189,002 square microns and 372 register-file macros, with a worst setup slack of +1,051.9 ps at the slow corner before placement (a shortest period of 1,448 ps) and a worst hold slack of +47.3 ps. The worst paths start at the drain's ready port, whose input delay takes 40% of the cycle, and the worst register-to-register path has +1,331.5 ps. A first run, before the write registers, copies and port registers described under Pipeline, gave -2,673.5 ps, on nets of large fanout into the macro grids. In the whole builds (``make synth-client``, ``make synth-enterprise``) no path of the core is among the ten worst.
 
 Checker
 -------

@@ -294,4 +294,4 @@ The times above are those of one ``make formal`` run on a machine shared with ot
 Not yet run
 -----------
 
-Layout and gate-level simulation have not been run for this release. Synthesis was run on every unit alone (``make synth-sdec`` and ``make synth-unit-<module>``), whose figures are in the README. ``make synth`` of the whole builds has not completed since the soft cores were added, because the flattened enterprise build needs more memory than the machine has. ``make coverage`` runs for about two hours, so it is outside CI.
+Layout and gate-level simulation have not been run for this release. Synthesis of both whole builds (``make synth-client`` and ``make synth-enterprise``) was run before placement, with ideal clocks, and its figures are in the README. A whole build is made in parts: the hard decoder and one soft core are synthesized alone, the rest of the top is synthesized with the two as black boxes, and the three netlists are joined and timed as one design. The enterprise build's second soft core reuses the first core's netlist, which differs from its own only in the constant that selects its code-table beats. ``make coverage`` runs for about two hours, so it is outside CI.

@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # stock openroad flow synthesis of one unit given its module name, or of a whole build.
 # a whole build is made in parts, because one soft core flattened takes 12.5 GB: the hard
-# decoder and the soft core alone (their runs are reused while no rtl file is newer), then
-# the rest of grl_top with those two as black boxes, then the three netlists joined and
-# timed as one design.
+# decoder and the soft core alone, then the rest of grl_top with those two as black boxes
+# (each part is reused while none of its sources is newer), then the three netlists joined
+# and timed as one design.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 build=${1:-client}
@@ -50,23 +50,31 @@ fi
 # the cores are the same modules in both builds; the enterprise build's second soft core
 # differs from the first only in the constant of its code-table client compare, and is
 # timed with the first core's netlist
+
+# a part is made again when it is missing or one of its sources is newer
+stale() {
+  local made=$1
+  shift
+  [ ! -f "$made" ] || [ -n "$(find "$@" syn/config.mk syn/constraints.sdc rtl/common/grl_ram_macro_*.sv \
+    -newer "$made" | head -1)" ]
+}
+
 parts=()
 for core in "${cores[@]}"; do
   work=build/synth/client_$core
   unit=${core#grl_}
-  # sources of the core, the macro bodies and the flow settings
-  sources=($(grep -hv '^-' rtl/common.f "rtl/$unit/$unit.f") rtl/common/grl_ram_macro_*.sv
-    syn/config.mk syn/constraints.sdc)
-  if [ ! -f "$(netlist "$work" "$core")" ] ||
-    [ -n "$(find "${sources[@]}" -newer "$(netlist "$work" "$core")" | head -1)" ]; then
+  if stale "$(netlist "$work" "$core")" $(grep -hv '^-' rtl/common.f "rtl/$unit/$unit.f"); then
     "$0" client "$core"
   fi
   parts+=("$PWD/$(netlist "$work" "$core")")
 done
 
+# the rest of the top, whose sources are every unit's file list but the checkers'
 rest=build/synth/${build}_rest
-# only to the netlist: the flow's timing database cannot read the black boxes' parameters
-run_flow "$rest" "$PWD/$(netlist "$rest" grl_top)" DESIGN_NAME=grl_top SYNTH_BLACKBOXES="${cores[*]}"
+if stale "$(netlist "$rest" grl_top)" $(grep -hv '^-' rtl/units.f rtl/common.f $(ls rtl/*/*.f | grep -v '/sva\.f$')); then
+  # only to the netlist: the flow's timing database cannot read the black boxes' parameters
+  run_flow "$rest" "$PWD/$(netlist "$rest" grl_top)" DESIGN_NAME=grl_top SYNTH_BLACKBOXES="${cores[*]}"
+fi
 # the black-box instances keep their parameters, which the cores' netlists do not take
 python3 - "$(netlist "$rest" grl_top)" "$rest/grl_top_rest.v" <<'EOF'
 import re

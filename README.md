@@ -76,7 +76,7 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | `make test-sdec-macros`, `make test-top-macros-client`, `make test-top-macros-enterprise` | the soft decoder testbench and two top-level scenarios on the RAM wrappers' macro bodies with the macro models (outside CI, each simulator build takes 4 to 6 minutes) |
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
 | `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
-| `make synth` | the same flow on the whole client and enterprise builds, one after the other (outside CI) |
+| `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
@@ -104,18 +104,19 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.1% (2,569 of 2,592 points, 31 excluded), every unit 97.9% or more, 45 of 45 cover points hit; measured in parts (see Known issues) | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 39 rows: 34 killed, 3 proved equivalent (loop bounds past an array), 2 waived (their faults reach no port) | `make mutants` |
-| synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 598,340 cells, 372 register-file macros, setup +1,054.3 ps (shortest period 1,446 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
+| synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
+| synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
+| synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
-Synthesis of the whole design (`make synth`) has not completed on this release (see Known issues). Layout (`make pnr`) and gate-level simulation have not been run.
+The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included. Layout (`make pnr`) and gate-level simulation have not been run.
 
 ## Known issues
 
 Targets missed or not yet measured:
 
-- The soft decoder core's figure (`make synth-sdec`, +1,054.3 ps) was measured before the read-hold registers of the RAM wrappers were added, which put a register and a 2-to-1 select behind the row-state, posterior and sign macros; it has not been measured again. Its hold slack at the fast corner is -2.3 ps before placement, with no clock tree.
-- `make synth` of the whole client and enterprise builds has not completed since the soft cores were added. One run of the client build was stopped after 48 minutes, at 10 GB, to leave memory for the soft decoder's run. One soft core alone peaks at 12.5 GB, so the flattened enterprise build, with two cores, is expected to need more than this machine's 23 GB. In its place every other unit was synthesized alone with the same flow and constraints (`make synth-unit-<module>`), and none shows negative slack: comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps. Paths between units are not timed in these runs: the 40% of the cycle that the constraints put outside a unit on each port stands in for the other side.
-- Two paths between units were judged from the unit runs to fit with little margin, and are not cut: the encode-set reservation from the host interface's descriptor FIFO through the encoder's code compare back to admission (about 2.0 ns estimated), and the code table's active bank through the host interface's admission back to the code table's load ready (about 1.35 ns).
+- Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run; the flow repairs hold after clock tree synthesis, which has not been run.
+- A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
 - `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
 - CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour.
 
