@@ -10,7 +10,9 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	--x-assign unique --x-initial unique -O2 \
 	-CFLAGS "-O1 -std=c++17" -Irtl/common
-SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
+# SIM_SEED picks the simulator seed of every run, UNIT_SEED the unit tests' vector and testbench seeds
+SIM_SEED ?= 1
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 # COVERAGE=1 adds line and user coverage, and every simulator run writes its own data file
 # (the process id and a random number keep the runs of one recipe apart)

@@ -44,6 +44,8 @@ Tests
 
 Every test is a make target that ``make test`` runs, from random initial state (``+verilator+rand+reset+2``), on a fixed seed, with every bound checker on. A test prints ``PASS`` with its name only when all its checks passed and all its required scenarios were reached.
 
+A unit test is run on another seed with two make variables, for example ``make test-comb UNIT_SEED=7 SIM_SEED=7``. ``UNIT_SEED`` replaces the seed of the test's vector generator and the ``+seed`` of the testbench, and a test that keeps its vectors between runs writes them beside the default ones under a name that carries the seed. In ``test-model`` and ``test-model-sdec`` it is mixed into the seed of every case. ``SIM_SEED`` replaces the simulator seed (``+verilator+seed+``), which sets the random initial state and every ``$urandom`` draw, so it is the only seed of the tests without a generator. ``SIM_SEED`` must not be 0, because Verilator then draws a seed of its own that the log does not show. Without the variables the fixed seeds of ``make test`` are used.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -104,7 +106,7 @@ Other seeds
 
 ``make regress`` runs the top-level tests of ``dv/tb/top.mk`` on other seeds, outside CI. Every seed of ``SEEDS`` (default 2 3 4) goes both to the scenario generator, which then draws other codewords, pages and job mixes, and to the simulator, which changes the backpressure, the latencies and the power-up state. ``REGRESS_BUILDS`` chooses the builds (default both), ``REGRESS_PARALLEL`` the number of runs side by side (default 2), and ``REGRESS_TESTS`` and ``REGRESS_SKIP`` keep or drop targets by a regular expression. The simulator binaries are built once and reused. One line is printed per run, and the target fails when any run fails. The folder and log of a failing run are kept in ``build/regress``. The recovery slices take their pages by index, so another seed changes only their timing.
 
-The client build passed these runs of ``make regress``, with every bound checker on. The cycle figures stayed at 504 (``hdec-top-cycles``), 1,147 (``sdec-top-cycles``) and 127.9 to 128.0 (``enc-top-cycles``) cycles per codeword on every seed.
+The client build passed these runs of ``make regress``, with every bound checker on. The enterprise build passed 390 runs of the same targets, every target on seeds 2 to 10 and the soft, abort, flip, reset and NAND targets on up to 15, after the same generator fix. The cycle figures stayed at 504 (``hdec-top-cycles``), 1,147 (``sdec-top-cycles``) and 127.9 to 128.0 (``enc-top-cycles``) cycles per codeword on every seed.
 
 .. list-table::
    :header-rows: 1

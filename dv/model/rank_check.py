@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Full rank of every table code's parity part over GF(2), and H c = 0 in NumPy."""
+import argparse
 import glob
 import os
 import sys
@@ -35,6 +36,9 @@ def parity_matrix(code):
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=2024)
+    args = parser.parse_args()
     try:
         import galois
     except ImportError:
@@ -46,7 +50,7 @@ def main():
         print(f"FAIL rank-check: no codes in {CODES_DIR}")
         return 1
     gf2 = galois.GF(2)
-    rng = np.random.default_rng(2024)
+    rng = np.random.default_rng(args.seed)
     failures = 0
     for path in paths:
         code = Code.load(path)

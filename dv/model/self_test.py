@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Self-tests of the reference model."""
+import argparse
 import glob
 import os
 import subprocess
@@ -24,6 +25,12 @@ CODES_DIR = os.path.join(HERE, "..", "tests", "cases", "codes")
 CODES = {os.path.basename(p)[:-5]: Code.load(p) for p in sorted(glob.glob(os.path.join(CODES_DIR, "*.json")))}
 
 results = []
+run_seed = None
+
+
+def case_rng(seed):
+    """The case's own seed, mixed with the run seed when --seed is given."""
+    return np.random.default_rng(seed if run_seed is None else [run_seed, seed])
 
 
 def case(function):
@@ -48,7 +55,7 @@ def crc_vectors():
     except ImportError:
         print("  crc32c package not installed, compared with fixed vectors only")
         return
-    rng = np.random.default_rng(3)
+    rng = case_rng(3)
     for length in (1, 7, 64, 4096, 4100):
         data = rng.integers(0, 256, length, dtype=np.uint8).tobytes()
         expect(crc32c(data) == reference.crc32c(data), f"crc32c package at length {length}")
@@ -104,7 +111,7 @@ def json_round_trip():
 
 @case
 def encoder_codewords():
-    rng = np.random.default_rng(11)
+    rng = case_rng(11)
     for code in CODES.values():
         for _ in range(4):
             payload = rng.integers(0, 2, payload_bits_count(code), dtype=np.uint8)
@@ -127,7 +134,7 @@ def encoder_codewords():
 def checker_crc_only():
     # a nonzero codeword of the code with a broken CRC: syndrome zero, CRC refused
     code = CODES["z256"]
-    rng = np.random.default_rng(12)
+    rng = case_rng(12)
     cw = random_codeword(code, rng)
     other = random_codeword(code, rng)
     mixed = cw ^ other
@@ -182,7 +189,7 @@ def hdec_slow(code, y):
 
 @case
 def hdec_matches_lane_model():
-    rng = np.random.default_rng(13)
+    rng = case_rng(13)
     for name, rate in (("z256", 3e-3), ("z256", 8e-3), ("shortened", 2e-3)):
         code = CODES[name]
         cw = random_codeword(code, rng)
@@ -198,7 +205,7 @@ def hdec_matches_lane_model():
 
 @case
 def hdec_light_errors():
-    rng = np.random.default_rng(14)
+    rng = case_rng(14)
     for code in CODES.values():
         cws = [random_codeword(code, rng) for _ in range(8)]
         ys = []
@@ -209,9 +216,15 @@ def hdec_light_errors():
             ys.append(y)
         for cw, y, result in zip(cws, ys, decode_batch(code, ys)):
             expect(result.weights[0] == int(syndrome(code, y).sum()), f"{code.name} W_0 is the weight of H y")
-            expect(result.converged and np.array_equal(result.x, cw), f"{code.name} light errors corrected")
-            expect(result.corrected == 6, f"{code.name} corrected count")
             expect(1 <= result.iterations <= code.hard_iter, "iteration count")
+            if not (result.converged and np.array_equal(result.x, cw)):
+                # a few patterns sit on a trapping set, which the lane-by-lane reading must not correct either
+                x, weights, _ = hdec_slow(code, y)
+                expect(not np.array_equal(x, cw), f"{code.name} light errors corrected")
+                expect(np.array_equal(x, result.x) and weights == result.weights,
+                       f"{code.name} uncorrected pattern equal to the lane-by-lane reading")
+                continue
+            expect(result.corrected == 6, f"{code.name} corrected count")
         clean = decode(code, cws[0])
         expect(clean.converged and clean.iterations == 0 and clean.weights == [0], "zero syndrome")
 
@@ -219,7 +232,7 @@ def hdec_light_errors():
 @case
 def hdec_pins_shortened():
     code = CODES["shortened"]
-    rng = np.random.default_rng(15)
+    rng = case_rng(15)
     cw = random_codeword(code, rng)
     y = cw ^ (rng.random(code.n) < 0.02).astype(np.uint8)
     y[:code.shorten] = 0
@@ -279,7 +292,7 @@ class ListPage:
 @case
 def sequencer_rules():
     code = CODES["z256"]
-    rng = np.random.default_rng(16)
+    rng = case_rng(16)
     cw = random_codeword(code, rng)
     bad = cw ^ (rng.random(code.n) < 0.05).astype(np.uint8)
     light = cw.copy()
@@ -345,7 +358,7 @@ def sequencer_rules():
 def plant_calibration():
     from plant import make_page
     code = CODES["default"]
-    rng = np.random.default_rng(17)
+    rng = case_rng(17)
     cw = random_codeword(code, rng)
     fresh = make_page(code, cw, 0, 0.01, 0.0, 5)
     stored = cw[code.shorten:]
@@ -362,7 +375,7 @@ def plant_calibration():
 def sequencer_on_plant():
     from plant import make_page
     code = CODES["z256"]
-    rng = np.random.default_rng(18)
+    rng = case_rng(18)
     offsets = [0, -2, -4, -6, -8, 2, 4, -10, -12]
     cfg = seqmodel.PageConfig(offsets=offsets, wide_threshold=60)
     outcomes = set()
@@ -371,22 +384,44 @@ def sequencer_on_plant():
         page = make_page(code, cw, index % 4, 3e-4, 1.0, 100 + index)
         res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 12, "flags": 0}, cfg, True, page.sense)
         outcomes.add(res.status)
-        expect(res.offsets_sensed == offsets[:res.senses], "senses follow the retry table")
-        first_weights = [int(syndrome(code, page.sense(o)).sum()) for o in res.offsets_sensed]
+
+        # a soft read ran last when the step is 9, its group the last 3 or 7 senses around the best hard read
+        hard = res.senses
+        if res.step == 9:
+            for group in (3, 7):
+                head = res.senses - group
+                if head < 1 or res.offsets_sensed[:head] != offsets[:head]:
+                    continue
+                weights = [int(syndrome(code, page.sense(o)).sum()) for o in offsets[:head]]
+                center = offsets[int(np.argmin(weights))]
+                pairs = [center + sign * k * cfg.soft_step for k in range(1, group // 2 + 1) for sign in (1, -1)]
+                if res.offsets_sensed[head:] == [(o + 128) % 256 - 128 for o in [center] + pairs]:
+                    hard = head
+            expect(hard < res.senses, "soft senses around the best offset")
+
+        expect(res.offsets_sensed[:hard] == offsets[:hard], "senses follow the retry table")
+        first_weights = [int(syndrome(code, page.sense(o)).sum()) for o in res.offsets_sensed[:hard]]
         expect(res.initial_weight == first_weights[0], "initial weight of the default read")
         expect(res.best_offset == res.offsets_sensed[int(np.argmin(first_weights))], "best offset, ties to the earlier")
+        need = 7 if min(first_weights) > cfg.wide_threshold else 3
+        if hard < res.senses:
+            expect(res.senses - hard == (7 if need == 7 and 12 - hard >= 7 else 3), "soft group size")
+            expect(res.payload is not None, "a soft read writes its decisions")
         if res.status == seqmodel.ST_OK:
             expect(np.array_equal(res.payload, cw[code.shorten:code.k]), "payload of a passing job")
-            expect(res.step == res.senses - 1, "step of a passing job")
-        else:
+            expect(res.step == (9 if hard < res.senses else res.senses - 1), "step of a passing job")
+        elif hard == res.senses:
             expect(res.payload is None, "no payload")
-            need = 7 if min(first_weights) > cfg.wide_threshold else 3
-            expect(res.senses == 9 or 12 - res.senses - 1 < need, "retries end by count or budget")
+        if res.status != seqmodel.ST_OK or hard < res.senses:
+            expect(hard == 9 or 12 - hard - 1 < need, "retries end by count or budget")
     expect(seqmodel.ST_OK in outcomes, "some aged pages recovered")
 
 
 def main():
-    global BUILD
+    global BUILD, run_seed
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int)
+    run_seed = parser.parse_args().seed
     BUILD = os.path.join(HERE, "..", "..", "build", "model", "self_test")
     os.makedirs(BUILD, exist_ok=True)
     failed = 0

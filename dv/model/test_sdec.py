@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Soft decoder model against a plain lane-by-lane reading of the same arithmetic."""
+import argparse
 import dataclasses
 import os
 import sys
@@ -81,6 +82,12 @@ def scalar_decode(code, llr, limit, offsets, clipped=None):
 
 
 results = []
+run_seed = None
+
+
+def case_rng(seed):
+    """The case's own seed, mixed with the run seed when --seed is given."""
+    return np.random.default_rng(seed if run_seed is None else [run_seed, seed])
 
 
 def case(function):
@@ -190,29 +197,29 @@ def compare(code, rng, count, long_limit=20):
 
 @case
 def scalar_z256():
-    compare(load("z256"), np.random.default_rng(11), 180)
+    compare(load("z256"), case_rng(11), 180)
 
 
 @case
 def scalar_z256_shortened():
-    compare(shortened_copy(load("z256"), 5 * 256), np.random.default_rng(12), 48)
+    compare(shortened_copy(load("z256"), 5 * 256), case_rng(12), 48)
 
 
 @case
 def scalar_limits():
-    compare(load("limits"), np.random.default_rng(13), 32, long_limit=8)
+    compare(load("limits"), case_rng(13), 32, long_limit=8)
 
 
 @case
 def scalar_shortened():
-    compare(load("shortened"), np.random.default_rng(14), 40, long_limit=10)
+    compare(load("shortened"), case_rng(14), 40, long_limit=10)
 
 
 @case
 def posterior_saturation():
     # q leaves -127..127 only where a column weight reaches 5, so the weight-8 column of limits
     code = load("limits")
-    rng = np.random.default_rng(15)
+    rng = case_rng(15)
     clipped = [0, 0]
     for scale in (2.0, 4.0, 2.0, 4.0):
         llr = noisy_llr(code, rng, random_codeword(code, rng), 0.4, scale)
@@ -224,7 +231,7 @@ def posterior_saturation():
 
 @case
 def strong_codeword_converges_at_once():
-    rng = np.random.default_rng(21)
+    rng = case_rng(21)
     for name in ("default", "z256", "limits", "shortened"):
         code = load(name)
         for _ in range(3):
@@ -248,7 +255,7 @@ def zero_llrs():
 @case
 def pinned_positions():
     code = load("shortened")
-    rng = np.random.default_rng(22)
+    rng = case_rng(22)
     llr = rng.integers(-15, 16, code.n)
     llr[:code.shorten] = -15
     res = sdec.decode(code, llr, limit=3)
@@ -259,7 +266,7 @@ def pinned_positions():
 @case
 def limit_zero_runs_one_iteration():
     code = load("z256")
-    rng = np.random.default_rng(23)
+    rng = case_rng(23)
     llr = rng.integers(-15, 16, code.n)
     res = sdec.decode(code, llr, limit=0)
     expect(res.iterations == 1 and not res.converged, "limit 0")
@@ -268,7 +275,7 @@ def limit_zero_runs_one_iteration():
 @case
 def noisy_words_are_corrected():
     code = load("default")
-    rng = np.random.default_rng(24)
+    rng = case_rng(24)
     words = [random_codeword(code, rng) for _ in range(8)]
     llrs = [noisy_llr(code, rng, cw, 0.42, 1.0) for cw in words]
     done = sdec.decode_batch(code, llrs)
@@ -297,7 +304,7 @@ def mapper_rules():
     expect(mapper.sense_offsets(125, 5, 3) == [125, -126, 120], "wrap above 127")
     expect(mapper.sense_offsets(-126, 2, 7)[6] == 124, "wrap below -128")
 
-    rng = np.random.default_rng(31)
+    rng = case_rng(31)
     for g in (3, 7):
         senses = [rng.integers(0, 2, 2048).astype(np.uint8) for _ in range(g)]
         index = mapper.regions(senses)
@@ -332,6 +339,10 @@ def mapper_rules():
 
 
 def main():
+    global run_seed
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int)
+    run_seed = parser.parse_args().seed
     failed = 0
     for function in results:
         start = time.time()

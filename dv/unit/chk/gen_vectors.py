@@ -42,9 +42,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out_dir")
     parser.add_argument("--count", type=int, default=12, help="codewords per code and kind")
+    parser.add_argument("--seed", type=int, default=SEED)
     args = parser.parse_args()
     os.makedirs(args.out_dir, exist_ok=True)
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(args.seed)
     codes = [Code.load(os.path.join(CODES_DIR, name + ".json")) for name, _, _ in CODES]
 
     # code table contents: record words, then the column-major list

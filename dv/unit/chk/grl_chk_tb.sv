@@ -108,6 +108,10 @@ module grl_chk_tb;
 
   always @(negedge clk) load_seen = chk_ct_load_valid;
 
+  int unsigned resets = 0;
+
+  always @(negedge rst_n) resets++;
+
   // code table responder: one load at a time, beats back to back, other clients' beats between loads
   initial begin
     forever begin
@@ -121,10 +125,21 @@ module grl_chk_tb;
         code_rec_t rec;
         int edges;
         ct_load_req_t request;
+        int unsigned resets_seen;
+        resets_seen = resets;
         busy_responder = 1'b1;
         repeat ($urandom % (load_delay_max + 1)) @(posedge clk);
+        // a reset in mid traffic withdraws the request, so it is dropped unanswered
+        if (in_reset || resets != resets_seen) begin
+          busy_responder = 1'b0;
+          continue;
+        end
         ct_chk_load_ready <= 1'b1;
         @(negedge clk);
+        if (in_reset || resets != resets_seen) begin
+          busy_responder = 1'b0;
+          continue;
+        end
         if (!chk_ct_load_valid) fail("load request dropped before ready");
         request = chk_ct_load_req;
         @(posedge clk);
@@ -221,7 +236,10 @@ module grl_chk_tb;
     end
   end
 
+  // sampled a step after the edge, because the reset in mid traffic falls on a falling edge and the
+  // outputs clear in that same time step
   always @(negedge clk) begin
+    #1;
     if (!rst_n && (chk_disp_col_ready || chk_disp_verdict_valid || chk_ct_load_valid)) begin
       fail("port active during reset");
     end
@@ -391,6 +409,8 @@ module grl_chk_tb;
         repeat (150) @(negedge clk);
       end
     join_any
+    // the sender is stopped here, because one left in a column gap would drive again after reset
+    disable fork;
     in_reset = 1'b1;
     rst_n = 1'b0;
     disp_chk_col_valid = 1'b0;

@@ -7,7 +7,7 @@ CHK_TB_FILES := -f rtl/common.f -f rtl/chk/chk.f \
 
 test-chk:
 	mkdir -p $(CHK_TB_BUILD)
-	$(PYTHON) dv/unit/chk/gen_vectors.py $(CHK_TB_BUILD)/vectors
+	$(PYTHON) dv/unit/chk/gen_vectors.py $(CHK_TB_BUILD)/vectors $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP -Mdir $(CHK_TB_BUILD) -o sim $(CHK_TB_FILES) \
 		> $(CHK_TB_BUILD)/build.log 2>&1 || (cat $(CHK_TB_BUILD)/build.log; exit 1)
 	$(CHK_TB_BUILD)/sim $(SIM_RUN_FLAGS) +verilator+quiet > $(CHK_TB_BUILD)/sim.log 2>&1; \

@@ -52,9 +52,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--groups", type=int, default=48)
+    parser.add_argument("--seed", type=int, default=SEED)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(args.seed)
 
     lines = []
     for index in range(args.groups):

@@ -1,7 +1,7 @@
 module tb_bus_sva;
   import grl_pkg::*;
 
-  localparam int unsigned CYCLES = 20000;
+  localparam int unsigned CYCLES = 30000;
   localparam int unsigned W_LEAD_MAX = 2;
 
   // injected faults, one per run
@@ -320,7 +320,8 @@ module tb_bus_sva;
           pwrite <= 1'($urandom);
           paddr  <= 12'($urandom) & 12'hFFC;
           pwdata <= $urandom;
-          if (fault == FAULT_APB_NO_SETUP && cycle > 2000) begin
+          // from idle only, because straight after a completed access it is another rule that fails
+          if (fault == FAULT_APB_NO_SETUP && cycle > 2000 && !psel) begin
             penable <= 1'b1;
           end
         end

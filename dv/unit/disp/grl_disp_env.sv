@@ -375,9 +375,12 @@ module grl_disp_env
     j_chk_next[t] = 0;
     j_fold[t] = '0;
     for (int c = 0; c < COLS; c++) begin
+      logic [Z_MAX*LLR_W-1:0] llr_bits;
       for (int k = 0; k < Z_MAX / 32; k++) j_cols[t][c][32*k+:32] = $urandom;
+      // filled flat, because a part-select of the lane array counts lanes rather than bits
       if (j_soft[t]) begin
-        for (int k = 0; k < Z_MAX * LLR_W / 32; k++) j_llr[t][c][32*k+:32] = $urandom;
+        for (int k = 0; k < Z_MAX * LLR_W / 32; k++) llr_bits[32*k+:32] = $urandom;
+        j_llr[t][c] = llr_bits;
       end
     end
     s_tag[s]  = t;

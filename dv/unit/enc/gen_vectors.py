@@ -49,9 +49,10 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out_dir")
     parser.add_argument("--count", type=int, default=12, help="codewords per code")
+    parser.add_argument("--seed", type=int, default=SEED)
     args = parser.parse_args()
     os.makedirs(args.out_dir, exist_ok=True)
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(args.seed)
     # every code of the family, slot i at bank i mod 2 and index i div 2
     names = sorted(os.path.basename(path)[:-5] for path in glob.glob(os.path.join(CODES_DIR, "*.json")))
     if not 0 < len(names) <= SLOTS_MAX:

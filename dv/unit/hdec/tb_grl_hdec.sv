@@ -697,7 +697,9 @@ module tb_grl_hdec;
     for (int b = 0; b < HDEC_BANKS; b++) bank_state[b] = BANK_IDLE;
     ct_rotation[0] = 0;
     ct_rotation[1] = 1;
-    rst_n = 1'b0;
+    // a falling edge before the first clock, because a reset that starts low resets no flop until then
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     wait (reset_pending);

@@ -4,11 +4,12 @@ HDEC_TB_BUILD := $(BUILD)/model/hdec
 HDEC_TB_FILES := -f rtl/common.f -f rtl/hdec/hdec.f \
 	rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
 	-f rtl/hdec/sva.f dv/unit/hdec/tb_grl_hdec.sv
-HDEC_TB_VECTORS := $(HDEC_TB_BUILD)/vectors/cases.txt
+HDEC_TB_VECTOR_DIR := $(HDEC_TB_BUILD)/vectors$(if $(UNIT_SEED),-seed$(UNIT_SEED))
+HDEC_TB_VECTORS := $(HDEC_TB_VECTOR_DIR)/cases.txt
 
 $(HDEC_TB_VECTORS): dv/unit/hdec/gen_vectors.py $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
 	mkdir -p $(HDEC_TB_BUILD)
-	$(PYTHON) dv/unit/hdec/gen_vectors.py --out $(HDEC_TB_BUILD)/vectors
+	$(PYTHON) dv/unit/hdec/gen_vectors.py --out $(HDEC_TB_VECTOR_DIR) $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 
 $(HDEC_TB_BUILD)/sim: dv/unit/hdec/tb_grl_hdec.sv $(wildcard rtl/hdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
 	mkdir -p $(HDEC_TB_BUILD)
@@ -20,7 +21,7 @@ HDEC_TB_MAKE = mkdir -p $(HDEC_TB_BUILD) && flock $(HDEC_TB_BUILD)/build.lock $(
 
 test-hdec:
 	$(HDEC_TB_MAKE)
-	$(HDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(HDEC_TB_BUILD)/vectors +seed=1 \
+	$(HDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(HDEC_TB_VECTOR_DIR) +seed=$(or $(UNIT_SEED),1) \
 		+failures=$(BUILD)/model/hdec_failures.txt > $(HDEC_TB_BUILD)/test.log 2>&1; \
 		status=$$?; grep -v 'Verilog \$$finish' $(HDEC_TB_BUILD)/test.log | tail -n 30; \
 		test $$status -eq 0 && grep -qx PASS $(HDEC_TB_BUILD)/test.log
@@ -28,7 +29,7 @@ test-hdec:
 
 hdec-cycles:
 	$(HDEC_TB_MAKE)
-	$(HDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(HDEC_TB_BUILD)/vectors +cases=cycles.txt +cycles \
+	$(HDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(HDEC_TB_VECTOR_DIR) +seed=$(or $(UNIT_SEED),1) +cases=cycles.txt +cycles \
 		> $(HDEC_TB_BUILD)/cycles.log 2>&1; \
 		status=$$?; grep -v 'Verilog \$$finish' $(HDEC_TB_BUILD)/cycles.log | tail -n 10; \
 		test $$status -eq 0 && grep -qx PASS $(HDEC_TB_BUILD)/cycles.log

@@ -279,6 +279,16 @@ module tb_hdec_smoke;
     return j;
   endfunction
 
+  // a pattern the model corrects, drawn again while it is not
+  function automatic job_c make_correctable_job(int bank, int tag, int code, int error_count);
+    job_c j;
+    for (int k = 0; k < 100; k++) begin
+      j = make_job(bank, tag, code, error_count);
+      if (j.converged) break;
+    end
+    return j;
+  endfunction
+
   // code table responder
 
   int ct_loads = 0;
@@ -573,16 +583,16 @@ module tb_hdec_smoke;
     repeat (3) @(negedge clk);
 
     // single codewords
-    j = make_job(0, 1, 0, 1);
+    j = make_correctable_job(0, 1, 0, 1);
     decode_one(j, 1'b1, 1'b1);
-    j = make_job(1, 2, 0, 3);
+    j = make_correctable_job(1, 2, 0, 3);
     decode_one(j, 1'b1, 1'b1);
-    j = make_job(0, 3, 0, 0);
+    j = make_correctable_job(0, 3, 0, 0);
     decode_one(j, 1'b1, 1'b1);
     if (ct_loads != 1) fail($sformatf("%0d code loads for one code", ct_loads));
-    j = make_job(1, 4, 1, 2);
+    j = make_correctable_job(1, 4, 1, 2);
     decode_one(j, 1'b1, 1'b1);
-    j = make_job(0, 5, 1, 2);
+    j = make_correctable_job(0, 5, 1, 2);
     decode_one(j, 1'b0, 1'b1);
     j = make_job(1, 6, 2, 4);
     decode_one(j, 1'b1, 1'b0);
@@ -614,8 +624,9 @@ module tb_hdec_smoke;
     decode_one(j, 1'b1, 1'b1);
 
     // two banks loaded column by column, different codes
-    j0 = make_job(0, 10, 4, 6);
-    j1 = make_job(1, 11, 2, 3);
+    j0 = make_correctable_job(0, 10, 4, 6);
+    j1 = make_correctable_job(1, 11, 2, 3);
+    if (!j0.converged || !j1.converged) fail("model did not converge on a correctable pattern");
     fork
       load_job(j0);
       load_job(j1);
@@ -658,7 +669,7 @@ module tb_hdec_smoke;
     send_cmd(1, BANK_CMD_RELEASE);
     repeat (2) @(negedge clk);
     if (hdec_disp_bank_free != 2'b11) fail("banks not free after release");
-    j = make_job(1, 22, 0, 2);
+    j = make_correctable_job(1, 22, 0, 2);
     decode_one(j, 1'b1, 1'b1);
     $display("stops done at cycle %0d", cycle);
 
@@ -667,7 +678,7 @@ module tb_hdec_smoke;
       int loads_before;
       loads_before = ct_loads;
       invalidate(1'b0);
-      j = make_job(0, 23, 0, 2);
+      j = make_correctable_job(0, 23, 0, 2);
       decode_one(j, 1'b1, 1'b1);
       if (ct_loads != loads_before + 1) fail("no code load after invalidation");
     end
@@ -692,11 +703,11 @@ module tb_hdec_smoke;
     iter_log[0].delete();
     iter_log[1].delete();
     // the first column is offered in the cycle reset ends
-    j = make_job(1, 32, 1, 2);
+    j = make_correctable_job(1, 32, 1, 2);
     rst_n = 1'b1;
     if (hdec_disp_bank_free != 2'b11) fail("banks not free after reset");
     decode_one(j, 1'b1, 1'b1);
-    j = make_job(0, 33, 4, 5);
+    j = make_correctable_job(0, 33, 4, 5);
     decode_one(j, 1'b1, 1'b1);
     if (done_log[0].size() != 0 || done_log[1].size() != 0)
       fail("done report left over from before reset");

@@ -5,14 +5,14 @@ MODEL_BUILD := $(BUILD)/model
 
 test-model:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) dv/model/self_test.py
+	$(PYTHON) dv/model/self_test.py $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 
 rank-check:
 	@mkdir -p $(MODEL_BUILD)
-	$(PYTHON) dv/model/rank_check.py
+	$(PYTHON) dv/model/rank_check.py $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 
 test-model-sdec:
-	$(PYTHON) dv/model/test_sdec.py
+	$(PYTHON) dv/model/test_sdec.py $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 
 # figures only, not part of the test suite
 hdec-sweep:

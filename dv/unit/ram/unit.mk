@@ -22,7 +22,7 @@ RAM_SHAPE_CHECK = $(PYTHON) dv/unit/ram/ram_shapes.py --build-dir $(RAM_BUILD)/$
 # target, simulator, plusargs; the two macro targets share one simulator, built under a lock
 define RAM_RUN
 	mkdir -p $(RAM_BUILD) && flock $(RAM_BUILD)/$(2).lock $(MAKE) --no-print-directory $(RAM_BUILD)/$(2)/sim
-	$(RAM_BUILD)/$(2)/sim $(SIM_RUN_FLAGS) $(3) > $(RAM_BUILD)/$(1).log 2>&1; \
+	$(RAM_BUILD)/$(2)/sim $(SIM_RUN_FLAGS) +seed=$(or $(UNIT_SEED),1) $(3) > $(RAM_BUILD)/$(1).log 2>&1; \
 		status=$$?; grep -v 'Verilog \$$finish' $(RAM_BUILD)/$(1).log | tail -n 40; \
 		test $$status -eq 0 && grep -qx PASS $(RAM_BUILD)/$(1).log
 endef

@@ -7,15 +7,19 @@ SDEC_TB_FILES := -f rtl/common.f rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sv
 	rtl/bind/grl_common_bind.sv $(SDEC_TB_RTL) dv/unit/sdec/tb_grl_sdec.sv
 SDEC_TB_DEPS := dv/unit/sdec/gen_vectors.py $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
 
+# the halves and the cycle run take UNIT_SEED and the two seeds after it
+SDEC_TB_SEED := $(or $(UNIT_SEED),2026)
+SDEC_TB_SUFFIX := $(if $(UNIT_SEED),-seed$(UNIT_SEED))
+
 # 2,000 random codewords in two halves that run side by side, the directed cases with the first
-$(SDEC_TB_BUILD)/vectors-a/cases.txt: $(SDEC_TB_DEPS)
-	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(SDEC_TB_BUILD)/vectors-a --seed 2026 --codewords 1000
+$(SDEC_TB_BUILD)/vectors-a$(SDEC_TB_SUFFIX)/cases.txt: $(SDEC_TB_DEPS)
+	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(@D) --seed $(SDEC_TB_SEED) --codewords 1000
 
-$(SDEC_TB_BUILD)/vectors-b/cases.txt: $(SDEC_TB_DEPS)
-	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(SDEC_TB_BUILD)/vectors-b --seed 2027 --codewords 1000 --no-directed
+$(SDEC_TB_BUILD)/vectors-b$(SDEC_TB_SUFFIX)/cases.txt: $(SDEC_TB_DEPS)
+	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(@D) --seed $$(($(SDEC_TB_SEED) + 1)) --codewords 1000 --no-directed
 
-$(SDEC_TB_BUILD)/vectors-cycles/cycles.txt: $(SDEC_TB_DEPS)
-	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(SDEC_TB_BUILD)/vectors-cycles --seed 2028 --cycles-only
+$(SDEC_TB_BUILD)/vectors-cycles$(SDEC_TB_SUFFIX)/cycles.txt: $(SDEC_TB_DEPS)
+	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(@D) --seed $$(($(SDEC_TB_SEED) + 2)) --cycles-only
 
 $(SDEC_TB_BUILD)/sim: dv/unit/sdec/tb_grl_sdec.sv $(wildcard rtl/sdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
 	mkdir -p $(SDEC_TB_BUILD)
@@ -27,8 +31,8 @@ SDEC_TB_SIM = mkdir -p $(SDEC_TB_BUILD) && flock $(SDEC_TB_BUILD)/build.lock $(M
 
 define SDEC_TB_RUN
 	$(SDEC_TB_SIM)
-	$(MAKE) --no-print-directory $(SDEC_TB_BUILD)/vectors-$(1)/cases.txt
-	$(SDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(SDEC_TB_BUILD)/vectors-$(1) +seed=1 \
+	$(MAKE) --no-print-directory $(SDEC_TB_BUILD)/vectors-$(1)$(SDEC_TB_SUFFIX)/cases.txt
+	$(SDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(SDEC_TB_BUILD)/vectors-$(1)$(SDEC_TB_SUFFIX) +seed=$(or $(UNIT_SEED),1) \
 		+failures=$(SDEC_TB_BUILD)/failures-$(1).txt > $(SDEC_TB_BUILD)/test-$(1).log 2>&1; \
 		status=$$?; grep -v 'Verilog \$$finish' $(SDEC_TB_BUILD)/test-$(1).log | tail -n 40; \
 		test $$status -eq 0 && grep -qx PASS $(SDEC_TB_BUILD)/test-$(1).log
@@ -44,8 +48,9 @@ test-sdec-b:
 
 sdec-cycles:
 	$(SDEC_TB_SIM)
-	$(MAKE) --no-print-directory $(SDEC_TB_BUILD)/vectors-cycles/cycles.txt
-	$(SDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(SDEC_TB_BUILD)/vectors-cycles +cases=cycles.txt +cycles \
+	$(MAKE) --no-print-directory $(SDEC_TB_BUILD)/vectors-cycles$(SDEC_TB_SUFFIX)/cycles.txt
+	$(SDEC_TB_BUILD)/sim $(SIM_RUN_FLAGS) +vectors=$(SDEC_TB_BUILD)/vectors-cycles$(SDEC_TB_SUFFIX) +seed=$(or $(UNIT_SEED),1) \
+		+cases=cycles.txt +cycles \
 		> $(SDEC_TB_BUILD)/cycles.log 2>&1; \
 		status=$$?; grep -v 'Verilog \$$finish' $(SDEC_TB_BUILD)/cycles.log | tail -n 10; \
 		test $$status -eq 0 && grep -qx PASS $(SDEC_TB_BUILD)/cycles.log

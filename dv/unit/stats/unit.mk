@@ -9,12 +9,14 @@ $(STATS_TB_BUILD)/%/sim: dv/unit/stats/tb_grl_stats.sv $(wildcard rtl/stats/*.sv
 		-f rtl/common.f -f rtl/stats/stats.f -f rtl/stats/sva.f dv/unit/stats/tb_grl_stats.sv \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-$(STATS_TB_BUILD)/%/vectors.txt: dv/unit/stats/gen_vectors.py dv/model/grl_model/stats.py
-	$(PYTHON) dv/unit/stats/gen_vectors.py --streams $* --out $@
+STATS_TB_VECTORS := vectors$(if $(UNIT_SEED),-seed$(UNIT_SEED)).txt
 
-test-stats: $(STATS_TB_BUILD)/1/sim $(STATS_TB_BUILD)/2/sim $(STATS_TB_BUILD)/1/vectors.txt $(STATS_TB_BUILD)/2/vectors.txt
+$(STATS_TB_BUILD)/%/$(STATS_TB_VECTORS): dv/unit/stats/gen_vectors.py dv/model/grl_model/stats.py
+	$(PYTHON) dv/unit/stats/gen_vectors.py --streams $* --out $@ $(if $(UNIT_SEED),--seed $(UNIT_SEED))
+
+test-stats: $(STATS_TB_BUILD)/1/sim $(STATS_TB_BUILD)/2/sim $(STATS_TB_BUILD)/1/$(STATS_TB_VECTORS) $(STATS_TB_BUILD)/2/$(STATS_TB_VECTORS)
 	@for streams in 1 2; do \
-		$(STATS_TB_BUILD)/$$streams/sim $(SIM_RUN_FLAGS) +vectors=$(STATS_TB_BUILD)/$$streams/vectors.txt \
+		$(STATS_TB_BUILD)/$$streams/sim $(SIM_RUN_FLAGS) +vectors=$(STATS_TB_BUILD)/$$streams/$(STATS_TB_VECTORS) \
 			> $(STATS_TB_BUILD)/$$streams/test.log 2>&1; status=$$?; \
 		grep -v 'Verilog \$$finish\|^- ' $(STATS_TB_BUILD)/$$streams/test.log | tail -n 12; \
 		test $$status -eq 0 && grep -qx PASS $(STATS_TB_BUILD)/$$streams/test.log || exit 1; \

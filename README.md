@@ -99,7 +99,8 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | encoded codewords, H c = 0 in NumPy, parity equal to the model's | every codeword | every codeword of the unit and top-level tests | `make test-enc`, `make test-top-enc-*` |
 | checker, default code, back to back | about 110 cycles | 111 cycles | `make test-chk` |
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
-| top-level tests of the client build on other seeds | none stated | 541 of 541 runs pass, one after a generator fix: every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10, the recovery slices on 2 and 3 | `make regress` |
+| top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
+| unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 17 of 17 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.1% (2,569 of 2,592 points, 31 excluded), every unit 97.9% or more, 45 of 45 cover points hit; measured in parts (see Known issues) | `make coverage` |
@@ -136,7 +137,8 @@ Weaknesses found:
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - A NAND die that stops sending after an early last flag stalls its stream, because the block counts beats and has no time-out.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
-- Each top-level scenario runs on one fixed seed in CI. Other seeds run outside CI with `make regress`.
+- Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
+- Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so testbenches fill a multi-dimensional packed value through a flat vector.
 - The top-level abort tests reach the stages after the last sense (decoding, draining, checked) by timing, and cannot observe the stage inside the block.
 - The dispatcher drains an information column at Z = 512 in two cycles, so the default code drains in about 136 cycles; this is hidden behind the other bank's decode.
 - The host interface unit test runs the client build only and has no encode cases; the encode path is tested at the top level.
