@@ -94,8 +94,10 @@ A unit test is run on another seed with two make variables, for example ``make t
      - statistics unit against the model in both stream counts: every register after random events, snapshot, clear, saturation of the totals
    * - ``test-top-*``
      - the whole block in both builds, with a firmware model, an AXI host memory model with backpressure and injected errors, and NAND die models serving plant or hand-made page images: traffic on every stream, retries, miscorrection caught by the CRC, registers, ring wraps, 64 tags, descriptor checks, aborts at every stage with tag reuse, NAND errors and data-channel faults, AXI errors, fatal errors, reset in mid-traffic, bank flips; soft reads of 3 and 7 senses model-exact, start-at-soft, LLR table writes during a group, soft miscorrection, aborts at every soft stage; encode jobs of every code with H c = 0, write stalls, aborts, host errors, round trips through a read job; statistics registers against the model after mixed traffic, while jobs complete and after reset
-   * - ``test-top-uc3-*``
+   * - ``test-top-uc3-client``, ``test-top-uc3-enterprise``
      - the first 100 pages of the recovery set through the whole flow, every outcome equal to the model's
+   * - ``test-top-uc3-stress-*``
+     - 38 pages of the harder recovery set, pages of every kind, every outcome equal to the model's
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
@@ -134,6 +136,132 @@ The client build passed these runs of ``make regress``, with every bound checker
      - 4
 
 Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
+
+Recovery sets
+-------------
+
+Two seeded sets of 1,000 plant pages of the default code run through the whole read flow, in the model alone and in the RTL in ten slices of 100 pages. The testbench compares every completion and every payload with the model, so a slice passes only when the RTL matches the model on each of its pages. The first set (``dv/tb/uc3.py``) reads every page at 1.0% at the default offset with one retry and the default tables, and the model recovers every page of it.
+
+The second set (``dv/tb/uc3_stress.py``) is made so that every step of the flow decides some of its pages. The page type of page i is i mod 4 and its wordline group is (i div 4) mod 4. Each page draws its class from a seed of its own, so that adding a class leaves the conditions of the other pages unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - class
+     - share
+     - page
+   * - aged
+     - 90%
+     - default read at 1.5 to 2.5%, wear (the fresh rate) drawn log-uniform from 1e-5 to 0.9 times that rate, and the retention that gives the default rate
+   * - light
+     - 8%
+     - default read at 0.05 to 0.3%, near the reach of the hard decoder
+   * - foreign
+     - 2%
+     - holds the sum of its codeword and another codeword of the code, which is a codeword whose CRC field does not match its payload, half of them at the light rates
+
+The plant's noise at these rates never brings a decode to another codeword, so the foreign pages stand in for a miscorrection: every decode that converges on them reaches a codeword that only the CRC rejects.
+
+Every job has 5 retries and a budget of 10 senses. The tables below are written before the jobs. Each LLR table is the plant's Gaussian model of its page type (half gap and soft step of the page type) at a design rate, scaled by 2, rounded and clipped to 15 like the default tables. The design rates are picked so that no two tables of one sense count share a page type or a wordline group. The client build reads group 0 only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 12 14 36
+
+   * - page type
+     - retry offsets 1 to 5
+     - soft step
+     - wide threshold
+     - design rate of groups 0 to 3
+   * - 0
+     - -3, -6, -9, -12, +3
+     - 6
+     - 700
+     - 0.61, 0.88, 1.3, 1.8%
+   * - 1
+     - -4, -8, -12, -16, +4
+     - 5
+     - 900
+     - 0.84, 1.2, 1.7, 2.5%
+   * - 2
+     - -3, -6, -9, -12, +3
+     - 4
+     - 800
+     - 1.1, 1.7, 2.4, 3.5%
+   * - 3
+     - -4, -8, -12, -16, +4
+     - 7
+     - 1000
+     - 0.68, 0.94, 1.3, 1.8%
+
+The model sorts the pages by their outcome. A page recovered by 7 senses is decoded again with 3 senses at the same center to tell whether it needed the 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 21 21
+
+   * - kind
+     - outcome
+     - enterprise
+     - client
+   * - default
+     - recovered by the default read
+     - 46
+     - 46
+   * - retry
+     - recovered by a retry
+     - 121
+     - 121
+   * - soft3
+     - recovered by a 3-sense soft read
+     - 518
+     - 710
+   * - soft7
+     - recovered by a 7-sense soft read that 3 senses would also recover
+     - 188
+     - 0
+   * - soft7_only
+     - recovered by a 7-sense soft read only
+     - 85
+     - 0
+   * - miss
+     - not recovered, no decode converged to a wrong codeword
+     - 26
+     - 107
+   * - miscorrect
+     - a hard or soft decode converged to a codeword that fails the CRC
+     - 16
+     - 16
+
+``make uc3-stress-model`` prints these counts and every page that is not recovered, and fails when a table clash is found, when the enterprise build has no page of a kind or no soft read of either size, or when a page of the CI slice has changed kind. The CI slice (``test-top-uc3-stress-client`` and ``-enterprise``) lists pages by their kind in the enterprise build: 4 default, 6 retry, 5 soft3, 5 soft7, 10 soft7_only, 5 miss and 3 miscorrect pages. Of the last, page 25 is miscorrected by the hard decoder at its default read and at two retries and then by its soft read, and pages 52 and 59 by a 7-sense and a 3-sense soft read. The generator stops when a listed page is of another kind.
+
+The figures of the harder set are below. Recovery has no target for this set, because the 99% of the requirements is that of the first set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - figure
+     - enterprise
+     - client
+     - make target
+   * - recovered, model
+     - 958 of 1,000 (95.8%)
+     - 877 of 1,000 (87.7%)
+     - ``make uc3-stress-model``
+   * - recovered, RTL
+     - 958 of 1,000 (95.8%), 16 CHECK_MISMATCH, 26 UNCORRECTABLE, every page equal to the model
+     - 877 of 1,000 (87.7%), 16 CHECK_MISMATCH, 107 UNCORRECTABLE, every page equal to the model
+     - ``make uc3-stress-enterprise``, ``make uc3-stress-client``
+   * - RTL run time, shared machine
+     - 73 minutes
+     - 61 minutes
+     - ``make uc3-stress-enterprise``, ``make uc3-stress-client``
+   * - CI slice of 38 pages
+     - 30 recovered, 3 CHECK_MISMATCH, 5 UNCORRECTABLE, every page equal to the model, 2.3 minutes
+     - 20 recovered, 3 CHECK_MISMATCH, 15 UNCORRECTABLE, every page equal to the model, 4.6 minutes
+     - ``make test-top-uc3-stress-enterprise``, ``make test-top-uc3-stress-client``
 
 Coverage
 --------

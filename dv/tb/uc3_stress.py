@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Recovery of harder aged pages: a set that needs the retries, the 7-sense soft read and the
-wide threshold, and that keeps pages no read recovers."""
+wide threshold, with LLR tables and soft steps of their own per page type and wordline group,
+and that keeps pages the default read recovers, pages no read recovers and pages a decode
+miscorrects."""
 
 import argparse
 import json
@@ -15,6 +17,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import uc3  # noqa: E402
 from uc3 import encoder, hdec, mapper, plant, seqmodel  # noqa: E402
+from grl_model.checker import check  # noqa: E402
 from grl_model.code import Code  # noqa: E402
 
 NAME = "uc3-stress"
@@ -28,24 +31,41 @@ DEFAULT_RBER = (0.015, 0.025)
 WEAR = (1e-5, 2e-2)
 WEAR_MARGIN = 0.9
 
+# a page's class comes from a draw of its own, so the aged pages keep their conditions: light
+# pages have a default read near the hard decoder's reach, and foreign pages hold another
+# codeword of the code, half of them light
+LIGHT_RBER = (0.0005, 0.003)
+LIGHT_SHARE = 0.08
+FOREIGN_SHARE = 0.02
+
 # the budget lets a page that needs 7 senses run 2 retries and one that needs 3 run all 5
 RETRIES = 5
 BUDGET = 10
 OFFSETS = [[0, -s, -2 * s, -3 * s, -4 * s, s, -5 * s, -6 * s, -7 * s]
            for s in (3, 4, 3, 4)]
 WIDE = [700, 900, 800, 1000]
-SOFT_STEP = mapper.DEFAULT_SOFT_STEP
-TABLES = mapper.DEFAULT_TABLES
+SOFT_STEPS = [6, 5, 4, 7]
 
-KINDS = ("default", "retry", "soft3", "soft7", "soft7_only", "miss")
+# raw bit error rate that the LLR table of each page type (row) and wordline group (column) is
+# made for; the client build reads group 0 only. The rates are picked so that no two tables of
+# one sense count share a page type or a group, which the quantizer scale of 2 does not give
+# from evenly spaced rates.
+TABLE_RBER = [[0.0061, 0.0088, 0.013, 0.018],
+              [0.0084, 0.012, 0.017, 0.025],
+              [0.011, 0.017, 0.024, 0.035],
+              [0.0068, 0.0094, 0.013, 0.018]]
+
+KINDS = ("default", "retry", "soft3", "soft7", "soft7_only", "miss", "miscorrect")
 
 # the CI slice, by the enterprise model's kind of each page (make uc3-stress-model checks it)
 CI_PAGES = {
-    "retry": [6, 13, 79, 126, 164, 200, 232, 956],
-    "soft3": [0, 1, 2, 3, 5, 12],
-    "soft7": [4, 8, 14, 15, 73, 125],
-    "soft7_only": [10, 20, 28, 32, 37, 54, 69, 81, 95, 127, 131, 242],
-    "miss": [25, 50, 66, 101, 219, 303, 504, 584],
+    "default": [11, 35, 86, 93],
+    "retry": [6, 13, 34, 79, 126, 164],
+    "soft3": [0, 1, 2, 3, 5],
+    "soft7": [4, 8, 14, 15, 73],
+    "soft7_only": [10, 20, 28, 32, 37, 54, 69, 81, 95, 125],
+    "miss": [50, 66, 101, 131, 137],
+    "miscorrect": [25, 52, 59],
 }
 
 
@@ -69,11 +89,17 @@ def retention_for(page_type, wear, rate):
 
 def page_spec(index):
     rng = np.random.default_rng([SET_SEED, index])
+    draw = np.random.default_rng([SET_SEED, index, 1])
+    pick = float(draw.uniform())
+    light = pick < LIGHT_SHARE + FOREIGN_SHARE / 2
+    foreign = LIGHT_SHARE <= pick < LIGHT_SHARE + FOREIGN_SHARE
     page_type = index % 4
     rate = float(rng.uniform(*DEFAULT_RBER))
+    if light:
+        rate = float(draw.uniform(*LIGHT_RBER))
     wear = float(np.exp(rng.uniform(np.log(WEAR[0]), np.log(min(WEAR[1], WEAR_MARGIN * rate)))))
     return dict(index=index, seed=SET_SEED * 1_000_003 + index, page_type=page_type,
-                wl_group=(index // 4) % 4, rber=rate, wear=wear,
+                wl_group=(index // 4) % 4, rber=rate, wear=wear, foreign=foreign,
                 retention=retention_for(page_type, wear, rate))
 
 
@@ -83,7 +109,15 @@ def page_specs(indices):
 
 def make_cell(code, spec):
     word = encoder.random_codeword(code, np.random.default_rng([spec["seed"], 0xC0DE]))
-    cell = plant.make_page(code, word, spec["page_type"], spec["wear"], spec["retention"],
+    stored = word
+    if spec["foreign"]:
+        # the sum of two codewords is a codeword whose CRC field does not match its payload
+        other = encoder.random_codeword(code, np.random.default_rng([spec["seed"], 0xF0E1]))
+        stored = word ^ other
+        verdict = check(code, stored)
+        if not verdict.syn_zero or verdict.crc_ok:
+            raise RuntimeError(f"page {spec['index']}: foreign codeword passes the CRC")
+    cell = plant.make_page(code, stored, spec["page_type"], spec["wear"], spec["retention"],
                            spec["seed"])
     return word, cell
 
@@ -101,9 +135,34 @@ def hard_reads(code, cells, chunk=100):
     return cache
 
 
-def config(page_type):
+def llr_tables(page_type, group):
+    """The 3- and 7-sense tables of a page type and wordline group, from the plant's Gaussian
+    model at the group's design rate with the page type's gap and soft step."""
+    return {g: mapper.channel_table(g, SOFT_STEPS[page_type], rber=TABLE_RBER[page_type][group],
+                                    half_gap=plant.HALF_GAP[page_type])
+            for g in mapper.GROUP_SIZES}
+
+
+def table_clashes():
+    clashes = []
+    for g in mapper.GROUP_SIZES:
+        for page_type in range(4):
+            tables = {tuple(llr_tables(page_type, group)[g]) for group in range(4)}
+            if len(tables) < 4:
+                clashes.append(f"page type {page_type}, {g} senses: groups share a table")
+        for group in range(4):
+            tables = {tuple(llr_tables(page_type, group)[g]) for page_type in range(4)}
+            if len(tables) < 4:
+                clashes.append(f"group {group}, {g} senses: page types share a table")
+    return clashes
+
+
+def config(spec, enterprise):
+    page_type = spec["page_type"]
+    group = spec["wl_group"] if enterprise else 0
     return seqmodel.PageConfig(offsets=OFFSETS[page_type], wide_threshold=WIDE[page_type],
-                               soft_step=SOFT_STEP, llr_tables=TABLES)
+                               soft_step=SOFT_STEPS[page_type],
+                               llr_tables=llr_tables(page_type, group))
 
 
 def sensing(cell):
@@ -127,13 +186,23 @@ def run_page(code, spec, cell, cache, enterprise):
             cache[key] = hdec.decode(code, received)
         return cache[key]
 
-    return seqmodel.predict_read_job(code, desc, config(spec["page_type"]), enterprise,
+    return seqmodel.predict_read_job(code, desc, config(spec, enterprise), enterprise,
                                      sensing(cell), hard_decode)
 
 
-def kind_of(code, spec, cell, result):
+def miscorrected(code, hard, soft):
+    """Whether a hard decode of the job (hard: their results) or its soft read converged to a
+    codeword that fails the CRC."""
+    if any(result.converged and not check(code, result.x).passed for result in hard):
+        return True
+    return soft is not None and soft.decode.converged and not soft.check.passed
+
+
+def kind_of(code, spec, cell, result, hard, enterprise):
     """Kind of a page by its outcome; a 7-sense recovery is read again with 3 senses at the
     same center to tell whether it needed the 7."""
+    if miscorrected(code, hard, result.soft):
+        return "miscorrect"
     if result.status != seqmodel.ST_OK:
         return "miss"
     if result.step == seqmodel.STEP_DEFAULT:
@@ -142,7 +211,7 @@ def kind_of(code, spec, cell, result):
         return "retry"
     if result.soft.senses == 3:
         return "soft3"
-    narrow = seqmodel.soft_read(code, result.soft.center, 3, config(spec["page_type"]),
+    narrow = seqmodel.soft_read(code, result.soft.center, 3, config(spec, enterprise),
                                 sensing(cell))
     return "soft7" if narrow.check.passed else "soft7_only"
 
@@ -160,15 +229,21 @@ def model(args):
     kinds = {}
     detail = {"enterprise": {}, "client": {}}
     failed = False
+    for clash in table_clashes():
+        print(f"{NAME}: {clash}")
+        failed = True
     for build in ("enterprise", "client"):
         counts = dict.fromkeys(KINDS, 0)
         groups = {3: 0, 7: 0}
         cut = 0
+        recovered = 0
         for (spec, cell), cached in zip(cells, cache):
             result = run_page(code, spec, cell, cached, build == "enterprise")
-            kind = kind_of(code, spec, cell, result)
-            counts[kind] += 1
             hard = len(result.offsets_sensed) - (result.soft.senses if result.soft else 0)
+            hard_results = [cached[o & 0xFF] for o in result.offsets_sensed[:hard]]
+            kind = kind_of(code, spec, cell, result, hard_results, build == "enterprise")
+            counts[kind] += 1
+            recovered += result.status == seqmodel.ST_OK
             cut += result.soft is not None and hard < RETRIES + 1
             detail[build][spec["index"]] = dict(kind=kind, hard=hard, status=result.status,
                                                 senses=result.senses)
@@ -176,19 +251,18 @@ def model(args):
                 groups[result.soft.senses] += 1
             if build == "enterprise":
                 kinds[spec["index"]] = kind
-            if kind == "miss":
-                print("miss " + build + " " + uc3.outcome_line(
+            if kind in ("miss", "miscorrect"):
+                print(f"{kind} {build} " + uc3.outcome_line(
                     spec, result.status, result.senses, result.final_weight,
-                    result.offsets_sensed))
+                    result.offsets_sensed) + (" foreign" if spec["foreign"] else ""))
         total = len(specs)
-        recovered = total - counts["miss"]
         print(uc3.figure(build, "model", recovered, total, NAME))
         print(f"{NAME} {build}: {shares(counts, total)}")
         print(f"{NAME} {build}: soft reads {groups[3] + groups[7]} "
               f"({100.0 * (groups[3] + groups[7]) / total:.1f}%), 3 senses {groups[3]}, "
               f"7 senses {groups[7]}, retries cut short by the budget {cut}")
         if build == "enterprise":
-            for kind in ("retry", "soft3", "soft7_only", "miss"):
+            for kind in ("default", "retry", "soft3", "soft7_only", "miss", "miscorrect"):
                 if counts[kind] == 0:
                     print(f"{NAME} enterprise: no page of kind {kind}")
                     failed = True
@@ -219,7 +293,9 @@ def scenario(sc, indices, source):
 
     sc.offsets = [[s8(v) for v in row] for row in OFFSETS]
     sc.wide = list(WIDE)
-    sc.soft_step = [SOFT_STEP] * 4
+    sc.soft_step = list(SOFT_STEPS)
+    for page_type, sense_set, group in sc.llr:
+        sc.llr[(page_type, sense_set, group)] = llr_tables(page_type, group)[(3, 7)[sense_set]]
     sc.setup(standard_codes())
     sc.cmd("report_cpl", 1)
     for stream in range(sc.streams):
@@ -236,7 +312,8 @@ def scenario(sc, indices, source):
         outcome = sc.jobs[j]["outcome"]
         listed = kind_listed(spec["index"])
         if sc.enterprise and listed is not None:
-            seen = kind_of(code, spec, cell, SimpleNamespace(**outcome))
+            hard = [cache[o] for o, g in zip(outcome["offsets"], outcome["groups"]) if g == 1]
+            seen = kind_of(code, spec, cell, SimpleNamespace(**outcome), hard, True)
             if seen != listed:
                 raise RuntimeError(f"page {spec['index']} is {seen}, listed as {listed}")
         pages.append(dict(spec, job=j, offsets=[signed8(o) for o in outcome["offsets"]],
@@ -272,6 +349,7 @@ STRESS_SCENARIOS = {
 
 def collect(build, directories):
     recovered = total = 0
+    seen = dict.fromkeys((seqmodel.ST_CHECK_MISMATCH, seqmodel.ST_UNCORRECTABLE), 0)
     for directory in directories:
         manifest = json.loads((Path(directory) / "uc3.json").read_text())
         text = (Path(directory) / "sim.log").read_text()
@@ -282,8 +360,13 @@ def collect(build, directories):
                     re.finditer(r"^CPL job (\d+) tag \d+ status (\d+)", text, re.M)}
         for page in manifest["pages"]:
             total += 1
-            recovered += statuses.get(page["job"], -1) == seqmodel.ST_OK
+            status = statuses.get(page["job"], -1)
+            recovered += status == seqmodel.ST_OK
+            if status in seen:
+                seen[status] += 1
     print(uc3.figure(build, f"rtl, {len(directories)} slices", recovered, total, NAME))
+    print(f"{NAME} {build}: check mismatch {seen[seqmodel.ST_CHECK_MISMATCH]}, "
+          f"uncorrectable {seen[seqmodel.ST_UNCORRECTABLE]}")
     if total < PAGES:
         print(f"{NAME} {build}: {total} of {PAGES} pages ran")
         return 1

@@ -113,8 +113,9 @@ def region_llrs(g, step, rber=PLANT_RBER, half_gap=PLANT_HALF_GAP):
     return llrs
 
 
-def channel_table(g, step=DEFAULT_SOFT_STEP, scale=LLR_SCALE, rber=PLANT_RBER):
-    natural = region_llrs(g, step, rber)
+def channel_table(g, step=DEFAULT_SOFT_STEP, scale=LLR_SCALE, rber=PLANT_RBER,
+                  half_gap=PLANT_HALF_GAP):
+    natural = region_llrs(g, step, rber, half_gap)
     table = []
     for h in (0, 1):
         last = None

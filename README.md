@@ -72,7 +72,7 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | `make hdec-sweep` | frame error rate of the hard decoder model against raw bit error rate (outside CI) |
 | `make sdec-sweep` | fixed-point and floating-point soft decoder models on binary-input AWGN, Eb/N0 at frame error rate 1e-2 (outside CI, about 30 minutes) |
 | `make uc3-model`, `make uc3-client`, `make uc3-enterprise` | the recovery set of 1,000 aged plant pages through the model and through the RTL (outside CI; the RTL runs take hours) |
-| `make uc3-stress-model`, `make uc3-stress-client`, `make uc3-stress-enterprise` | a harder set of 1,000 aged pages (default read at 1.5 to 2.5%, 5 retries, budget 10) that needs the retries, the wide threshold and the 7-sense read, through the model and the RTL (outside CI, about 1.5 hours a build) |
+| `make uc3-stress-model`, `make uc3-stress-client`, `make uc3-stress-enterprise` | a harder set of 1,000 pages (most aged to a default read at 1.5 to 2.5%, about 9% read at 0.05 to 0.3%, about 2% holding another codeword of the code, LLR tables and soft steps per page type and wordline group, 5 retries, budget 10) in which every step of the flow decides some pages, through the model and the RTL (outside CI, about an hour a build) |
 | `make test-sdec-macros`, `make test-top-macros-client`, `make test-top-macros-enterprise` | the soft decoder testbench and two top-level scenarios on the RAM wrappers' macro bodies with the macro models (outside CI, each simulator build takes 4 to 6 minutes) |
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
 | `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
@@ -89,7 +89,7 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | soft decode, start-at-soft default-code jobs, five iterations, at the top level | 1,700 cycles per core | 1,147 cycles (client), 1,110 cycles per core with both cores busy (enterprise) | `make sdec-top-cycles sdec-top-cycles-enterprise` |
 | fixed-point against floating-point layered sum-product, Eb/N0 at frame error rate 1e-2, binary-input AWGN, default code, 20 iterations, 5,000 codewords a point | within 0.3 dB | 3.710 dB against 3.643 dB, gap 0.067 dB; the 7-sense (3-bit) path 3.822 dB | `make sdec-sweep` |
 | recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%), the RTL equal to the model on every page; 100 of 100 in CI | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client` |
-| recovery of harder aged pages, default read at 1.5 to 2.5% | none stated | the RTL equal to the model on every page: enterprise 972 of 1,000 (97.2%), client 889 of 1,000 (88.9%); soft read on 899 pages, 7 senses on 328 of them, 83 recovered only with 7 senses, 101 by a retry alone, 28 not recovered; 40 of 40 model-exact in CI in each build | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
+| recovery of a harder set of pages, most aged to a default read of 1.5 to 2.5%, with LLR tables and soft steps per page type and wordline group | none stated | the RTL equal to the model on every page: enterprise 958 of 1,000 (95.8%), client 877 of 1,000 (87.7%); in the enterprise build 46 pages recovered by the default read, 121 by a retry and 791 by a soft read (85 only with 7 senses), 26 not recovered, and 16 miscorrected and caught by the CRC; 38 of 38 model-exact in CI in each build | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
 | hard decode, default code, three iterations, back to back, at the decoder's ports | 600 cycles | 504 cycles | `make hdec-cycles` |
 | hard decode, default code, three iterations, back to back, at the top level | 600 cycles | 504 cycles | `make hdec-top-cycles` |
 | hard decoder matches the model (decisions, every pass's weight, iterations) | model-exact | 2,000 of 2,000 codewords | `make test-hdec` |
@@ -128,7 +128,7 @@ Not built:
 
 Weaknesses found:
 
-- The first recovery set does not separate the options (the model recovers it whole with 3 senses and without retries). The second set (`uc3-stress`) does, but it keeps one LLR table and one soft step for every page type and wordline group, and has no page recovered at the default read and no miscorrection.
+- The first recovery set does not separate the options (the model recovers it whole with 3 senses and without retries). The second set (`uc3-stress`) does. Its miscorrections come from pages that hold another codeword of the code, because the plant's noise at these rates never brings a decode to a wrong codeword. Its LLR tables follow the plant's symmetric Gaussian model, so no table has sides of different strength.
 - The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
 - Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
