@@ -124,15 +124,37 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def added_lines(since):
+    """(path, line) of every line added to the rtl since a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], cwd=ROOT, capture_output=True,
+                          text=True, check=True).stdout
+    added = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            start, _, count = re.match(r"@@ -\S+ \+(\d+)(,(\d+))? @@", line).groups()
+            count = 1 if count is None else int(count)
+            added.update((path, number) for number in range(int(start), int(start) + count))
+    return added
+
+
 def draw(args):
     rows = read_table()
-    if any(row["unit"] == args.unit for row in rows):
-        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units")
+    # a unit that has rows gets more only for the lines added since a named commit
+    if any(row["unit"] == args.unit for row in rows) and not args.since:
+        sys.exit(f"{args.unit} already has rows; later draws only add rows for new units or new lines")
     pool = candidates(args.unit)
+    drawn = {(row["file"], int(row["line"])) for row in rows}
+    if args.since:
+        added = added_lines(args.since)
+        pool = [entry for entry in pool if (entry[0], entry[1]) in added and (entry[0], entry[1]) not in drawn]
+    key = f"{args.unit}-{args.since}" if args.since else args.unit
     chosen = []
     for kind, share in (("control", (args.count + 1) // 2), ("data", args.count // 2)):
         keyed = [f"{path}:{number}" for path, number, line_kind, _ in pool if line_kind == kind]
-        chosen += shuf(keyed, f"{args.unit}-{kind}")[:share]
+        chosen += shuf(keyed, f"{key}-{kind}")[:share]
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     lookup = {f"{path}:{number}": (path, number, kind, code) for path, number, kind, code in pool}
     for key in chosen:
@@ -203,7 +225,9 @@ def prove_equivalent(row, module):
     script = []
     for name, root in (("gold", ROOT), ("gate", workdir)):
         sources = " ".join(file_list(root, "rtl/units.f"))
-        script += [f"read_slang --keep-hierarchy {sources} --top {module}",
+        # a loop bound past an array in a generate loop indexes out of range with constants,
+        # which slang refuses unless told that such writes are dropped, as the language says
+        script += [f"read_slang --keep-hierarchy -Wno-error=index-oob {sources} --top {module}",
                    f"hierarchy -top {module}", "blackbox A:top %n", "proc", "opt_clean",
                    f"rename {module} {name}", f"design -stash {name}"]
     script += ["design -copy-from gold -as gold gold", "design -copy-from gate -as gate gate",
@@ -218,7 +242,8 @@ def prove_equivalent(row, module):
 
 
 def run(args):
-    rows = [row for row in read_table() if row["unit"] in args.units]
+    rows = [row for row in read_table()
+            if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
     if not rows:
         sys.exit("no mutant rows for the requested units")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -257,9 +282,11 @@ def main():
     draw_parser.add_argument("unit", choices=sorted(UNITS))
     draw_parser.add_argument("count", type=int)
     draw_parser.add_argument("test")
+    draw_parser.add_argument("--since", help="draw only from lines added since this commit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    run_parser.add_argument("--ids", nargs="+", help="only these rows")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 
