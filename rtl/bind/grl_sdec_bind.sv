@@ -18,8 +18,8 @@ module grl_sdec_bind;
       .sdec_ct_load_valid   (sdec_ct_load_valid),
       .sdec_ct_load_req     (sdec_ct_load_req),
       .ct_sdec_load_ready   (ct_sdec_load_ready),
-      .bank_state           (bank_state_q),
-      .done_pending         (done_pending_q),
+      .bank_state           (bank_state),
+      .done_pending         (done_pending),
       .bank_copy_ready      (bank_copy_ready),
       .start_valid          (start_valid),
       .start_bank           (start_bank),
@@ -41,7 +41,7 @@ module grl_sdec_bind;
       .a4_valid             (u_core.a4_valid_q),
       .a4_first             (u_core.a4_edge_q.first),
       .a4_last              (u_core.a4_edge_q.last),
-      .acc_ready            (u_core.acc_ready_q),
+      .acc_ready            (u_core.u_slots.acc_ready_q),
       .move                 (u_core.move),
       .commit               (u_core.commit),
       .commit_row           (u_core.next_layer.row),
@@ -58,7 +58,7 @@ module grl_sdec_bind;
       .post_bank            (post_bank),
       .rotation_bank        (rotation_bank),
       .b1_valid             (u_core.b1_valid_q),
-      .b1_k                 (u_core.b1_k_q),
+      .b1_k                 (u_core.u_slots.b1_k_q),
       .b1_edge_k            (u_core.b1_edge.k),
       .ram_post_write       (ram_post_write),
       .load_hit             (load_hit),
@@ -84,7 +84,7 @@ module grl_sdec_bind;
   bind grl_sdec_core grl_sdec_core_sva #(
       .SIGN_SLICES(SIGN_SLICES),
       .MSG_SLICES (MSG_SLICES),
-      .META_SLICES(META_SLICES)
+      .META_SLICES(grl_sdec_pkg::META_SLICES)
   ) u_core_sva (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -97,9 +97,9 @@ module grl_sdec_bind;
       .sign_read_copy    (sign_read_s1),
       .sign_index_copy   (sign_index_s1),
       .pop               (pop),
-      .msg_read_ptr      (msg_read_ptr_q),
+      .msg_read_ptr      (u_slots.msg_read_ptr_q),
       .msg_read_ptr_copy (msg_read_ptr_copy),
-      .meta_read_ptr_copy(meta_read_ptr_copy),
+      .meta_read_ptr_copy(u_slots.meta_read_ptr_copy),
       .commit            (commit),
       .next_slot         (next_slot_q),
       .commit_slot_copy  (commit_slot_copy),
@@ -107,8 +107,8 @@ module grl_sdec_bind;
       .b1_edge_k         (b1_edge.k),
       .b1_k_copy         (b1_k_copy),
       .b2_valid          (b2_valid_q),
-      .b2_pin            (b2_edge_q.pin),
-      .b2_shift          (b2_edge_q.shift),
+      .b2_pin            (u_slots.b2_edge_q.pin),
+      .b2_shift          (u_slots.b2_edge_q.shift),
       .b2_pin_copy       (b2_pin_copy),
       .b2_shift_copy     (b2_shift_copy)
   );

@@ -47,25 +47,11 @@ module grl_sdec
   localparam int unsigned ROTATION_GROUP = 16;
   localparam int unsigned ROTATION_COPIES = NB_MAX / ROTATION_GROUP;
 
-  typedef enum logic [2:0] {
-    BANK_FREE,
-    BANK_LOADING,
-    BANK_QUEUED,
-    BANK_DECODING,
-    BANK_DONE,
-    BANK_DRAINING
-  } bank_state_e;
-
-  // bank state
+  // bank records
   logic alive_q;
-  bank_state_e [SDEC_BANKS-1:0] bank_state_q;
   logic [SDEC_BANKS-1:0][TAG_W-1:0] bank_tag_q;
   code_ref_t [SDEC_BANKS-1:0] bank_code_q;
   geom_t [SDEC_BANKS-1:0] bank_geom_q;
-  sdec_done_t [SDEC_BANKS-1:0] bank_result_q;
-  logic [SDEC_BANKS-1:0] done_pending_q;
-  logic done_first_q;
-  logic queue_first_q;
 
   // port registers
   logic load_valid_q;
@@ -74,7 +60,6 @@ module grl_sdec
   sdec_cmd_t cmd_q;
 
   // loads
-  logic load_fire;
   logic [SDEC_BANKS-1:0] load_hit;
   logic [SDEC_BANKS-1:0] load_claim;
   logic [Z_MAX-1:0][POST_W-1:0] load_post;
@@ -82,18 +67,7 @@ module grl_sdec
   logic [SDEC_BANKS-1:0] load_accept;
   logic [SDEC_BANKS-1:0][POST_SLICES-1:0] load_select_q;
 
-  // commands
-  logic cmd_fire;
-  logic [SDEC_BANKS-1:0] cmd_hit;
-  logic [SDEC_BANKS-1:0] cmd_stop_queued;
-  logic [SDEC_BANKS-1:0] cmd_drain;
-  logic [SDEC_BANKS-1:0] cmd_release;
   logic core_stop;
-
-  // done report
-  logic done_bank;
-  logic done_fire;
-  logic [SDEC_BANKS-1:0] done_new;
 
   // code copies
   logic [SDEC_BANKS-1:0] bank_active;
@@ -103,11 +77,10 @@ module grl_sdec
   edge_t core_edge_entry;
 
   // core
-  logic [SDEC_BANKS-1:0] bank_queued;
-  logic [SDEC_BANKS-1:0] bank_startable;
   logic start_valid;
   logic start_bank;
   code_rec_t start_rec;
+  geom_t start_geom;
   logic core_idle;
   logic [SDEC_BANK_W-1:0] core_bank;
   logic core_copy;
@@ -119,7 +92,9 @@ module grl_sdec
   logic core_edge_read;
   logic [EDGE_IDX_W-1:0] core_edge_index;
   // verilator lint_off UNUSEDSIGNAL
-  // the issue of a read is seen only by the bound checker, the arrays read from copies
+  // the issue of a read and the bank states are seen only by the bound checker
+  logic [SDEC_BANKS-1:0][2:0] bank_state;
+  logic [SDEC_BANKS-1:0] done_pending;
   logic core_post_read;
   logic [COL_W-1:0] core_post_read_col;
   // verilator lint_on UNUSEDSIGNAL
@@ -135,7 +110,6 @@ module grl_sdec
   logic [NB_MAX-1:0][SHIFT_W-1:0] core_rotation;
 
   // drain
-  logic [SDEC_BANKS-1:0] drain_waiting;
   logic drain_start_valid;
   logic drain_start_bank;
   logic drain_active;
@@ -187,170 +161,56 @@ module grl_sdec
     cmd_q  <= disp_sdec_cmd;
   end
 
-  assign load_fire = load_valid_q;
-  assign cmd_fire  = cmd_valid_q;
+  grl_sdec_banks u_banks (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .load_fire               (load_valid_q),
+      .load_bank               (load_q.bank),
+      .load_first              (load_q.first),
+      .load_last               (load_q.last),
+      .load_tag                (load_q.tag),
+      .load_code               (load_q.code),
+      .load_hit                (load_hit),
+      .load_claim              (load_claim),
+      .bank_free               (sdec_disp_bank_free),
+      .cmd_fire                (cmd_valid_q),
+      .cmd_q                   (cmd_q),
+      .bank_tag_q              (bank_tag_q),
+      .bank_code_q             (bank_code_q),
+      .bank_geom_q             (bank_geom_q),
+      .bank_active             (bank_active),
+      .bank_copy_ready         (bank_copy_ready),
+      .start_valid             (start_valid),
+      .start_bank              (start_bank),
+      .start_geom              (start_geom),
+      .core_stop               (core_stop),
+      .core_idle               (core_idle),
+      .core_bank               (core_bank),
+      .core_finish_valid       (core_finish_valid),
+      .core_finish_converged   (core_finish_converged),
+      .core_finish_stopped     (core_finish_stopped),
+      .core_finish_iterations  (core_finish_iterations),
+      .core_finish_final_weight(core_finish_final_weight),
+      .drain_start_valid       (drain_start_valid),
+      .drain_start_bank        (drain_start_bank),
+      .drain_active            (drain_active),
+      .drain_bank              (drain_bank),
+      .drain_finish_valid      (drain_finish_valid),
+      .done_valid              (sdec_disp_done_valid),
+      .done                    (sdec_disp_done),
+      .done_ready              (disp_sdec_done_ready),
+      .bank_state              (bank_state),
+      .done_pending            (done_pending)
+  );
 
-  always_comb begin
-    for (int b = 0; b < SDEC_BANKS; b++) begin
-      load_hit[b] = load_fire && (load_q.bank == SDEC_BANK_W'(b));
-      load_claim[b] = load_hit[b] && load_q.first;
-      cmd_hit[b] = cmd_fire && (cmd_q.bank == SDEC_BANK_W'(b));
-      cmd_stop_queued[b] = cmd_hit[b] && (cmd_q.cmd == BANK_CMD_STOP) &&
-          (bank_state_q[b] == BANK_QUEUED);
-      cmd_drain[b] = cmd_hit[b] && (cmd_q.cmd == BANK_CMD_DRAIN) &&
-          (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
-      cmd_release[b] = cmd_hit[b] && (cmd_q.cmd == BANK_CMD_RELEASE) &&
-          (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
-      bank_active[b] = (bank_state_q[b] == BANK_LOADING) || (bank_state_q[b] == BANK_QUEUED) ||
-          (bank_state_q[b] == BANK_DECODING);
-      bank_queued[b] = (bank_state_q[b] == BANK_QUEUED);
-      drain_waiting[b] = (bank_state_q[b] == BANK_DRAINING) &&
-          !(drain_active && drain_bank == SDEC_BANK_W'(b));
-      sdec_disp_bank_free[b] = (bank_state_q[b] == BANK_FREE) && !load_claim[b];
-    end
-  end
-
-  assign core_stop = cmd_fire && (cmd_q.cmd == BANK_CMD_STOP) &&
-      (bank_state_q[cmd_q.bank] == BANK_DECODING) && (cmd_q.bank == core_bank);
-
-  // decode start in load order, once the code copy is in place
-  always_comb begin
-    for (int b = 0; b < SDEC_BANKS; b++) begin
-      bank_startable[b] = bank_queued[b] && bank_copy_ready[b] && !cmd_stop_queued[b];
-    end
-    if (bank_queued[0] && bank_queued[1]) begin
-      start_bank = queue_first_q;
-    end else begin
-      start_bank = bank_queued[1];
-    end
-    start_valid = core_idle && bank_startable[start_bank];
-    start_rec   = copy_rec[bank_copy[start_bank]];
-  end
-
-  // drains run one at a time
-  assign drain_start_valid = !drain_active && (drain_waiting != '0);
-  assign drain_start_bank  = !drain_waiting[0];
-
-  // done reports in order of completion
-  always_comb begin
-    done_new = '0;
-    for (int b = 0; b < SDEC_BANKS; b++) begin
-      if (cmd_stop_queued[b]) begin
-        done_new[b] = 1'b1;
-      end
-      if (core_finish_valid && core_bank == SDEC_BANK_W'(b)) begin
-        done_new[b] = 1'b1;
-      end
-    end
-    if (done_pending_q[0] && done_pending_q[1]) begin
-      done_bank = done_first_q;
-    end else begin
-      done_bank = done_pending_q[1];
-    end
-  end
-
-  assign sdec_disp_done_valid = done_pending_q != '0;
-  assign sdec_disp_done = bank_result_q[done_bank];
-  assign done_fire = sdec_disp_done_valid && disp_sdec_done_ready;
-
-  // bank state machine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_state_q <= {SDEC_BANKS{BANK_FREE}};
-      bank_tag_q <= '0;
-      bank_code_q <= '0;
-      bank_geom_q <= '0;
-      bank_result_q <= '0;
-      done_pending_q <= '0;
-      done_first_q <= 1'b0;
-      queue_first_q <= 1'b0;
-    end else begin
-      for (int b = 0; b < SDEC_BANKS; b++) begin
-        unique case (bank_state_q[b])
-          BANK_FREE: begin
-            if (load_claim[b]) begin
-              bank_state_q[b] <= load_q.last ? BANK_QUEUED : BANK_LOADING;
-              bank_tag_q[b]   <= load_q.tag;
-              bank_code_q[b]  <= load_q.code;
-            end
-          end
-          BANK_LOADING: begin
-            if (load_hit[b] && load_q.last) begin
-              bank_state_q[b] <= BANK_QUEUED;
-            end
-          end
-          BANK_QUEUED: begin
-            if (cmd_stop_queued[b]) begin
-              bank_state_q[b] <= BANK_DONE;
-              bank_result_q[b] <= '{
-                  bank: SDEC_BANK_W'(b),
-                  tag: bank_tag_q[b],
-                  converged: 1'b0,
-                  stopped: 1'b1,
-                  iterations: '0,
-                  final_weight: '0
-              };
-            end else if (start_valid && start_bank == 1'(b)) begin
-              bank_state_q[b] <= BANK_DECODING;
-              bank_geom_q[b] <= '{
-                  z512: start_rec.z512,
-                  n_cols: start_rec.n_cols,
-                  m_rows: start_rec.m_rows,
-                  shorten: start_rec.shorten
-              };
-            end
-          end
-          BANK_DECODING: begin
-            if (core_finish_valid && core_bank == SDEC_BANK_W'(b)) begin
-              bank_state_q[b] <= BANK_DONE;
-              bank_result_q[b] <= '{
-                  bank: SDEC_BANK_W'(b),
-                  tag: bank_tag_q[b],
-                  converged: core_finish_converged,
-                  stopped: core_finish_stopped,
-                  iterations: core_finish_iterations,
-                  final_weight: core_finish_final_weight
-              };
-            end
-          end
-          BANK_DONE: begin
-            if (cmd_drain[b]) begin
-              bank_state_q[b] <= BANK_DRAINING;
-            end else if (cmd_release[b]) begin
-              bank_state_q[b] <= BANK_FREE;
-            end
-          end
-          BANK_DRAINING: begin
-            if (drain_finish_valid && drain_bank == SDEC_BANK_W'(b)) begin
-              bank_state_q[b] <= BANK_FREE;
-            end
-          end
-          default: bank_state_q[b] <= BANK_FREE;
-        endcase
-      end
-
-      // load order of queued banks
-      for (int b = 0; b < SDEC_BANKS; b++) begin
-        if (load_hit[b] && load_q.last && !bank_queued[1-b]) begin
-          queue_first_q <= 1'(b);
-        end
-      end
-
-      // completion order of done reports
-      for (int b = 0; b < SDEC_BANKS; b++) begin
-        if (done_new[b] && !(done_pending_q[1-b] && !(done_fire && done_bank == 1'(1 - b)))) begin
-          done_first_q <= 1'(b);
-        end
-      end
-      for (int b = 0; b < SDEC_BANKS; b++) begin
-        if (done_new[b]) begin
-          done_pending_q[b] <= 1'b1;
-        end else if (done_fire && done_bank == 1'(b)) begin
-          done_pending_q[b] <= 1'b0;
-        end
-      end
-    end
-  end
+  // decode setup from the code copy of the bank that starts next
+  assign start_rec = copy_rec[bank_copy[start_bank]];
+  assign start_geom = '{
+          z512: start_rec.z512,
+          n_cols: start_rec.n_cols,
+          m_rows: start_rec.m_rows,
+          shorten: start_rec.shorten
+      };
 
   grl_sdec_copies #(
       .CORE(CORE)

@@ -53,8 +53,6 @@ module grl_sdec_core
   localparam int unsigned SIGN_SLICES = Z_MAX / SIGN_SLICE_W;
   localparam int unsigned MSG_SLICE_W = 512;
   localparam int unsigned MSG_SLICES = (Z_MAX * MSG_LANE_W + MSG_SLICE_W - 1) / MSG_SLICE_W;
-  localparam int unsigned META_SLICE_W = 8;
-  localparam int unsigned META_SLICES = (EDGE_META_W + META_SLICE_W - 1) / META_SLICE_W;
 
   typedef enum logic [1:0] {
     CORE_IDLE,
@@ -79,10 +77,16 @@ module grl_sdec_core
   logic [SHIFT_W-1:0] a1_delta;
   logic a1_forward;
   logic a2_valid_q;
-  sdec_edge_t a2_edge_q;
   logic a3_valid_q;
   logic a4_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the kernels and auxiliary units take a few fields of the edges and layers
+  sdec_edge_t a2_edge_q;
   sdec_edge_t a4_edge_q;
+  sdec_layer_t acc_layer_q;
+  sdec_layer_t next_layer;
+  sdec_edge_t b1_edge;
+  // verilator lint_on UNUSEDSIGNAL
   logic [Z_MAX-1:0][POST_W-1:0] shift_in;
   logic [Z_MAX-1:0][POST_W-1:0] a3_post;
   logic [Z_MAX-1:0][POST_W-1:0] forward_data_q;
@@ -106,32 +110,19 @@ module grl_sdec_core
   logic [SIGN_SLICES-1:0][EDGE_IDX_W-1:0] sign_index_s1;
 
   // layer in the min update, then the slots
-  sdec_layer_t acc_layer_q;
-  logic acc_ready_q;
   logic [Z_MAX-1:0] acc_check;
   logic move;
   logic [OFFSET_W-1:0] move_offset;
-  logic [LAYER_SLOTS-1:0] slot_valid_q;
-  logic [LAYER_SLOTS-1:0] slot_started_q;
-  sdec_layer_t [LAYER_SLOTS-1:0] slot_layer_q;
   logic fill_slot_q;
 
   // phase b
   logic next_slot_q;
-  logic pop_slot_q;
-  logic pop_busy_q;
-  logic [K_W:0] pop_left_q;
   logic commit;
   logic pop;
-  logic pop_slot;
-  sdec_layer_t next_layer;
-  logic [MSG_PTR_W-1:0] msg_read_ptr_q;
   logic msg_ptr_clear;
   logic [MSG_SLICES-1:0][MSG_PTR_W-1:0] msg_read_ptr_copy;
-  logic [META_SLICES-1:0][MSG_PTR_W-1:0] meta_read_ptr_copy;
   logic [SLICES-1:0] commit_slot_copy;
   logic [K_W-1:0] pop_k;
-  logic [K_W-1:0] b1_k_q;
   logic [SLICES-1:0][K_W-1:0] b1_k_copy;
   logic [SLICES-1:0][$bits(pin_e)-1:0] b2_pin_copy;
   logic [SLICES-1:0][SHIFT_W-1:0] b2_shift_copy;
@@ -142,14 +133,12 @@ module grl_sdec_core
   logic [Z_MAX-1:0] commit_check;
   logic b1_valid_q;
   logic b1_slot_q;
-  sdec_edge_t b1_edge;
   logic [Z_MAX-1:0][MSG_LANE_W-1:0] b1_msg;
   logic [Z_MAX-1:0][POST_W-1:0] b1_q;
   logic [Z_MAX-1:0] b1_hard;
   logic [Z_MAX-1:0] b1_sign;
   logic layer_close;
   logic b2_valid_q;
-  sdec_edge_t b2_edge_q;
   logic [Z_MAX-1:0][C2V_W-1:0] b2_c2v;
   logic b3_valid_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -366,37 +355,6 @@ module grl_sdec_core
       .read_data   (a2_edge_sign)
   );
 
-  // phase a edge pipeline, cleared by a squash
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a2_valid_q <= 1'b0;
-      a3_valid_q <= 1'b0;
-      a4_valid_q <= 1'b0;
-    end else if (squash_q) begin
-      a2_valid_q <= 1'b0;
-      a3_valid_q <= 1'b0;
-      a4_valid_q <= 1'b0;
-    end else begin
-      a2_valid_q <= a1_valid;
-      a3_valid_q <= a2_valid_q;
-      a4_valid_q <= a3_valid_q;
-    end
-  end
-
-  sdec_edge_t a3_edge_q;
-
-  always_ff @(posedge clk) begin
-    if (a1_valid) begin
-      a2_edge_q <= a1_edge;
-    end
-    if (a2_valid_q) begin
-      a3_edge_q <= a2_edge_q;
-    end
-    if (a3_valid_q) begin
-      a4_edge_q <= a3_edge_q;
-    end
-  end
-
   // kernel slices with their auxiliary units
   logic [SLICES-1:0][SLICE_LANES-1:0] slice_acc_check;
 
@@ -490,36 +448,7 @@ module grl_sdec_core
     assign b1_sign[lane] = b1_msg[lane][POST_W-1];
   end
 
-  function automatic logic [MSG_PTR_W-1:0] next_msg_ptr(input logic [MSG_PTR_W-1:0] ptr);
-    return (ptr == MSG_PTR_W'(MSG_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
-
-  // fifo rams read every cycle at a copy of the read pointer, only popped words are used
   assign msg_ptr_clear = squash_q || (core_idle && start_valid);
-
-  for (genvar slice = 0; slice < MSG_SLICES; slice++) begin : g_msg_ptr
-    grl_keep_reg #(
-        .WIDTH(MSG_PTR_W)
-    ) u_read_ptr (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .enable(msg_ptr_clear || pop),
-        .d     (msg_ptr_clear ? '0 : next_msg_ptr(msg_read_ptr_q)),
-        .q     (msg_read_ptr_copy[slice])
-    );
-  end
-
-  for (genvar slice = 0; slice < META_SLICES; slice++) begin : g_meta_ptr
-    grl_keep_reg #(
-        .WIDTH(MSG_PTR_W)
-    ) u_read_ptr (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .enable(msg_ptr_clear || pop),
-        .d     (msg_ptr_clear ? '0 : next_msg_ptr(msg_read_ptr_q)),
-        .q     (meta_read_ptr_copy[slice])
-    );
-  end
 
   grl_sdec_ram #(
       .WIDTH  (Z_MAX * MSG_LANE_W),
@@ -536,46 +465,49 @@ module grl_sdec_core
       .read_data   (b1_msg)
   );
 
-  grl_sdec_ram #(
-      .WIDTH  (EDGE_META_W),
-      .DEPTH  (MSG_DEPTH),
-      .SLICE_W(META_SLICE_W)
-  ) u_msg_edge (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .write_enable(a4_valid_q),
-      .write_addr  (msg_write_ptr_q),
-      .write_data  (a4_edge_q),
-      .read_enable ('1),
-      .read_addr   (meta_read_ptr_copy),
-      .read_data   (b1_edge)
+  // layer pipeline, slots and phase b control
+  grl_sdec_slots #(
+      .MSG_SLICES(MSG_SLICES)
+  ) u_slots (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (core_idle && start_valid),
+      .run              (state_q == CORE_RUN),
+      .squash           (squash_q),
+      .go_on            (go_on_q || (nonzero_q && !stopping_q)),
+      .a1_valid         (a1_valid),
+      .a1_edge          (a1_edge),
+      .a2_valid_q       (a2_valid_q),
+      .a2_edge_q        (a2_edge_q),
+      .a3_valid_q       (a3_valid_q),
+      .a4_valid_q       (a4_valid_q),
+      .a4_edge_q        (a4_edge_q),
+      .acc_check_any    (acc_check != '0),
+      .acc_layer_q      (acc_layer_q),
+      .move             (move),
+      .fill_slot_q      (fill_slot_q),
+      .msg_write_ptr_q  (msg_write_ptr_q),
+      .msg_read_ptr_copy(msg_read_ptr_copy),
+      .commit           (commit),
+      .next_slot_q      (next_slot_q),
+      .next_layer       (next_layer),
+      .pop              (pop),
+      .pop_k            (pop_k),
+      .b1_valid_q       (b1_valid_q),
+      .b1_slot_q        (b1_slot_q),
+      .b1_edge          (b1_edge),
+      .b2_valid_q       (b2_valid_q),
+      .b3_valid_q       (b3_valid_q),
+      .b3_edge_q        (b3_edge_q),
+      .layer_close      (layer_close),
+      .pipe_empty       (pipe_empty)
   );
 
-  // end of phase a: the layer's state moves to a free slot with the iteration's offset
-  assign move = acc_ready_q && !slot_valid_q[fill_slot_q];
+  // the moving layer's offset is that of its iteration
   always_comb begin
     move_offset = offsets_q[OFFSET_NUM-1];
     if (acc_layer_q.iter <= ITER_W'(OFFSET_NUM)) begin
       move_offset = offsets_q[4'(acc_layer_q.iter-1'b1)];
-    end
-  end
-
-  // phase b: layers in order, the first of an iteration only once the last one is known to go on
-  assign next_layer = slot_layer_q[next_slot_q];
-  assign commit = (state_q == CORE_RUN) && !squash_q && !pop_busy_q &&
-      slot_valid_q[next_slot_q] && !slot_started_q[next_slot_q] &&
-      (!next_layer.iter_first || next_layer.iter == ITER_W'(1) || go_on_q ||
-       (nonzero_q && !stopping_q));
-  assign pop = commit || pop_busy_q;
-
-  // a layer's words leave the fifo in the order of k, so a counter supplies b1_edge.k
-  assign pop_k = commit ? '0 : b1_k_q + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b1_k_q <= '0;
-    end else if (pop) begin
-      b1_k_q <= pop_k;
     end
   end
 
@@ -591,102 +523,6 @@ module grl_sdec_core
         .q     (commit_slot_copy[slice])
     );
   end
-  assign pop_slot = commit ? next_slot_q : pop_slot_q;
-  assign layer_close = b1_valid_q && b1_edge.last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_layer_q <= '0;
-      acc_ready_q <= 1'b0;
-      slot_valid_q <= '0;
-      slot_started_q <= '0;
-      slot_layer_q <= '0;
-      fill_slot_q <= 1'b0;
-      next_slot_q <= 1'b0;
-      pop_slot_q <= 1'b0;
-      pop_busy_q <= 1'b0;
-      pop_left_q <= '0;
-      msg_write_ptr_q <= '0;
-      msg_read_ptr_q <= '0;
-      b1_valid_q <= 1'b0;
-      b1_slot_q <= 1'b0;
-      b2_valid_q <= 1'b0;
-      b3_valid_q <= 1'b0;
-    end else if (squash_q || (core_idle && start_valid)) begin
-      acc_ready_q <= 1'b0;
-      slot_valid_q <= '0;
-      slot_started_q <= '0;
-      fill_slot_q <= 1'b0;
-      next_slot_q <= 1'b0;
-      pop_busy_q <= 1'b0;
-      msg_write_ptr_q <= '0;
-      msg_read_ptr_q <= '0;
-      b1_valid_q <= 1'b0;
-      b2_valid_q <= 1'b0;
-      b3_valid_q <= 1'b0;
-    end else begin
-      if (a4_valid_q) begin
-        msg_write_ptr_q <= next_msg_ptr(msg_write_ptr_q);
-        if (a4_edge_q.first) begin
-          acc_layer_q.iter <= a4_edge_q.iter;
-          acc_layer_q.iter_first <= a4_edge_q.iter_first;
-          acc_layer_q.row <= a4_edge_q.row;
-        end
-        if (a4_edge_q.last) begin
-          acc_layer_q.edges <= {1'b0, a4_edge_q.k} + 1'b1;
-        end
-      end
-      if (a4_valid_q && a4_edge_q.last) begin
-        acc_ready_q <= 1'b1;
-      end else if (move) begin
-        acc_ready_q <= 1'b0;
-      end
-      if (move) begin
-        fill_slot_q <= !fill_slot_q;
-        slot_layer_q[fill_slot_q] <= acc_layer_q;
-        slot_layer_q[fill_slot_q].check_any <= (acc_check != '0);
-      end
-      for (int slot = 0; slot < LAYER_SLOTS; slot++) begin
-        if (move && fill_slot_q == 1'(slot)) begin
-          slot_valid_q[slot] <= 1'b1;
-        end else if (layer_close && b1_slot_q == 1'(slot)) begin
-          slot_valid_q[slot] <= 1'b0;
-        end
-        if (commit && next_slot_q == 1'(slot)) begin
-          slot_started_q[slot] <= 1'b1;
-        end else if (layer_close && b1_slot_q == 1'(slot)) begin
-          slot_started_q[slot] <= 1'b0;
-        end
-      end
-
-      // pops of the committed layer, one edge per cycle
-      if (commit) begin
-        next_slot_q <= !next_slot_q;
-        pop_slot_q  <= next_slot_q;
-        pop_busy_q  <= (next_layer.edges > (K_W + 1)'(1));
-        pop_left_q  <= next_layer.edges - 1'b1;
-      end else if (pop_busy_q) begin
-        pop_left_q <= pop_left_q - 1'b1;
-        pop_busy_q <= (pop_left_q > (K_W + 1)'(1));
-      end
-      if (pop) begin
-        msg_read_ptr_q <= next_msg_ptr(msg_read_ptr_q);
-      end
-      b1_valid_q <= pop;
-      b1_slot_q  <= pop_slot;
-      b2_valid_q <= b1_valid_q;
-      b3_valid_q <= b2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b1_valid_q) begin
-      b2_edge_q <= b1_edge;
-    end
-    if (b2_valid_q) begin
-      b3_edge_q <= b2_edge_q;
-    end
-  end
 
   // b3: posterior write with the edge's shift as the column's new rotation
   assign post_write = b3_valid_q && !squash_q;
@@ -699,8 +535,6 @@ module grl_sdec_core
   assign decide = post_write && b3_edge_q.iter_last && (b3_edge_q.iter[0] == iter_parity_q);
   assign decide_converged = !(nonzero_q || change_any);
   assign decide_limit = (b3_edge_q.iter == iter_max_q);
-  assign pipe_empty = !a1_valid && !a2_valid_q && !a3_valid_q && !a4_valid_q && !acc_ready_q &&
-      (slot_valid_q == '0) && !b1_valid_q && !b2_valid_q && !b3_valid_q;
   assign end_now = (state_q == CORE_RUN) &&
       ((decide && (decide_converged || decide_limit || stopping_q)) ||
        (stopping_q && issue_quiet && pipe_empty));

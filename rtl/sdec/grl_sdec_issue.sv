@@ -2,7 +2,9 @@ module grl_sdec_issue
   import grl_pkg::*;
   import grl_sdec_pkg::*;
 #(
-    localparam int unsigned PREFETCH = 4,
+    parameter int unsigned COLUMNS = NB_MAX,
+    parameter int unsigned FIFO_DEPTH = MSG_DEPTH,
+    parameter int unsigned PREFETCH = 4,
     localparam int unsigned PREFETCH_PTR_W = $clog2(PREFETCH),
     localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH + 1)
 ) (
@@ -77,7 +79,7 @@ module grl_sdec_issue
   logic [COL_W-1:0] next_head_col;
 
   // issue
-  logic [NB_MAX-1:0] scoreboard_q;
+  logic [COLUMNS-1:0] scoreboard_q;
   logic [MSG_COUNT_W-1:0] msg_alloc_q;
   logic [OPEN_W-1:0] open_q;
   logic in_layer_q;
@@ -233,7 +235,7 @@ module grl_sdec_issue
       !(write_valid_s1 && write_col_s1 == head.col)) || forward;
   assign layer_free = !head.first || ((open_q < OPEN_W'(OPEN_LAYERS_MAX)) && !stopping);
   assign issue = active_q && !squash && head_valid && column_free && layer_free &&
-      (msg_alloc_q < MSG_COUNT_W'(MSG_DEPTH));
+      (msg_alloc_q < MSG_COUNT_W'(FIFO_DEPTH));
   assign stored_rotation = forward ? write_shift : rotation[head.col];
 
   assign post_read = issue;
@@ -253,7 +255,7 @@ module grl_sdec_issue
       open_q <= '0;
       in_layer_q <= 1'b0;
     end else begin
-      for (int c = 0; c < NB_MAX; c++) begin
+      for (int c = 0; c < COLUMNS; c++) begin
         if (issue && head.col == COL_W'(c)) begin
           scoreboard_q[c] <= 1'b1;
         end else if (write_valid && write_col == COL_W'(c)) begin

@@ -55,6 +55,10 @@ package grl_sdec_pkg;
 
   localparam int unsigned EDGE_META_W = $bits(sdec_edge_t);
 
+  // fifo edge fields in slices of eight bits of flops
+  localparam int unsigned META_SLICE_W = 8;
+  localparam int unsigned META_SLICES = (EDGE_META_W + META_SLICE_W - 1) / META_SLICE_W;
+
   // layer waiting for or in phase b
   typedef struct packed {
     logic [ITER_W-1:0] iter;
