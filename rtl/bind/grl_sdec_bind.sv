@@ -113,6 +113,59 @@ module grl_sdec_bind;
       .b2_shift_copy     (b2_shift_copy)
   );
 
+  bind grl_sdec_core grl_sdec_layers_sva u_layers_sva (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (core_idle && start_valid),
+      .squash        (squash_q),
+      .post_read     (post_read),
+      .post_read_col (post_read_col),
+      .post_read_edge(read_edge),
+      .a1_valid      (a1_valid),
+      .a1_forward    (a1_forward),
+      .a2_valid      (a2_valid_q),
+      .a3_valid      (a3_valid_q),
+      .a4_valid      (a4_valid_q),
+      .a4_first      (a4_edge_q.first),
+      .a4_last       (a4_edge_q.last),
+      .msg_write_ptr (msg_write_ptr_q),
+      .move          (move),
+      .commit        (commit),
+      .pop           (pop),
+      .msg_read_ptr  (u_slots.msg_read_ptr_q),
+      .b1_valid      (b1_valid_q),
+      .b2_valid      (b2_valid_q),
+      .b3_valid      (b3_valid_q),
+      .layer_close   (layer_close),
+      .post_write    (post_write),
+      .post_write_col(post_write_col)
+  );
+
+  bind grl_sdec_banks grl_sdec_banks_sva u_banks_sva (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .load_first       (load_first),
+      .load_last        (load_last),
+      .load_hit         (load_hit),
+      .load_claim       (load_claim),
+      .cmd_fire         (cmd_fire),
+      .cmd_q            (cmd_q),
+      .bank_state       (bank_state),
+      .done_pending     (done_pending),
+      .bank_copy_ready  (bank_copy_ready),
+      .start_valid      (start_valid),
+      .start_bank       (start_bank),
+      .core_idle        (core_idle),
+      .core_bank        (core_bank),
+      .core_stop        (core_stop),
+      .drain_start_valid(drain_start_valid),
+      .drain_start_bank (drain_start_bank),
+      .drain_active     (drain_active),
+      .done_valid       (done_valid),
+      .done             (done),
+      .done_ready       (done_ready)
+  );
+
   bind grl_sdec_ram grl_sdec_ram_sva #(
       .WIDTH  (WIDTH),
       .DEPTH  (DEPTH),

@@ -1,0 +1,166 @@
+module grl_sdec_banks_sva
+  import grl_pkg::*;
+#(
+    localparam int unsigned STATE_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // loads and commands as they land
+    input logic                       load_first,
+    input logic                       load_last,
+    input logic      [SDEC_BANKS-1:0] load_hit,
+    input logic      [SDEC_BANKS-1:0] load_claim,
+    input logic                       cmd_fire,
+    input sdec_cmd_t                  cmd_q,
+
+    // bank state
+    input logic [SDEC_BANKS-1:0][STATE_W-1:0] bank_state,
+    input logic [SDEC_BANKS-1:0]              done_pending,
+    input logic [SDEC_BANKS-1:0]              bank_copy_ready,
+
+    // core, drain and done reports
+    input logic                         start_valid,
+    input logic                         start_bank,
+    input logic                         core_idle,
+    input logic       [SDEC_BANK_W-1:0] core_bank,
+    input logic                         core_stop,
+    input logic                         drain_start_valid,
+    input logic                         drain_start_bank,
+    input logic                         drain_active,
+    input logic                         done_valid,
+    input sdec_done_t                   done,
+    input logic                         done_ready
+);
+
+  // encodings of the bank states in grl_sdec_banks
+  localparam logic [STATE_W-1:0] FREE = 3'd0;
+  localparam logic [STATE_W-1:0] LOADING = 3'd1;
+  localparam logic [STATE_W-1:0] QUEUED = 3'd2;
+  localparam logic [STATE_W-1:0] DECODING = 3'd3;
+  localparam logic [STATE_W-1:0] DONE = 3'd4;
+  localparam logic [STATE_W-1:0] DRAINING = 3'd5;
+
+  for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_bank
+    logic start_hit;
+    logic drain_hit;
+    logic report_hit;
+    logic stop_hit;
+    logic [STATE_W-1:0] last_state_q;
+    logic owned_q;
+    logic loaded_q;
+    logic started_q;
+    logic reported_q;
+    logic drained_q;
+    logic stopped_queued_q;
+
+    assign start_hit  = start_valid && start_bank == 1'(b);
+    assign drain_hit  = !drain_active && drain_start_valid && drain_start_bank == 1'(b);
+    assign report_hit = done_valid && done_ready && done.bank == 1'(b);
+    assign stop_hit   = cmd_fire && cmd_q.bank == 1'(b) && cmd_q.cmd == BANK_CMD_STOP;
+
+    // what has happened to the bank since its load began
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_state_q <= FREE;
+        owned_q <= 1'b0;
+        loaded_q <= 1'b0;
+        started_q <= 1'b0;
+        reported_q <= 1'b0;
+        drained_q <= 1'b0;
+        stopped_queued_q <= 1'b0;
+      end else begin
+        last_state_q <= bank_state[b];
+        if (load_claim[b]) begin
+          owned_q <= 1'b1;
+          started_q <= 1'b0;
+          reported_q <= 1'b0;
+          drained_q <= 1'b0;
+        end else if (last_state_q != FREE && bank_state[b] == FREE) begin
+          owned_q <= 1'b0;
+        end
+        if (load_hit[b] && load_last) begin
+          loaded_q <= 1'b1;
+        end else if (start_hit || bank_state[b] != QUEUED) begin
+          loaded_q <= 1'b0;
+        end
+        if (start_hit) begin
+          started_q <= 1'b1;
+        end
+        if (report_hit) begin
+          reported_q <= 1'b1;
+        end
+        if (drain_hit) begin
+          drained_q <= 1'b1;
+        end
+        if (stop_hit && bank_state[b] == QUEUED) begin
+          stopped_queued_q <= 1'b1;
+        end else if (report_hit) begin
+          stopped_queued_q <= 1'b0;
+        end
+      end
+    end
+
+    bank_state_defined :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_state[b] <= DRAINING);
+
+    claim_into_free_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) load_claim[b] |-> bank_state[b] == FREE);
+
+    load_into_loading_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      load_hit[b] && !load_first |-> bank_state[b] == LOADING);
+
+    start_once_per_load :
+    assert property (@(posedge clk) disable iff (!rst_n) start_hit |-> loaded_q && !started_q);
+
+    start_queued_with_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      start_hit |-> bank_state[b] == QUEUED && bank_copy_ready[b] && core_idle);
+
+    drain_once_after_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      drain_hit |-> reported_q && !drained_q && bank_state[b] == DRAINING);
+
+    claim_only_unowned :
+    assert property (@(posedge clk) disable iff (!rst_n) load_claim[b] |-> !owned_q);
+
+    freed_once_after_report :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      last_state_q != FREE && bank_state[b] == FREE |-> owned_q && reported_q);
+
+    stopped_queued_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done.bank == 1'(b) && stopped_queued_q
+      |-> done.stopped && !done.converged && done.iterations == '0);
+
+    // a stop leaves the bank in a state it may reach by itself
+    stop_of_queued_bank_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stop_hit && bank_state[b] == QUEUED |=> bank_state[b] == DONE && done_pending[b]);
+
+    stop_of_decoding_bank_reaches_core :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stop_hit && bank_state[b] == DECODING && !core_idle && core_bank == 1'(b) |-> core_stop);
+
+    stop_keeps_decoding_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stop_hit && bank_state[b] == DECODING |=> bank_state[b] inside {DECODING, DONE});
+
+    stop_keeps_other_states :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stop_hit && !(bank_state[b] inside {QUEUED, DECODING})
+      |=> bank_state[b] == $past(
+        bank_state[b]
+    ) || ($past(
+        bank_state[b]
+    ) == FREE && bank_state[b] inside {LOADING, QUEUED}) || ($past(
+        bank_state[b]
+    ) == LOADING && bank_state[b] == QUEUED) || ($past(
+        bank_state[b]
+    ) == DONE && bank_state[b] inside {DRAINING, FREE}) || ($past(
+        bank_state[b]
+    ) == DRAINING && bank_state[b] == FREE));
+  end
+
+endmodule
