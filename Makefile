@@ -50,6 +50,11 @@ elab:
 formal:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh
 
+# the deliberate test bugs of dv/formal/planted.tsv, each on a copy, must fail their proof
+.PHONY: formal-planted
+formal-planted:
+	FORMAL_DIR=$(BUILD)/formal dv/formal/planted.sh
+
 # shared simulator builds are made once before the tests run side by side
 test:
 	$(if $(TEST_PREBUILD),$(MAKE) -j2 $(TEST_PREBUILD))

@@ -33,6 +33,12 @@ jobs=(
   "hif_tags tags64" "hif_tags tags8" "hif_tags tags16" "hif_tags cover"
   "disp_bank soft" "disp_bank hard" "disp_bank cover"
   "seq_rr width3" "seq_rr width4" "seq_rr width5" "seq_rr width8" "seq_rr cover"
+  "sdec_banks prove" "sdec_banks cover"
+  "sdec_issue hazard" "sdec_issue limits" "sdec_issue rows"
+  "sdec_issue cover_hazard" "sdec_issue cover_limits" "sdec_issue cover_rows"
+  "sdec_slots fifo" "sdec_slots layers" "sdec_slots layers_deep" "sdec_slots squash"
+  "sdec_slots writes" "sdec_slots cover_fifo" "sdec_slots cover_layers"
+  "sdec_slots cover_layers_deep" "sdec_slots cover_squash" "sdec_slots cover_writes"
 )
 
 status=0
@@ -55,7 +61,7 @@ for job in "${jobs[@]}"; do
     result=${result:-NONE}
     grep -i 'failed\|error\|unreached\|timeout' "$out/$dir.log" | head -n 5
   fi
-  printf '%-10s %-7s %-8s %4d s\n' "$file" "$task" "$result" "$seconds"
+  printf '%-10s %-12s %-8s %4d s\n' "$file" "$task" "$result" "$seconds"
 done
 
 echo "formal: $passed of $total passed"
