@@ -189,6 +189,8 @@ Soft decoder
 
 Each layer runs in two phases. Phase A reads the posteriors of each edge, subtracts the edge's old message and updates the layer's min1, min2, index of min1, sign product and check per lane. The result q and the old posterior sign of every edge go into the message FIFO. Phase B starts once phase A of the layer has ended. It takes the edges back from the FIFO in the same order, rebuilds each new message from the layer's state, adds it and writes the posterior column back. Phase B of a layer overlaps phase A of the next ones.
 
+Issue is the module ``grl_sdec_issue``. The control of the layer pipeline, the min update's layer, the two layer slots, the commits and pops of phase B and the FIFO edge fields are in ``grl_sdec_slots``, and the datapath around them in ``grl_sdec_core``.
+
 The lanes are split into eight slices of 64. Each slice has a kernel (``grl_sdec_kernel``) with the subtract, magnitude and compare of phase A and the add of phase B, and an auxiliary unit (``grl_sdec_aux``) with the layer state, the two layer slots and the message reconstruction of both phases. This follows the split into node update kernels and auxiliary units in the paper on partially parallel QC-LDPC decoders with node update kernels (abstract). There the sharing of check and variable node units is chosen from the ratio of row weight to column weight. In the layered schedule both updates of an edge fall on the same lane, so one kernel serves as check node in phase A and as variable node in phase B. The row weight (up to 64) sets the length of a phase and the width of the stored index of min1, and the column weight sets how often a column comes back, which is what the scoreboard guards.
 
 Pipeline
@@ -328,7 +330,7 @@ The row state is read once per layer and its read data is held for the layer's e
 Banks, loads and drain
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Banks, commands, done reports, code copies and stops of queued banks work as in the hard decoder, with the layer-order list. A load writes the sign-extended LLRs and the channel hard bits of a column and clears its rotation. The drain reads a column per cycle with backpressure, rotates its signs back to natural order with a 1-bit shifter in two stages, masks lanes below S and at or above Z, and counts the decisions that differ from the channel hard bits.
+Banks, commands, done reports, code copies and stops of queued banks work as in the hard decoder, with the layer-order list. The bank state machine, the choice of the bank to start and to drain, and the done reports are the module ``grl_sdec_banks``. A load writes the sign-extended LLRs and the channel hard bits of a column and clears its rotation. The drain reads a column per cycle with backpressure, rotates its signs back to natural order with a 1-bit shifter in two stages, masks lanes below S and at or above Z, and counts the decisions that differ from the channel hard bits.
 
 Throughput
 ~~~~~~~~~~

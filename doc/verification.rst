@@ -414,12 +414,129 @@ Formal
      - ``abc pdr``
      - none
      - 5 s
+   * - ``grl_sdec_banks``
+     - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
+     - 2 banks
+     - ``abc pdr``
+     - none
+     - 10 s (2 s CPU)
+   * - ``grl_sdec_issue``
+     - a column with a posterior write in flight, or whose write landed in the cycle before, is read only in the cycle its next write lands, and exactly such a read takes the forwarded write
+     - 2 columns, FIFO of 2 words, rows of up to 2 edges, lists of up to 4 edges
+     - ``abc pdr``
+     - none
+     - 16 s (3 s CPU)
+   * - ``grl_sdec_issue``
+     - an edge issues only while fewer words than the FIFO depth are issued and not popped, and a layer's first edge only while fewer than 3 layers are open
+     - as above
+     - ``abc pdr``
+     - none
+     - 7 s (1 s CPU)
+   * - ``grl_sdec_issue``
+     - edges leave issue in whole rows, each with the first flag and place in its row that the edge list gives
+     - as above, prefetch queue of 2, iteration limit up to 2
+     - ``smtbmc`` yices
+     - 20
+     - 32 s (9 s CPU)
+   * - ``grl_sdec_slots``
+     - the words written to the message FIFO and not popped never exceed its depth, a pop takes only a word whose write has landed, and only words that issue sent are popped
+     - FIFO of 2 words, rows of up to 2 edges
+     - ``abc pdr``
+     - none
+     - 21 s (6 s CPU)
+   * - ``grl_sdec_slots``
+     - a layer is closed only while open, and a finished layer in the min update moves to a slot before the next layer's first edge leaves A4
+     - FIFO of 2 words
+     - ``abc pdr``
+     - none
+     - 145 s (35 s CPU)
+   * - ``grl_sdec_slots``
+     - as above
+     - FIFO of 6 words
+     - ``smtbmc`` yices
+     - 20
+     - 34 s (8 s CPU)
+   * - ``grl_sdec_slots``
+     - every posterior write, edge-sign write and commit belongs to work issued since the last squash, and none falls in the squash cycle
+     - FIFO of 2 words
+     - ``abc pdr``
+     - none
+     - 16 s (3 s CPU)
+   * - ``grl_sdec_slots``
+     - posterior writes land in the order their edges were issued, each of a column that has an issued edge not yet written (one edge, picked freely at issue, is followed to its write)
+     - FIFO of 2 words
+     - ``abc pdr``
+     - none
+     - 237 s (53 s CPU)
 
 The harnesses assume only what the neighbouring units guarantee, each of which a bound checker asserts in simulation. The completion path releases only a held tag. The dispatcher grants only a grantable bank, loads only a filling bank, takes only an offered result and starts no drain while a bank of the table drains. The decoder may hold off a command for any time. Both decoders of the product hold their command ready from the first cycle after reset, so there the release bound is 6 clock cycles. The bound is reached by the second bank, whose commands wait behind the first bank's. The time from a stop command to the decoder's stopped result belongs to the decoder and is not bounded here.
 
-The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s. The soft decoder's own bank state machine is not proved.
+The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s.
 
-The times above are those of one ``make formal`` run on a machine shared with other jobs. The whole target took 34 s, with the cover jobs included.
+Soft decoder
+~~~~~~~~~~~~
+
+The soft decoder's bank control (``grl_sdec_banks``) is proved in a harness that stands in for the dispatcher, the core and the drain. The dispatcher sends a load's first column only to a bank shown free and its later columns to the same bank, and drains or releases only a done bank whose report it has taken, which are the port rules that ``grl_sdec_sva`` asserts. The core is busy from a start until any later cycle and reports its finish a cycle after, as ``grl_sdec_core`` does. The drain takes one bank at a time and may end at any cycle. That a released bank is freed at all depends on the dispatcher sending the command, so the proof shows that a bank is freed at most once per load and only after its report.
+
+The core's issue stage (``grl_sdec_issue``) and its layer pipeline and slots (``grl_sdec_slots``) are proved apart, each with the other's proved properties as its assumptions. The issue proof assumes that the pipeline writes only columns with an edge in flight, pops only words that were issued and closes only open layers, which the slot proofs show. The slot proofs assume that issue keeps to the FIFO depth and the open-layer limit and sends whole rows in order, which the issue proofs show, the row order to 20 cycles only. Every assumption of either side is about what the other side did in earlier cycles, so the two sets of proofs together cover the joined control. Both harnesses drive the core's decode state freely: a start when idle, a squash at any cycle of a decode, a stop, and the decision of the iteration that lets phase B take the next iteration's first layer. The edge list is a free list of rows of two edges or more over the columns, whose last edge closes a row. The issue proofs take lists of up to 4 edges and iteration limits up to 2.
+
+The sizes are set by the modules' parameters (``COLUMNS``, ``FIFO_DEPTH`` and ``PREFETCH`` of ``grl_sdec_issue``, ``FIFO_DEPTH`` of ``grl_sdec_slots``), whose defaults are the shipped sizes. Two columns and a FIFO of two words are the smallest size at which a read and a write of one column meet, which the hazard's cover task shows. At that size a finished layer never waits for a slot, so the layer properties are also checked with a FIFO of 6 words, where it waits within 12 cycles, to a depth of 20 cycles. At 4 words it did not wait within 29 cycles, and 5 words were not tried. ``abc pdr`` did not finish the layer properties at 6 words, nor the row order of the issued edges, in 5 minutes, so these two are bounded checks and not proofs. The row order is checked in every simulation by ``grl_sdec_layers_sva``.
+
+Every proof has a cover task that reaches its antecedent: a start of either bank, a drain, a bank freed by each route, a stop of a queued and of a decoding bank; a read of a column with a write in flight; an issue at one below each limit; a row of the largest weight; a full FIFO and a pop of the word written last; a layer close, and at 6 words the open-layer limit and a finished layer waiting for a slot; a posterior write after a squash; the write of the followed edge while the other column has an edge in flight.
+
+The properties are written again as concurrent assertions in ``grl_sdec_banks_sva`` (bound to ``grl_sdec_banks``) and ``grl_sdec_layers_sva`` (bound to ``grl_sdec_core``), which run in every soft decoder unit test and every top-level test.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/planted.tsv`` lists one deliberate test bug per soft decoder proof. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and runs the proof's task there. A bug counts only when the task ends with a failed assertion, so an error or a time-out does not count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 20 20
+
+   * - bug
+     - change
+     - task
+     - failing assertion
+   * - F01
+     - A loading bank is queued by the last column of any bank's load
+     - ``sdec_banks prove``
+     - ``load_into_loading``
+   * - F02
+     - A read takes any write that lands in its cycle as forwarded, whatever its column
+     - ``sdec_issue hazard``
+     - ``read_waits_for_write``
+   * - F03
+     - A layer's first edge also issues at the open-layer limit
+     - ``sdec_issue limits``
+     - ``issue_within_open_layers``
+   * - F04
+     - An edge's place in its row is not advanced
+     - ``sdec_issue rows``
+     - ``issued_row_in_order``
+   * - F05
+     - A layer pops one word more than it holds
+     - ``sdec_slots fifo``
+     - ``fifo_pops_landed_word``
+   * - F06
+     - Every edge that leaves B1 closes a layer
+     - ``sdec_slots layers``
+     - ``close_of_open_layer``
+   * - F07
+     - A squash leaves the slots, the FIFO pointers and phase B as they are
+     - ``sdec_slots squash``
+     - ``write_of_live_edge``
+   * - F08
+     - B3 takes its edge from B1 instead of B2
+     - ``sdec_slots writes``
+     - ``write_in_issue_order``
+   * - F09
+     - A finished layer moves only when both slots are free
+     - ``sdec_slots layers_deep``
+     - ``finished_layer_kept``
+
+The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included.
 
 Not yet run
 -----------

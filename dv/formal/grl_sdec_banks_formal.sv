@@ -197,7 +197,7 @@ module grl_sdec_banks_formal
   // per bank: what has happened since its load began
   logic [SDEC_BANKS-1:0] owned_q;
   logic [SDEC_BANKS-1:0] loaded_q;
-  logic [SDEC_BANKS-1:0] started_q2;
+  logic [SDEC_BANKS-1:0] decoded_q;
   logic [SDEC_BANKS-1:0] reported_q;
   logic [SDEC_BANKS-1:0] drained_q;
   logic [SDEC_BANKS-1:0] stopped_queued_q;
@@ -223,7 +223,7 @@ module grl_sdec_banks_formal
       if (!rst_n) begin
         owned_q[b] <= 1'b0;
         loaded_q[b] <= 1'b0;
-        started_q2[b] <= 1'b0;
+        decoded_q[b] <= 1'b0;
         reported_q[b] <= 1'b0;
         drained_q[b] <= 1'b0;
         stopped_queued_q[b] <= 1'b0;
@@ -232,7 +232,7 @@ module grl_sdec_banks_formal
         last_state_q[b] <= bank_state[b];
         if (load_claim[b]) begin
           owned_q[b] <= 1'b1;
-          started_q2[b] <= 1'b0;
+          decoded_q[b] <= 1'b0;
           reported_q[b] <= 1'b0;
           drained_q[b] <= 1'b0;
         end else if (freed) begin
@@ -244,7 +244,7 @@ module grl_sdec_banks_formal
           loaded_q[b] <= 1'b0;
         end
         if (start_hit) begin
-          started_q2[b] <= 1'b1;
+          decoded_q[b] <= 1'b1;
         end
         if (report_hit) begin
           reported_q[b] <= 1'b1;
@@ -271,7 +271,7 @@ module grl_sdec_banks_formal
         load_into_loading : assert (!(load_hit[b] && !load_first_q) || bank_state[b] == LOADING);
 
         // one decode per load, started on a queued bank with its code copy in place
-        start_once_per_load : assert (!start_hit || (loaded_q[b] && !started_q2[b]));
+        start_once_per_load : assert (!start_hit || (loaded_q[b] && !decoded_q[b]));
         start_queued_with_copy : assert (!start_hit || (bank_state[b] == QUEUED
             && bank_copy_ready[b] && !core_busy_q));
 

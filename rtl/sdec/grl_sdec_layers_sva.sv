@@ -73,6 +73,35 @@ module grl_sdec_layers_sva
   forward_of_landing_write :
   assert property (@(posedge clk) disable iff (!rst_n) a1_valid |-> a1_forward == forward_due_q);
 
+  // columns of the edges issued and not yet written, in issue order
+  localparam int unsigned ORDER_DEPTH = 128;
+
+  logic [ORDER_DEPTH-1:0][COL_W-1:0] order_q;
+  logic [$clog2(ORDER_DEPTH)-1:0] order_head_q;
+  logic [$clog2(ORDER_DEPTH)-1:0] order_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_head_q <= '0;
+      order_tail_q <= '0;
+    end else if (clear) begin
+      order_head_q <= '0;
+      order_tail_q <= '0;
+    end else begin
+      if (post_read) begin
+        order_q[order_tail_q] <= post_read_col;
+        order_tail_q <= order_tail_q + 1'b1;
+      end
+      if (post_write) begin
+        order_head_q <= order_head_q + 1'b1;
+      end
+    end
+  end
+
+  write_in_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    post_write |-> order_head_q != order_tail_q && post_write_col == order_q[order_head_q]);
+
   write_of_held_column :
   assert property (@(posedge clk) disable iff (!rst_n)
     post_write |-> in_flight_q[post_write_col] != '0);

@@ -63,7 +63,8 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models |
 | `make test` | every unit and top-level test, with a closing count |
-| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table and the round-robin arbiter, with their cover tasks (`dv/formal`) |
+| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the soft decoder's bank control and the soft core's issue and layer control, with their cover tasks (`dv/formal`) |
+| `make formal-planted` | the deliberate test bugs of `dv/formal/planted.tsv`, each on a copy, each of which must fail its soft decoder proof (outside CI) |
 | `make regress` | the top-level tests on other seeds, `SEEDS` (default 2 3 4) and `REGRESS_BUILDS` (default both), two runs at a time (outside CI) |
 | `make coverage` | the test list again with line, branch and cover-point coverage, a figure per unit (outside CI, about two hours) |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
@@ -101,7 +102,7 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 17 of 17 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
+| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 35 of 35 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.1% (2,569 of 2,592 points, 31 excluded), every unit 97.9% or more, 45 of 45 cover points hit; measured in parts (see Known issues) | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 4 proved equivalent (loop bounds past an array), 3 waived (their faults reach no port) | `make mutants` |
@@ -112,6 +113,36 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 
 The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included. Layout (`make pnr`) and gate-level simulation have not been run.
 
+## Formal proofs
+
+The soft decoder's proofs are below, with the time of one `make formal` run on this shared machine. The other jobs of `make formal` and the assumptions of each harness are described in doc/verification.rst under Formal. A bounded check holds to the depth given and is not a proof.
+
+| task | property | module | size | depth | time |
+|---|---|---|---|---|---|
+| `sdec_banks prove` | a bank is loaded only while free, decoded and drained at most once per load and freed once per load after its done report, a decode starts only on a queued bank with its code copy, and a stop leaves every bank in a defined state | `grl_sdec_banks` | 2 banks | unbounded | 10 s (2 s CPU) |
+| `sdec_issue hazard` | a column with a posterior write in flight is read only with that write forwarded | `grl_sdec_issue` | 2 columns, FIFO of 2 words | unbounded | 16 s (3 s CPU) |
+| `sdec_issue limits` | issue keeps to the FIFO depth and the open-layer limit | `grl_sdec_issue` | 2 columns, FIFO of 2 words | unbounded | 7 s (1 s CPU) |
+| `sdec_issue rows` | edges leave issue in whole rows and in order | `grl_sdec_issue` | prefetch queue of 2 | bounded, 20 cycles | 32 s (9 s CPU) |
+| `sdec_slots fifo` | the message FIFO never overflows or underflows | `grl_sdec_slots` | FIFO of 2 words | unbounded | 21 s (6 s CPU) |
+| `sdec_slots layers` | layers close only while open, and a finished layer is kept until it moves to a slot | `grl_sdec_slots` | FIFO of 2 words | unbounded | 145 s (35 s CPU) |
+| `sdec_slots layers_deep` | the same, at the size where a finished layer waits for a slot | `grl_sdec_slots` | FIFO of 6 words | bounded, 20 cycles | 34 s (8 s CPU) |
+| `sdec_slots squash` | no write of a squashed decode lands | `grl_sdec_slots` | FIFO of 2 words | unbounded | 16 s (3 s CPU) |
+| `sdec_slots writes` | posterior writes land in issue order, each of a column in flight | `grl_sdec_slots` | FIFO of 2 words | unbounded | 237 s (53 s CPU) |
+
+Each proof has a cover task that reaches its antecedent. The issue and slot proofs each assume what the others prove, and the issue proofs take edge lists of up to 4 edges in rows of up to 2 and iteration limits up to 2. The same properties run as bound assertions (`grl_sdec_banks_sva`, `grl_sdec_layers_sva`) in the soft decoder's unit and top-level tests.
+
+These deliberate test bugs, each applied to a copy by `make formal-planted`, make their proof fail:
+
+- F01 (`grl_sdec_banks`) queues a loading bank on the last column of any bank's load, and `sdec_banks prove` fails at `load_into_loading`.
+- F02 (`grl_sdec_issue`) takes any write that lands in a read's cycle as forwarded, whatever its column, and `sdec_issue hazard` fails at `read_waits_for_write`.
+- F03 (`grl_sdec_issue`) also issues a layer's first edge at the open-layer limit, and `sdec_issue limits` fails at `issue_within_open_layers`.
+- F04 (`grl_sdec_issue`) does not advance an edge's place in its row, and `sdec_issue rows` fails at `issued_row_in_order`.
+- F05 (`grl_sdec_slots`) pops one word more than a layer holds, and `sdec_slots fifo` fails at `fifo_pops_landed_word`.
+- F06 (`grl_sdec_slots`) closes a layer with every edge that leaves B1, and `sdec_slots layers` fails at `close_of_open_layer`.
+- F07 (`grl_sdec_slots`) leaves the slots, the FIFO pointers and phase B as they are at a squash, and `sdec_slots squash` fails at `write_of_live_edge`.
+- F08 (`grl_sdec_slots`) takes the B3 edge from B1 instead of B2, and `sdec_slots writes` fails at `write_in_issue_order`.
+- F09 (`grl_sdec_slots`) moves a finished layer only when both slots are free, and `sdec_slots layers_deep` fails at `finished_layer_kept`.
+
 ## Known issues
 
 Targets missed or not yet measured:
@@ -119,7 +150,7 @@ Targets missed or not yet measured:
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run; the flow repairs hold after clock tree synthesis, which has not been run.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
 - `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
-- CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour.
+- CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour. The soft decoder's 18 formal jobs, added since, took 563 s on this machine at a load average near 40, and their processes used 129 s of CPU time.
 - Three deliberate test bugs are waived, one more than the target allows. The third (M46) changes the reset value of the combiner's latched LLR table, which every soft group overwrites at its first beat before it is used, so no test can see it.
 
 Not built:
@@ -133,7 +164,7 @@ Weaknesses found:
 - The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
 - Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
-- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
+- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
 - A soft core's sign-change count D_i saturates at 65,535, which the specification does not mention.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - A NAND die that stops sending after an early last flag stalls its stream, because the block counts beats and has no time-out.
