@@ -1,7 +1,10 @@
 module grl_hif_cpl
   import grl_pkg::*;
   import grl_hif_pkg::*;
-(
+#(
+  parameter int unsigned QUEUE_DEPTH = 4,
+  parameter int unsigned TRACK_DEPTH = AXI_OUTSTANDING
+) (
   input logic clk,
   input logic rst_n,
 
@@ -49,11 +52,10 @@ module grl_hif_cpl
   output logic             busy
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned DATA_DEPTH = 2;
   localparam int unsigned DATA_COUNT_W = $clog2(DATA_DEPTH + 1);
-  localparam int unsigned TRACK_COUNT_W = $clog2(AXI_OUTSTANDING + 1);
+  localparam int unsigned TRACK_COUNT_W = $clog2(TRACK_DEPTH + 1);
 
   logic run_q;
   logic item_valid_s1;
@@ -199,7 +201,7 @@ module grl_hif_cpl
 
   grl_fifo #(
     .WIDTH($bits(cpl_track_t)),
-    .DEPTH(AXI_OUTSTANDING)
+    .DEPTH(TRACK_DEPTH)
   ) u_track (
     .clk       (clk),
     .rst_n     (rst_n),
