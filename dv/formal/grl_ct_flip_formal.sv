@@ -1,0 +1,199 @@
+module grl_ct_flip_formal
+  import grl_pkg::*;
+(
+  input logic clk,
+
+  input logic                  reg_valid,
+  input logic                  reg_write,
+  input logic [APB_ADDR_W-1:0] reg_addr,
+  input logic [APB_DATA_W-1:0] reg_wdata,
+
+  input logic [15:0] sq_head,
+  input logic [15:0] sq_tail,
+  input code_ref_t   rec_ref,
+  input logic        job_start_valid,
+  input logic        job_end_valid,
+  input logic        job_end_bank,
+
+  input logic         [CT_CLIENTS-1:0] load_valid,
+  input ct_load_req_t [CT_CLIENTS-1:0] load_req
+);
+
+  localparam int unsigned COUNT_W = $clog2(TAGS + 1);
+  localparam logic [1:0] REG_CTRL = 2'd0;
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assign rst_n = started_q;
+
+  logic                                   reg_ready;
+  logic          [        APB_DATA_W-1:0] reg_rdata;
+  logic                                   reg_error;
+  logic                                   active_bank;
+  code_rec_t                              rec;
+  logic          [        CT_CLIENTS-1:0] load_ready;
+  logic                                   beat_valid;
+  ct_load_beat_t                          beat;
+  code_rec_t                              client_rec;
+  logic                                   inval_valid;
+  logic                                   inval_bank;
+
+  grl_code_table u_ct (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .hif_ct_reg_valid      (reg_valid),
+    .hif_ct_reg_write      (reg_write),
+    .hif_ct_reg_addr       (reg_addr),
+    .hif_ct_reg_wdata      (reg_wdata),
+    .ct_hif_reg_ready      (reg_ready),
+    .ct_hif_reg_rdata      (reg_rdata),
+    .ct_hif_reg_error      (reg_error),
+    .hif_ct_sq_head        (sq_head),
+    .hif_ct_sq_tail        (sq_tail),
+    .ct_hif_active_bank    (active_bank),
+    .hif_ct_rec_ref        (rec_ref),
+    .ct_hif_rec            (rec),
+    .hif_ct_job_start_valid(job_start_valid),
+    .hif_ct_job_start_bank (active_bank),
+    .hif_ct_job_end_valid  (job_end_valid),
+    .hif_ct_job_end_bank   (job_end_bank),
+    .client_ct_load_valid  (load_valid),
+    .client_ct_load_req    (load_req),
+    .ct_client_load_ready  (load_ready),
+    .ct_client_beat_valid  (beat_valid),
+    .ct_client_beat        (beat),
+    .ct_client_rec         (client_rec),
+    .ct_client_inval_valid (inval_valid),
+    .ct_client_inval_bank  (inval_bank)
+  );
+
+  // register accesses as the host interface makes them, one at a time with the tail held
+  logic                  access_q;
+  logic                  reg_write_q;
+  logic [APB_ADDR_W-1:0] reg_addr_q;
+  logic [APB_DATA_W-1:0] reg_wdata_q;
+  logic [          15:0] sq_tail_q;
+  logic                  ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_q <= 1'b0;
+      reg_write_q <= 1'b0;
+      reg_addr_q <= '0;
+      reg_wdata_q <= '0;
+      sq_tail_q <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      access_q <= reg_valid && !reg_ready;
+      reg_write_q <= reg_write;
+      reg_addr_q <= reg_addr;
+      reg_wdata_q <= reg_wdata;
+      sq_tail_q <= sq_tail;
+      ready_q <= reg_ready;
+    end
+  end
+
+  // jobs in flight per bank, each admitted on the active bank
+  logic [CT_BANKS-1:0][COUNT_W:0] jobs_q;
+  logic [COUNT_W+1:0] jobs_total;
+
+  assign jobs_total = (COUNT_W + 2)'(jobs_q[0]) + (COUNT_W + 2)'(jobs_q[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < CT_BANKS; bank++) begin
+        jobs_q[bank] <= jobs_q[bank] + (COUNT_W + 1)'(job_start_valid && active_bank == 1'(bank))
+            - (COUNT_W + 1)'(job_end_valid && job_end_bank == 1'(bank));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      access_held : assume (!access_q || (reg_valid && reg_write == reg_write_q
+          && reg_addr == reg_addr_q && reg_wdata == reg_wdata_q && sq_tail == sq_tail_q));
+      access_closed : assume (!ready_q || !reg_valid);
+      tags_bound_jobs : assume (!job_start_valid || jobs_total < (COUNT_W + 2)'(TAGS));
+      end_of_job_in_flight : assume (!job_end_valid || jobs_q[job_end_bank] != '0);
+    end
+  end
+
+  // flip requests seen at the port: pending from the response, effective at the recorded tail
+  logic flip_request;
+  logic flip_taken;
+  logic pending_q;
+  logic [15:0] point_q;
+  logic bank_q;
+  logic pending;
+  logic [15:0] point;
+  logic pending_at_request_q;
+  logic flip_due;
+
+  assign flip_request = reg_valid && reg_write && reg_addr[3:2] == REG_CTRL && reg_wdata[0];
+  assign flip_taken = flip_request && reg_ready && !reg_error;
+  assign pending = pending_q || flip_taken;
+  assign point = pending_q ? point_q : sq_tail;
+  assign flip_due = pending && sq_head == point;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      point_q <= '0;
+      bank_q <= 1'b0;
+      pending_at_request_q <= 1'b0;
+    end else begin
+      if (flip_due) begin
+        pending_q <= 1'b0;
+        bank_q <= !bank_q;
+      end else if (flip_taken) begin
+        pending_q <= 1'b1;
+        point_q <= sq_tail;
+      end
+      if (!access_q) begin
+        pending_at_request_q <= pending_q;
+      end
+    end
+  end
+
+  // a write's invalidation follows its acceptance by one cycle
+  logic [CT_BANKS-1:0] bank_used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_used_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < CT_BANKS; bank++) begin
+        bank_used_q[bank] <= jobs_q[bank] != '0 || (job_start_valid && active_bank == 1'(bank))
+            || active_bank == 1'(bank) || pending;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // the active bank changes at the recorded tail only
+      flip_at_point : assert (active_bank == (bank_q ^ flip_due));
+      second_flip_refused : assert (!(flip_taken && pending_at_request_q));
+      // the bank of a job in flight, the active bank and a pending flip's bank are never written
+      used_bank_kept : assert (!inval_valid || !bank_used_q[inval_bank]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      flip_deferred : cover (flip_due && !flip_taken && sq_head != sq_tail);
+      flip_on_empty_ring : cover (flip_due && flip_taken);
+      flip_refused : cover (flip_request && reg_ready && reg_error && pending_q);
+      idle_bank_written : cover (inval_valid && jobs_q[0] != '0 && jobs_q[1] == '0);
+    end
+  end
+
+endmodule
