@@ -50,6 +50,11 @@ elab:
 formal:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh
 
+# each deliberate test bug of dv/formal/planted.tsv on a copy, its proof expected to fail
+.PHONY: formal-planted
+formal-planted:
+	$(PYTHON) dv/formal/planted.py --out $(BUILD)/formal/planted
+
 # shared simulator builds are made once before the tests run side by side
 test:
 	$(if $(TEST_PREBUILD),$(MAKE) -j2 $(TEST_PREBUILD))

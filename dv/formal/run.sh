@@ -33,6 +33,8 @@ jobs=(
   "hif_tags tags64" "hif_tags tags8" "hif_tags tags16" "hif_tags cover"
   "disp_bank soft" "disp_bank hard" "disp_bank cover"
   "seq_rr width3" "seq_rr width4" "seq_rr width5" "seq_rr width8" "seq_rr cover"
+  "hif_job prove" "hif_job cover" "ct_flip prove" "ct_flip cover"
+  "hdec_own prove" "hdec_own cover" "disp_obuf prove" "disp_obuf cover"
 )
 
 status=0
