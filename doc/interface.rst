@@ -56,7 +56,7 @@ Ports
      - 1
      - level interrupt, ``INT_STATUS & INT_ENABLE`` not zero
 
-Every valid/ready pair follows the AXI rule: a transfer happens in a cycle where both are high, and a source that raises valid keeps valid and its payload stable until the transfer.
+Every valid/ready pair follows the AXI rule: a transfer happens in a cycle where both are high, and a source that raises valid keeps valid and its payload stable until the transfer. The one exception is a sense request withdrawn when its stream enters fault (section "NAND channel time-out").
 
 Reset
 -----
@@ -236,7 +236,7 @@ Status codes
      - stopped by an abort
    * - 0x04
      - NAND_ERROR
-     - a sense returned with the error flag
+     - a sense returned with the error flag, or the job was caught by a time-out of its stream
    * - 0x05
      - HOST_READ_ERROR
      - an AXI read of job data returned SLVERR or DECERR
@@ -332,6 +332,8 @@ Firmware aborts a job by writing its tag to ``ABORT``. The abort reaches the seq
      - no further sense is issued, the job completes ABORTED
    * - senses outstanding
      - the data is taken and discarded, a decoder bank being filled fills to the end of its page and is freed without decoding, then ABORTED
+   * - caught by a time-out of its stream, completion not yet queued
+     - ABORTED once the job holds nothing
    * - decoding
      - the decoder stops at the next slot boundary and frees its bank once nothing can still write it, then ABORTED
    * - checked, before the payload write
@@ -411,6 +413,25 @@ A stream's request channel carries ``nand_req_t`` (most significant field first)
 The data channel carries ``nand_data_t``: the echoed ``tag`` (6), ``last`` (1), ``error`` (1) and ``data`` (256), most significant first. Data returns in request order, ``beats`` beats per request with ``last`` on the final one. A data beat's bit p is bit S + 256 t + p of the sensed page for beat t. The block may hold ``nand_data_ready`` low, which it does while no decoder bank is free. A request whose data carries ``error`` on any beat completes its job as NAND_ERROR once the rest of its group has been taken and the job holds nothing.
 
 The block ends a page by counting its beats and never waits for ``last``. A beat whose echoed tag differs from the tag of the oldest outstanding request, a beat with ``last`` set before the request's final beat, and a final beat without ``last`` are each taken as if ``error`` were set. The page still ends after ``beats`` beats, so the next beat belongs to the next request, and the job of the request that took the faulty beat completes as NAND_ERROR by the rule above.
+
+NAND channel time-out
+~~~~~~~~~~~~~~~~~~~~~
+
+Each stream has a counter of consecutive stalled cycles. A cycle counts when the stream offers a request that is not accepted (``nand_req_valid`` high and ``nand_req_ready`` low), or when it has a request outstanding (accepted, its last beat not yet taken) and no beat arrives while the block holds ``nand_data_ready`` high. A cycle in which both hold counts once. Cycles in which the block holds ``nand_data_ready`` low never count, since that stall is the block's own. The counter restarts at zero on any transfer on the stream's request or data channel, and in every cycle in which neither condition holds.
+
+The limit L is ``NAND_TIMEOUT``, one value for both streams. Its reset value of 1,048,576 cycles (2.6 ms at 400 MHz) lies above the slowest legal page. A stream enters fault when its counter reaches L, never before L consecutive counted cycles and at most 4 cycles after the L-th.
+
+Entering fault cuts the page on the wire:
+
+* A request that is offered is withdrawn: ``nand_req_valid`` falls without a transfer. This is the one exception to the valid/ready rule and to the rule that a soft read group is requested whole.
+* A decoder bank being filled by the stream is freed without decoding, the region buffer is released and the group is marked in error.
+* The stream's request records, queued senses, beat count and group position are dropped.
+
+A job is caught by the fault when a sense of it is queued in the combiner, offered, outstanding, or when its group is in progress on the stream. Every caught job completes as NAND_ERROR as soon as it holds nothing, unless an abort was taken before its completion was queued, which gives ABORTED by the rules of the section "Abort". The completion's ``senses`` field counts every sense the sequencer handed to the combiner, a withdrawn or dropped one included. Its other fields follow the rule for completions of jobs that ended early.
+
+While a stream is in fault, ``nand_req_valid`` is low and ``nand_data_ready`` is high, and every beat is taken and discarded, whether a late beat of the cut page or anything else. A job that needs the faulted stream for its next sense completes as NAND_ERROR (or ABORTED by the same rule) without issuing it, and its ``senses`` field does not count that sense. Nothing waits on firmware. Decodes of other jobs, jobs of the other stream (enterprise build) and encode jobs go on undisturbed.
+
+``INT_STATUS.NAND_FAULT`` is set when any stream enters fault, and ``NAND_FAULT`` shows which streams are in fault and which still have caught jobs that have not completed. Firmware must reset the NAND channel interface before it clears the fault, so that the die discards every request it holds and sends nothing more of them. This is an integration rule, like the reset rule. Firmware then writes a 1 to the stream's bit of ``NAND_FAULT``. The write is refused while a caught job of that stream has not completed. After the clear the stream starts with no request records and a beat count of zero. Reset clears the fault state, the counters and the caught flags like all control state.
 
 Code table
 ----------
@@ -546,14 +567,14 @@ Soft reads are decoded by layered offset min-sum, and verification compares ever
    d. P_n = sat8(q_k + R_{r,j,k}), except at pinned positions, which stay 127.
 
    The check of row r at lane j is the XOR of h_k over the layer's edges. A sign change is an edge and lane where (P_n < 0) after step d differs from h_k.
-3. After iteration i, the check weight C_i is the number of checks equal to 1 over every row and lane, and D_i the number of sign changes. The decode has converged after i iterations when C_i = 0 and D_i = 0. Otherwise it ends, not converged, after iteration L.
+3. After iteration i, the check weight C_i is the number of checks equal to 1 over every row and lane, and D_i the number of sign changes, which saturates at 65,535. The decode has converged after i iterations when C_i = 0 and D_i = 0. Otherwise it ends, not converged, after iteration L.
 
 The decisions are x_n = 1 when P_n < 0, so pinned positions and zero posteriors decide 0. The core reports converged, the iteration count and a final weight equal to C of its last iteration, which is the syndrome weight of the decisions whenever the decode converged. It reports (i, C_i, D_i) after every iteration. A stop ends a decode at the next layer boundary. The core then reports ``stopped`` with the iterations it completed and the C of the last one (0 if none), and gives no summary of the partial iteration. The drain delivers every column from 0 to N_b - 1 with decisions, positions below S and lanes at or above Z as zero, and the last column carries the number of positions whose decision differs from the channel hard bit.
 
 Soft read
 ---------
 
-A soft read senses one page g times as a group, g = 3 or 7, issued in order of position: position 0 at the center offset o, and positions 2k - 1 and 2k at o + k t and o - k t for k = 1 to (g - 1) / 2, where t is the page type's soft step (``SOFT_CFG``). Offsets are 8-bit two's complement and wrap. No sense of another job comes between the senses of a group on the stream. Once the first sense of a group has been requested, the rest of the group is requested even when the job is aborted or a sense of the group returns with an error, because the combiner merges whole groups. The combiner gives each bit a region index e = 4h + a, where h is the bit of the center sense and a counts the steps k whose two senses agree (0 or 1 with 3 senses, 0 to 3 with 7). The mapper takes L_n = LLR[e] from the table of the job's page type, the group's sense count and, in the enterprise build, the job's wordline group (the client build always uses group 0). Positions below S get L_n = 15. The table is latched when the first data beat of the group's center sense is taken, so a table write whose transfer completes after that takes effect at the next group, and a table write never tears a codeword.
+A soft read senses one page g times as a group, g = 3 or 7, issued in order of position: position 0 at the center offset o, and positions 2k - 1 and 2k at o + k t and o - k t for k = 1 to (g - 1) / 2, where t is the page type's soft step (``SOFT_CFG``). Offsets are 8-bit two's complement and wrap. No sense of another job comes between the senses of a group on the stream. Once the first sense of a group has been requested, the rest of the group is requested even when the job is aborted or a sense of the group returns with an error, because the combiner merges whole groups. A time-out of the stream is the one event that ends a group early. The combiner gives each bit a region index e = 4h + a, where h is the bit of the center sense and a counts the steps k whose two senses agree (0 or 1 with 3 senses, 0 to 3 with 7). The mapper takes L_n = LLR[e] from the table of the job's page type, the group's sense count and, in the enterprise build, the job's wordline group (the client build always uses group 0). Positions below S get L_n = 15. The table is latched when the first data beat of the group's center sense is taken, so a table write whose transfer completes after that takes effect at the next group, and a table write never tears a codeword.
 
 When a group ends, the combiner reports the number of ones of each sense and, for the group, the number of bits of each region index over positions S to N - 1.
 
@@ -618,12 +639,12 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - INT_STATUS
      - W1C
      - 0
-     - 0 CPL: a completion entry was written; 1 FATAL
+     - 0 CPL: a completion entry was written; 1 FATAL; 2 NAND_FAULT: a stream entered fault
    * - 0x010
      - INT_ENABLE
      - RW
      - 0
-     - 0 CPL; 1 FATAL
+     - 0 CPL; 1 FATAL; 2 NAND_FAULT
    * - 0x020, 0x024
      - SQ_BASE_LO, _HI
      - RW
@@ -694,6 +715,16 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - RW
      - 
      - image word at CT_ADDR; an accepted access advances INDEX by one
+   * - 0x090
+     - NAND_TIMEOUT
+     - RW
+     - 0x100000
+     - 23:0 time-out limit L in cycles, for every stream; a write of 0 is refused
+   * - 0x094
+     - NAND_FAULT
+     - RW
+     - 0
+     - read: bit s stream s is in fault; bit 8 + s stream s has a job caught by its fault whose completion is not yet queued. Write: a 1 in bit s clears the fault of stream s. The client build reads bits 1 and 9 as zero and ignores a write to bit 1.
    * - 0x100 + 0x40p + 4k
      - RETRY[p][k]
      - RW
@@ -760,7 +791,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - 0
      - record of stream s (enterprise build; the client build maps s = 0 only) and page type p: w = 0 to 3 hold region counts 2w in bits 15:0 and 2w + 1 in bits 31:16 of the last recorded soft read; w = 4 holds the suggested offset in 7:0 and, in bit 8, whether a soft read has been recorded
 
-Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or anything is in flight: a job, a fetched descriptor not yet admitted, an outstanding read, an unwritten completion or a payload write. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused.
+Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or anything is in flight: a job, a fetched descriptor not yet admitted, an outstanding read, an unwritten completion or a payload write. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused. A ``NAND_FAULT`` write is refused while any stream it names by a set bit has bit 8 + s set. A 1 for a stream that is not in fault is accepted and changes nothing.
 
 Where requests meet
 -------------------
@@ -779,6 +810,14 @@ Where requests meet
      - cannot meet: a write is refused while a job in flight uses the bank, and loads are made only for jobs in flight
    * - abort and completion of the same job
      - the first to happen wins; in the same cycle the completion wins and the abort is counted
+   * - abort and time-out of the same job
+     - the first to happen wins by the abort rule: an abort taken before the completion is queued gives ABORTED, otherwise it is ignored and counted
+   * - time-out and a NAND error flag of the same job
+     - both give NAND_ERROR, so their order does not matter
+   * - time-out and reset
+     - reset wins, and no completion is written for the jobs in flight at reset
+   * - NAND_FAULT clear and caught jobs
+     - the clear is refused until every caught job of the stream has queued its completion
    * - abort and tag reuse
      - a tag is free only after the completion's write response, by which time the aborted job holds nothing
    * - two streams wanting a hard decoder bank

@@ -25,6 +25,8 @@
 #define GRL_CT_COUNT        0x084u
 #define GRL_CT_ADDR         0x088u
 #define GRL_CT_DATA         0x08Cu
+#define GRL_NAND_TIMEOUT    0x090u
+#define GRL_NAND_FAULT      0x094u
 #define GRL_RETRY(page_type, k)  (0x100u + 0x40u * (page_type) + 4u * (k))
 #define GRL_SOFT_CFG(page_type)  (0x124u + 0x40u * (page_type))
 #define GRL_LLR(page_type, wide, wl_group, word) \
@@ -50,6 +52,7 @@
 #define GRL_STATUS_IN_FLIGHT_MASK   0x7Fu
 #define GRL_INT_CPL                 (1u << 0)
 #define GRL_INT_FATAL               (1u << 1)
+#define GRL_INT_NAND_FAULT          (1u << 2)
 
 /* rings */
 #define GRL_RING_LOG2_MIN           1u
@@ -69,6 +72,12 @@
 #define GRL_CT_INDEX_COLUMN(code, edge)   (0x1800u + 256u * (code) + (edge))
 #define GRL_CT_EDGE(row, col, shift, last) \
   (((uint32_t)(last) << 19) | ((uint32_t)(row) << 16) | ((uint32_t)(col) << 9) | (uint32_t)(shift))
+
+/* nand channel time-out */
+#define GRL_NAND_TIMEOUT_MASK       0xFFFFFFu
+#define GRL_NAND_TIMEOUT_RESET      0x100000u
+#define GRL_NAND_FAULT_STREAM(s)    (1u << (s))
+#define GRL_NAND_FAULT_CAUGHT(s)    (1u << (8 + (s)))
 
 /* soft settings */
 #define GRL_SOFT_CFG_STEP_MASK      0xFFu
