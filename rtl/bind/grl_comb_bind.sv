@@ -28,7 +28,16 @@ module grl_comb_bind;
       .head_is_soft        (queue_head.is_soft),
       .table_latched       (table_q),
       .col_push_valid      (col_push_valid),
-      .col_push_ready      (col_push_ready)
+      .col_push_ready      (col_push_ready),
+      .hif_comb_timeout    (hif_comb_timeout),
+      .hif_comb_fault_clear(hif_comb_fault_clear),
+      .comb_seq_fault      (comb_seq_fault),
+      .comb_seq_cutting    (comb_seq_cutting),
+      .stall_count         (stall_count_q),
+      .limit_reached       (limit_reached_q),
+      .req_offered         (req_valid_q),
+      .cut_fill_take       (cut_fill_take),
+      .cut_drop            (cut_drop)
   );
 
 endmodule

@@ -12,6 +12,12 @@ module grl_comb
 
     input llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
 
+    // time-out
+    input  logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
+    input  logic                      hif_comb_fault_clear,
+    output logic                      comb_seq_fault,
+    output logic                      comb_seq_cutting,
+
     output logic       nand_req_valid,
     input  logic       nand_req_ready,
     output nand_req_t  nand_req,
@@ -73,6 +79,7 @@ module grl_comb
     logic center;
     logic pair_open;
     logic final_pass;
+    logic group_last;
     logic fault;
     logic sense_fault;
     logic group_fault;
@@ -124,14 +131,25 @@ module grl_comb
   logic req_valid_q;
   nand_req_t req_q;
 
+  logic [NAND_TIMEOUT_W-1:0] stall_count_q;
+  logic stall_at_limit;
+  logic stall_counted;
+  logic stream_transfer;
+  logic req_outstanding;
+  logic limit_reached_q;
+  logic fault_q;
+  logic cut_fill;
+  logic cut_fill_take;
+  logic cut_drop;
+  logic col_room;
+  logic data_ready_normal;
+  logic beat_step;
+
   sense_entry_t queue_push_entry;
   logic queue_push_ready;
   logic queue_head_valid;
   sense_entry_t queue_head;
-  // verilator lint_off UNUSEDSIGNAL
-  // the count is read only by the bound checker
   logic [QUEUE_COUNT_W-1:0] queue_count;
-  // verilator lint_on UNUSEDSIGNAL
 
   logic beat_take;
   logic beat_last;
@@ -204,11 +222,15 @@ module grl_comb
   end
 
   // sense intake and request register
-  assign comb_seq_sense_ready = ports_up_q && !req_valid_q && queue_push_ready;
+  // no sense is taken once the limit is reached, so every request taken is seen on the port
+  assign comb_seq_sense_ready = ports_up_q && !req_valid_q && queue_push_ready && !limit_reached_q
+      && !fault_q;
   assign sense_take = seq_comb_sense_valid && comb_seq_sense_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (fault_q) begin
       req_valid_q <= 1'b0;
     end else if (sense_take) begin
       req_valid_q <= 1'b1;
@@ -223,8 +245,49 @@ module grl_comb
     end
   end
 
-  assign nand_req_valid = req_valid_q;
+  // entering fault withdraws an offered request
+  assign nand_req_valid = req_valid_q && !fault_q;
   assign nand_req = req_q;
+
+  // stall counter
+  // The queue holds the offered request as its youngest entry, so a request is outstanding when
+  // the queue holds more than that one. A cycle with the data channel held not ready is the
+  // block's own stall and never counts, even with a request on offer.
+  assign req_outstanding = (queue_count > QUEUE_COUNT_W'(req_valid_q));
+  assign stream_transfer = (nand_req_valid && nand_req_ready)
+      || (nand_data_valid && nand_data_ready);
+  assign stall_counted = !fault_q && !stream_transfer && data_ready_normal
+      && ((nand_req_valid && !nand_req_ready) || (req_outstanding && !nand_data_valid));
+  assign stall_at_limit = (stall_count_q >= hif_comb_timeout);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_count_q <= '0;
+    end else if (!stall_counted) begin
+      stall_count_q <= '0;
+    end else if (!stall_at_limit) begin
+      stall_count_q <= stall_count_q + 1'b1;
+    end
+  end
+
+  // fault entry, registered twice to keep the compare off the beat path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_reached_q <= 1'b0;
+      fault_q <= 1'b0;
+    end else begin
+      limit_reached_q <= stall_at_limit && !fault_q;
+      if (fault_q) begin
+        fault_q <= !hif_comb_fault_clear;
+      end else if (limit_reached_q) begin
+        fault_q <= 1'b1;
+      end
+    end
+  end
+
+  assign comb_seq_fault = fault_q;
+  assign comb_seq_cutting = fault_q && (queue_head_valid || valid_s1 || valid_s2 || valid_s3
+      || valid_s4 || valid_s5 || done_valid_q);
 
   // outstanding senses
   assign queue_push_entry = '{
@@ -249,15 +312,16 @@ module grl_comb
       .push_ready(queue_push_ready),
       .push_data (queue_push_entry),
       .pop_valid (queue_head_valid),
-      .pop_ready (beat_take && beat_last),
+      .pop_ready ((beat_take && beat_last) || cut_drop),
       .pop_data  (queue_head),
       .count     (queue_count)
   );
 
   // beat position: page bit p is codeword bit S + p, counted here in 256-bit halves
-  assign nand_data_ready = queue_head_valid
-      && (col_count + COL_COUNT_W'(col_push_valid) < COL_COUNT_W'(COL_FIFO_DEPTH));
-  assign beat_take = nand_data_valid && nand_data_ready;
+  assign col_room = (col_count + COL_COUNT_W'(col_push_valid) < COL_COUNT_W'(COL_FIFO_DEPTH));
+  assign data_ready_normal = queue_head_valid && col_room && !fault_q;
+  assign nand_data_ready = data_ready_normal || fault_q;
+  assign beat_take = (nand_data_valid && data_ready_normal) || cut_fill_take;
   assign beat_last = (beat_q == queue_head.beats - PAGE_BEAT_W'(1));
   assign half_pos = HALF_POS_W'(queue_head.geom.shorten) + HALF_POS_W'(beat_q);
   assign beat_upper = queue_head.geom.z512 && half_pos[0];
@@ -265,8 +329,17 @@ module grl_comb
   assign beat_col = queue_head.geom.z512 ? half_pos[COL_W:1] : half_pos[COL_W-1:0];
 
   // a wrong echoed tag or a misplaced last flag counts as an error beat, the count still ends the page
-  assign beat_fault = nand_data.error || (nand_data.tag != queue_head.tag)
+  assign beat_fault = fault_q || nand_data.error || (nand_data.tag != queue_head.tag)
       || (nand_data.last != beat_last);
+
+  // cut of the page in fault
+  // A page that has started into a decoder bank is filled to its end with error beats, so the
+  // dispatcher frees the bank undecoded. Every other queued sense is dropped one a cycle, and
+  // each leaves a done event with its error set. Beats on the port are taken and discarded.
+  assign cut_fill = fault_q && queue_head_valid && (beat_q != '0) && head_final;
+  assign cut_fill_take = cut_fill && col_room;
+  assign cut_drop = fault_q && queue_head_valid && !cut_fill;
+  assign beat_step = beat_take || cut_drop;
 
   assign head_center = queue_head.is_soft && (queue_head.position == '0);
   assign head_final = !queue_head.is_soft
@@ -277,13 +350,22 @@ module grl_comb
     if (!rst_n) begin
       beat_q <= '0;
       sense_error_q <= 1'b0;
-      group_error_q <= 1'b0;
+    end else if (cut_drop) begin
+      beat_q <= '0;
+      sense_error_q <= 1'b0;
     end else if (beat_take) begin
       beat_q <= beat_last ? '0 : beat_q + 1'b1;
       sense_error_q <= !beat_last && (sense_error_q || beat_fault);
-      if (beat_last) begin
-        group_error_q <= !head_final && (head_group_fault || sense_error_q || beat_fault);
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_error_q <= 1'b0;
+    end else if (fault_q) begin
+      group_error_q <= 1'b0;
+    end else if (beat_take && beat_last) begin
+      group_error_q <= !head_final && (head_group_fault || sense_error_q || beat_fault);
     end
   end
 
@@ -304,26 +386,29 @@ module grl_comb
     if (!rst_n) begin
       valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= beat_take;
+      valid_s1 <= beat_step;
     end
   end
 
+  // a dropped sense passes as one final beat that writes nothing and pushes no column
   always_ff @(posedge clk) begin
-    if (beat_take) begin
-      data_s1 <= nand_data.data;
+    if (beat_step) begin
+      data_s1 <= fault_q ? '0 : nand_data.data;
       meta_s1.tag <= queue_head.tag;
       meta_s1.code <= queue_head.code;
       meta_s1.col <= beat_col;
       meta_s1.addr <= REGION_ADDR_W'(beat_q);
       meta_s1.first <= beat_upper ? (beat_q < PAGE_BEAT_W'(2)) : (beat_q == '0);
-      meta_s1.last <= beat_last;
+      meta_s1.last <= beat_last || cut_drop;
       meta_s1.upper <= beat_upper;
       meta_s1.lower_shortened <= (beat_q == '0);
       meta_s1.complete <= col_complete;
-      meta_s1.soft_read <= queue_head.is_soft;
+      meta_s1.soft_read <= queue_head.is_soft && !cut_drop;
       meta_s1.center <= head_center;
       meta_s1.pair_open <= queue_head.position[0];
-      meta_s1.final_pass <= head_final;
+      meta_s1.final_pass <= head_final && !cut_drop;
+      // the last sense of a cut ends the group, so the statistics unit starts afresh
+      meta_s1.group_last <= head_final || (cut_drop && (queue_count == QUEUE_COUNT_W'(1)));
       meta_s1.fault <= beat_fault;
       meta_s1.sense_fault <= sense_error_q;
       meta_s1.group_fault <= head_group_fault;
@@ -452,7 +537,7 @@ module grl_comb
     if (valid_s1) begin
       done_meta_s2.tag <= meta_s1.tag;
       done_meta_s2.last <= meta_s1.last;
-      done_meta_s2.group_last <= meta_s1.final_pass;
+      done_meta_s2.group_last <= meta_s1.group_last;
       done_meta_s2.error <= meta_s1.fault || meta_s1.sense_fault || meta_s1.group_fault;
       for (int unsigned group = 0; group < GROUPS; group++) begin
         group_ones_s2[group] <= popcount_group(data_s1[group*GROUP_W+:GROUP_W]);

@@ -36,7 +36,18 @@ module grl_comb_sva
     input logic                           head_is_soft,
     input llr_table_t                     table_latched,
     input logic                           col_push_valid,
-    input logic                           col_push_ready
+    input logic                           col_push_ready,
+
+    // time-out
+    input logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
+    input logic                      hif_comb_fault_clear,
+    input logic                      comb_seq_fault,
+    input logic                      comb_seq_cutting,
+    input logic [NAND_TIMEOUT_W-1:0] stall_count,
+    input logic                      limit_reached,
+    input logic                      req_offered,
+    input logic                      cut_fill_take,
+    input logic                      cut_drop
 );
 
   localparam logic [LLR_W-1:0] LLR_REFUSED = 5'b10000;
@@ -67,15 +78,18 @@ module grl_comb_sva
   logic [SENSE_POS_W-1:0] prev_group_size_q;
   logic [31:0] region_sum;
   logic llr_refused_seen;
+  logic cut_end;
   ended_t ended_now;
   ended_t [DONE_LATENCY-1:0] ended;
 
   assign sense_take = seq_comb_sense_valid && comb_seq_sense_ready;
-  assign beat_take = nand_data_valid && nand_data_ready;
+  // beats taken in fault are discarded and belong to no page
+  assign beat_take = nand_data_valid && nand_data_ready && !comb_seq_fault;
   assign beat_final = beat_take && (beat_count == head_beats - PAGE_BEAT_W'(1));
   assign head_center = head_is_soft && (head_position == '0);
   assign head_final = !head_is_soft || (head_position == head_group_size - SENSE_POS_W'(1));
   assign table_latch = beat_take && head_center && (beat_count == '0);
+  assign cut_end = cut_drop || (cut_fill_take && (beat_count == head_beats - PAGE_BEAT_W'(1)));
 
   // fault view of the data port, from the port alone
   assign beat_fault = nand_data.error || (nand_data.tag != head_tag)
@@ -94,15 +108,19 @@ module grl_comb_sva
       prev_position_q <= '0;
       prev_group_size_q <= '0;
     end else begin
-      if (beat_take) begin
+      if (comb_seq_fault) begin
+        sense_fault_q <= 1'b0;
+      end else if (beat_take) begin
         sense_fault_q <= !beat_final && (sense_fault_q || beat_fault);
       end
-      if (beat_final) begin
+      if (comb_seq_fault) begin
+        group_fault_q <= 1'b0;
+      end else if (beat_final) begin
         group_fault_q <= !head_final && expected_error;
       end
       if (table_latch) begin
         in_group_q <= 1'b1;
-      end else if (beat_final && head_final) begin
+      end else if ((beat_final && head_final) || comb_seq_fault) begin
         in_group_q <= 1'b0;
       end
       if (sense_take) begin
@@ -115,13 +133,13 @@ module grl_comb_sva
     end
   end
 
-  // sense ends seen at the data port, delayed to the done event
+  // sense ends seen at the data port, and the ends of a cut, delayed to the done event
   assign ended_now = '{
-          valid: beat_final,
+          valid: beat_final || cut_end,
           tag: head_tag,
-          group_last: head_final,
-          error: expected_error,
-          positions: (head_is_soft && head_final) ? 32'(head_beats) * NAND_BEAT_W : '0
+          group_last: head_final || (cut_drop && queue_count == QUEUE_COUNT_W'(1)),
+          error: expected_error || comb_seq_fault,
+          positions: (head_is_soft && head_final && !cut_drop) ? 32'(head_beats) * NAND_BEAT_W : '0
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,26 +164,6 @@ module grl_comb_sva
   end
 
   // handshakes
-  grl_hs_sva #(
-      .WIDTH($bits(sense_req_t))
-  ) u_sense_hs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (seq_comb_sense_valid),
-      .ready  (comb_seq_sense_ready),
-      .payload(seq_comb_sense)
-  );
-
-  grl_hs_sva #(
-      .WIDTH($bits(nand_req_t))
-  ) u_nand_req_hs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (nand_req_valid),
-      .ready  (nand_req_ready),
-      .payload(nand_req)
-  );
-
   grl_hs_sva #(
       .WIDTH($bits(nand_data_t))
   ) u_nand_data_hs (
@@ -227,7 +225,8 @@ module grl_comb_sva
 
   // page data
   data_only_when_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) nand_data_valid |-> queue_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nand_data_valid && !comb_seq_fault |-> queue_count != '0);
 
   // every sense ends a fixed time after its final beat, with every fault of it or of its group
   done_after_final_beat :
@@ -275,6 +274,111 @@ module grl_comb_sva
 
   cover_comb_column_stall :
   cover property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid && !disp_comb_col_ready);
+
+  // request handshakes with the one withdrawal
+  // The request port may drop an offered request only in the cycle its stream enters fault, and
+  // the sequencer may drop an offered sense only while the stream is in fault.
+  nand_req_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nand_req_valid && !nand_req_ready |=> nand_req_valid || $rose(comb_seq_fault));
+
+  nand_req_stable_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    nand_req_valid && !nand_req_ready |=> $stable(nand_req) || $rose(comb_seq_fault));
+
+  nand_req_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(nand_req_valid));
+
+  nand_req_known_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) nand_req_valid |-> !$isunknown(nand_req));
+
+  sense_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_comb_sense_valid && !comb_seq_sense_ready && !comb_seq_fault |=> seq_comb_sense_valid);
+
+  sense_stable_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_comb_sense_valid && !comb_seq_sense_ready && !comb_seq_fault |=> $stable(seq_comb_sense));
+
+  sense_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(seq_comb_sense_valid));
+
+  sense_known_when_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_comb_sense_valid |-> !$isunknown(seq_comb_sense));
+
+  // time-out, counted again from the ports
+  logic stall_shadow_counted;
+  logic [NAND_TIMEOUT_W:0] stall_shadow_q;
+  logic shadow_at_limit;
+
+  assign stall_shadow_counted = !comb_seq_fault && nand_data_ready
+      && !(nand_req_valid && nand_req_ready) && !nand_data_valid
+      && ((nand_req_valid && !nand_req_ready) || (queue_count > QUEUE_COUNT_W'(req_offered)));
+  assign shadow_at_limit = !comb_seq_fault
+      && (stall_shadow_q >= (NAND_TIMEOUT_W + 1)'(hif_comb_timeout));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_shadow_q <= '0;
+    end else if (!stall_shadow_counted) begin
+      stall_shadow_q <= '0;
+    end else if (stall_shadow_q != '1) begin
+      stall_shadow_q <= stall_shadow_q + 1'b1;
+    end
+  end
+
+  timeout_limit_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n) hif_comb_timeout != '0);
+
+  fault_not_before_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(comb_seq_fault) |-> $past(shadow_at_limit, 2));
+
+  fault_soon_after_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(shadow_at_limit, 2) |-> comb_seq_fault);
+
+  counter_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !comb_seq_fault && !limit_reached && $stable(hif_comb_timeout)
+    |-> stall_count <= hif_comb_timeout);
+
+  counter_idle_in_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_fault |=> stall_count == '0 || !comb_seq_fault);
+
+  no_request_in_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_seq_fault |-> !nand_req_valid);
+
+  no_sense_taken_in_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_fault || limit_reached |-> !comb_seq_sense_ready);
+
+  data_ready_in_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) comb_seq_fault |-> nand_data_ready);
+
+  clear_only_when_cut_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hif_comb_fault_clear && comb_seq_fault |-> !comb_seq_cutting);
+
+  fault_left_only_by_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_fault && !hif_comb_fault_clear |=> comb_seq_fault);
+
+  cut_leaves_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_fault && !comb_seq_cutting |-> queue_count == '0 && beat_count == '0);
+
+  cover_comb_fault_offered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    $rose(comb_seq_fault) && $past(nand_req_valid));
+
+  cover_comb_fault_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) cut_fill_take);
+
+  cover_comb_fault_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) hif_comb_fault_clear && comb_seq_fault);
 
 endmodule
 // verilator lint_on SYNCASYNCNET

@@ -93,6 +93,10 @@ package grl_pkg;
   localparam int unsigned PAGE_BEATS_MAX = NB_MAX * Z_MAX / NAND_BEAT_W;
   localparam int unsigned PAGE_BEAT_W = 9;
 
+  // nand channel time-out, one limit for every stream
+  localparam int unsigned NAND_TIMEOUT_W = 24;
+  localparam logic [NAND_TIMEOUT_W-1:0] NAND_TIMEOUT_RESET = 24'h100000;
+
   // payload and buffers
   localparam int unsigned OUT_BUFS = 2;
   localparam int unsigned OUT_BUF_W = 1;

@@ -75,6 +75,12 @@ module grl_hif
   // llr tables to the combiners
   output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
 
+  // nand channel time-out
+  output logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
+  output logic [       STREAMS-1:0] hif_comb_fault_clear,
+  input  logic [       STREAMS-1:0] seq_hif_fault,
+  input  logic [       STREAMS-1:0] seq_hif_caught,
+
   // payload writes
   input  logic     disp_hif_wr_cmd_valid,
   input  wr_cmd_t  disp_hif_wr_cmd,
@@ -280,6 +286,10 @@ module grl_hif
     .cpl_error_set    (cpl_error_set),
     .cpl_int_set      (cpl_int_set),
     .abort_ignored_inc(abort_ignored),
+    .nand_fault       (seq_hif_fault),
+    .nand_caught      (seq_hif_caught),
+    .nand_timeout     (hif_comb_timeout),
+    .nand_fault_clear (hif_comb_fault_clear),
     .ctrl_enable      (ctrl_enable),
     .fatal            (fatal),
     .sq_base          (sq_base),

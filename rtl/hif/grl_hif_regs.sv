@@ -46,6 +46,8 @@ module grl_hif_regs
   input logic                  cpl_error_set,
   input logic                  cpl_int_set,
   input logic                  abort_ignored_inc,
+  input logic [   STREAMS-1:0] nand_fault,
+  input logic [   STREAMS-1:0] nand_caught,
 
   // configuration
   output logic                  ctrl_enable,
@@ -60,6 +62,8 @@ module grl_hif_regs
   output logic                  cq_clear,
   output logic                  abort_valid,
   output logic [     TAG_W-1:0] abort_tag,
+  output logic [NAND_TIMEOUT_W-1:0] nand_timeout,
+  output logic [   STREAMS-1:0] nand_fault_clear,
 
   output page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
   output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
@@ -86,6 +90,9 @@ module grl_hif_regs
   localparam logic [APB_ADDR_W-1:0] REG_ABORT_IGNORED = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_CT_FIRST = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_CT_LAST = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] REG_NAND_TIMEOUT = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_NAND_FAULT = 12'h094;
+  localparam int unsigned NAND_CAUGHT_LSB = 8;
   // statistics window 0x400 to 0x7ff
   localparam int unsigned STATS_WINDOW_W = 10;
   localparam logic [APB_ADDR_W-STATS_WINDOW_W-1:0] STATS_WINDOW = 2'b01;
@@ -93,7 +100,7 @@ module grl_hif_regs
   localparam logic [3:0] PAGE_CFG_SOFT = 4'd9;
   localparam int unsigned RING_ORDER_W = 4;
   localparam logic [RING_ORDER_W-1:0] RING_ORDER_MAX = 4'd12;
-  localparam int unsigned INT_W = 2;
+  localparam int unsigned INT_W = 3;
   localparam logic [3:0] LLR_PAGE = 4'h2;
   localparam logic [LLR_W-1:0] LLR_REFUSED = 5'b10000;
   localparam int unsigned LLR_WORD_ENTRIES = 4;
@@ -138,6 +145,10 @@ module grl_hif_regs
   logic [APB_DATA_W-1:0] abort_ignored_q;
   logic abort_valid_q;
   logic [TAG_W-1:0] abort_tag_q;
+  logic [NAND_TIMEOUT_W-1:0] nand_timeout_q;
+  logic [STREAMS-1:0] nand_fault_seen_q;
+  logic [STREAMS-1:0] nand_fault_clear_q;
+  logic nand_fault_int_set;
   page_cfg_t [PAGE_TYPES-1:0] page_cfg_q;
   llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_TABLES-1:0] llr_q;
 
@@ -296,6 +307,15 @@ module grl_hif_regs
           read_only  = 1'b1;
           read_value = abort_ignored_q;
         end
+        REG_NAND_TIMEOUT: begin
+          refused = (apb_pwdata[NAND_TIMEOUT_W-1:0] == '0);
+          read_value[NAND_TIMEOUT_W-1:0] = nand_timeout_q;
+        end
+        REG_NAND_FAULT: begin
+          refused = ((apb_pwdata[STREAMS-1:0] & nand_caught) != '0);
+          read_value[STREAMS-1:0] = nand_fault;
+          read_value[NAND_CAUGHT_LSB+:STREAMS] = nand_caught;
+        end
         default: mapped = 1'b0;
       endcase
     end
@@ -374,10 +394,10 @@ module grl_hif_regs
         int_enable_q <= apb_pwdata[INT_W-1:0];
       end
       if ((write_ok && (apb_paddr == REG_INT_STATUS)) || cpl_int_set || fetch_error_set
-          || cpl_error_set) begin
+          || cpl_error_set || nand_fault_int_set) begin
         int_status_q <= (int_status_q
             & ~((write_ok && (apb_paddr == REG_INT_STATUS)) ? apb_pwdata[INT_W-1:0] : '0))
-            | {fetch_error_set || cpl_error_set, cpl_int_set};
+            | {nand_fault_int_set, fetch_error_set || cpl_error_set, cpl_int_set};
       end
       if (fetch_error_set) begin
         fetch_error_q <= 1'b1;
@@ -394,6 +414,28 @@ module grl_hif_regs
       end
     end
   end
+
+  // nand channel time-out
+  // A clear is passed on only for a stream in fault, one cycle after the write.
+  assign nand_fault_int_set = ((nand_fault & ~nand_fault_seen_q) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nand_timeout_q <= NAND_TIMEOUT_RESET;
+      nand_fault_seen_q <= '0;
+      nand_fault_clear_q <= '0;
+    end else begin
+      if (write_ok && (apb_paddr == REG_NAND_TIMEOUT)) begin
+        nand_timeout_q <= apb_pwdata[NAND_TIMEOUT_W-1:0];
+      end
+      nand_fault_seen_q <= nand_fault;
+      nand_fault_clear_q <= (write_ok && (apb_paddr == REG_NAND_FAULT))
+          ? (apb_pwdata[STREAMS-1:0] & nand_fault) : '0;
+    end
+  end
+
+  assign nand_timeout = nand_timeout_q;
+  assign nand_fault_clear = nand_fault_clear_q;
 
   // ring configuration
   always_ff @(posedge clk or negedge rst_n) begin

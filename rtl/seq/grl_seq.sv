@@ -25,6 +25,12 @@ module grl_seq
   input  logic        [STREAMS-1:0] comb_seq_done_valid,
   input  sense_done_t [STREAMS-1:0] comb_seq_done,
 
+  // time-out of each stream
+  input  logic [STREAMS-1:0] comb_seq_fault,
+  input  logic [STREAMS-1:0] comb_seq_cutting,
+  output logic [STREAMS-1:0] seq_hif_fault,
+  output logic [STREAMS-1:0] seq_hif_caught,
+
   // dispatcher
   input  logic                    disp_seq_decode_valid,
   input  decode_res_t             disp_seq_decode,
@@ -59,6 +65,7 @@ module grl_seq
   logic wr_done_valid_s1;
   wr_done_t wr_done_s1;
   logic [TAGS-1:0] tag_busy_s1;
+  logic [STREAMS-1:0] fault_s1;
 
   // per-entry strobes
   logic [TAGS-1:0] admit;
@@ -82,6 +89,9 @@ module grl_seq
   logic [TAGS-1:0] abort_now;
   logic [TAGS-1:0] cpl_issue;
   logic [TAGS-1:0] cpl_accept;
+  logic [TAGS-1:0] cpl_waiting;
+  logic [STREAMS-1:0] sense_pipe_busy;
+  logic [STREAMS-1:0] caught_pending;
 
   entry_events_t [TAGS-1:0] events;
   logic [TAGS-1:0][VOFFSET_W-1:0] offset_value;
@@ -98,6 +108,7 @@ module grl_seq
       check_valid_s1 <= 1'b0;
       wr_done_valid_s1 <= 1'b0;
       tag_busy_s1 <= '1;
+      fault_s1 <= '0;
     end else begin
       job_ready_q <= 1'b1;
       job_valid_s1 <= hif_seq_job_valid && job_ready_q;
@@ -107,6 +118,7 @@ module grl_seq
       check_valid_s1 <= disp_seq_check_valid;
       wr_done_valid_s1 <= hif_wr_done_valid;
       tag_busy_s1 <= disp_seq_tag_busy;
+      fault_s1 <= comb_seq_fault;
     end
   end
 
@@ -163,7 +175,8 @@ module grl_seq
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         ready_to_sense[stream][tag] = (entry[tag].phase == PHASE_SENSE)
-                                      && (entry[tag].stream == STREAM_W'(stream));
+                                      && (entry[tag].stream == STREAM_W'(stream))
+                                      && !fault_s1[stream];
       end
       ready_to_complete[tag] = (entry[tag].phase == PHASE_DRAIN) && (entry[tag].outstanding == '0)
                                && !tag_busy_s1[tag] && !entry[tag].outbuf_pending
@@ -176,6 +189,7 @@ module grl_seq
     grl_seq_sense u_sense (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .stream_fault        (fault_s1[stream]),
       .ready_to_sense      (ready_to_sense[stream]),
       .entry               (entry),
       .page_cfg            (hif_seq_page_cfg),
@@ -187,6 +201,7 @@ module grl_seq
       .sense_cancel        (stream_sense_cancel[stream]),
       .sense_issue         (stream_sense_issue[stream]),
       .offset_value        (stream_offset_value[stream]),
+      .pipe_busy           (sense_pipe_busy[stream]),
       .seq_comb_sense_valid(seq_comb_sense_valid[stream]),
       .seq_comb_sense      (seq_comb_sense[stream]),
       .comb_seq_sense_ready(comb_seq_sense_ready[stream])
@@ -220,6 +235,7 @@ module grl_seq
       events[tag].wr_done = wr_done[tag];
       events[tag].cpl_issue = cpl_issue[tag];
       events[tag].cpl_accept = cpl_accept[tag];
+      events[tag].stream_fault = fault_s1[entry[tag].stream];
       offset_value[tag] = stream_offset_value[entry[tag].stream];
     end
   end
@@ -265,9 +281,36 @@ module grl_seq
     .hif_seq_abort_tag  (hif_seq_abort_tag),
     .cpl_issue          (cpl_issue),
     .cpl_accept         (cpl_accept),
+    .cpl_waiting        (cpl_waiting),
     .seq_hif_cpl_valid  (seq_hif_cpl_valid),
     .seq_hif_cpl        (seq_hif_cpl),
     .hif_seq_cpl_ready  (hif_seq_cpl_ready)
   );
+
+  // jobs caught by a time-out that have not offered their completion
+  // The terms cover a caught job from the cycle the fault is seen here to its completion: senses
+  // the combiner still cuts, senses held in the pick stages, done events on their way into the
+  // table, groups under way and the table's own marks.
+  always_comb begin
+    for (int unsigned stream = 0; stream < STREAMS; stream++) begin
+      caught_pending[stream] = comb_seq_cutting[stream]
+          || (fault_s1[stream] && (sense_pipe_busy[stream] || done_valid_s1[stream]));
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (entry[tag].stream == STREAM_W'(stream)) begin
+          if (entry[tag].caught && (entry[tag].phase != PHASE_FREE)
+              && ((entry[tag].phase != PHASE_CPL) || cpl_waiting[tag])) begin
+            caught_pending[stream] = 1'b1;
+          end
+          if (fault_s1[stream] && (entry[tag].phase == PHASE_SENSE) && (entry[tag].picked != '0))
+          begin
+            caught_pending[stream] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign seq_hif_fault  = fault_s1;
+  assign seq_hif_caught = caught_pending;
 
 endmodule

@@ -16,6 +16,7 @@ module grl_seq_cpl
 
   output logic [TAGS-1:0] cpl_issue,
   output logic [TAGS-1:0] cpl_accept,
+  output logic [TAGS-1:0] cpl_waiting,
 
   output logic     seq_hif_cpl_valid,
   output cpl_req_t seq_hif_cpl,
@@ -122,5 +123,8 @@ module grl_seq_cpl
   assign seq_hif_cpl_valid = cpl_valid_s2;
   assign seq_hif_cpl = cpl_s2;
   assign cpl_accept = (cpl_valid_s2 && hif_seq_cpl_ready) ? (TAGS'(1) << cpl_s2.tag) : '0;
+
+  // a pick waiting here is not yet offered, so an abort still wins over it
+  assign cpl_waiting = pick_valid_s1 ? (TAGS'(1) << pick_tag_s1) : '0;
 
 endmodule

@@ -75,6 +75,7 @@ package grl_seq_pkg;
     logic written;
     logic write_error;
     logic discarded;
+    logic caught;
   } seq_entry_t;
 
   // what reaches one entry in a cycle
@@ -92,6 +93,7 @@ package grl_seq_pkg;
     logic wr_done;
     logic cpl_issue;
     logic cpl_accept;
+    logic stream_fault;
   } entry_events_t;
 
 endpackage

@@ -5,6 +5,7 @@ module grl_seq_sense
   input logic clk,
   input logic rst_n,
 
+  input logic                      stream_fault,
   input logic       [      TAGS-1:0] ready_to_sense,
   input seq_entry_t [      TAGS-1:0] entry,
   input page_cfg_t  [PAGE_TYPES-1:0] page_cfg,
@@ -19,6 +20,7 @@ module grl_seq_sense
   output logic [     TAGS-1:0] sense_cancel,
   output logic [     TAGS-1:0] sense_issue,
   output logic [VOFFSET_W-1:0] offset_value,
+  output logic                 pipe_busy,
 
   output logic       seq_comb_sense_valid,
   output sense_req_t seq_comb_sense,
@@ -37,6 +39,9 @@ module grl_seq_sense
   logic s2_load;
   logic s1_load;
   logic s1_drop;
+  logic s2_drop;
+  logic s1_fault_drop;
+  logic sense_take;
   logic aborted;
   logic locked;
   logic [TAGS-1:0] request;
@@ -46,6 +51,7 @@ module grl_seq_sense
   logic [1:0] pair;
   logic [VOFFSET_W-1:0] distance;
   logic [VOFFSET_W-1:0] soft_step;
+  logic [VOFFSET_W-1:0] built_offset;
   // the entry is read only for the fields of this port
   /* verilator lint_off UNUSEDSIGNAL */
   seq_entry_t picked;
@@ -58,15 +64,20 @@ module grl_seq_sense
   // dropped, since the combiner merges whole groups.
   assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
                    || (hif_seq_abort_valid && (hif_seq_abort_tag == pick_tag_s1));
+  // In fault the stage holding a sense drops it, the request stage first, one a cycle.
   assign s1_drop = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
-  assign s2_load = pick_valid_s1 && !s1_drop && (!sense_valid_s2 || comb_seq_sense_ready);
-  assign s1_load = !pick_valid_s1 || s2_load || s1_drop;
+  assign s1_fault_drop = pick_valid_s1 && stream_fault && !sense_valid_s2;
+  assign s2_load = pick_valid_s1 && !s1_drop && !stream_fault
+                   && (!sense_valid_s2 || comb_seq_sense_ready);
+  assign s1_load = !pick_valid_s1 || s2_load || s1_drop || s1_fault_drop;
   assign sense_pick = grant & {TAGS{s1_load}};
-  assign sense_cancel = s1_drop ? (TAGS'(1) << pick_tag_s1) : '0;
+  assign sense_cancel = ((s1_drop || s1_fault_drop) ? (TAGS'(1) << pick_tag_s1) : '0)
+                        | (s2_drop ? (TAGS'(1) << sense_s2.req.tag) : '0);
 
   // a group under way keeps the stream until its last sense is picked
   assign locked = pick_valid_s1 && (picked.phase == PHASE_SENSE) && (picked.picked != '0);
-  assign request = locked ? (ready_to_sense & (TAGS'(!s1_drop) << pick_tag_s1)) : ready_to_sense;
+  assign request = locked ? (ready_to_sense & (TAGS'(!s1_drop && !s1_fault_drop) << pick_tag_s1))
+                          : ready_to_sense;
 
   grl_seq_rr #(
     .WIDTH(TAGS)
@@ -95,8 +106,14 @@ module grl_seq_sense
   end
 
   // stage 2: build the request from the job table
+  // A sense counts once the combiner takes it. One waiting here when its stream times out is
+  // dropped, so the job never counts it.
   assign picked = entry[pick_tag_s1];
-  assign sense_issue = s2_load ? (TAGS'(1) << pick_tag_s1) : '0;
+  assign sense_take = sense_valid_s2 && comb_seq_sense_ready;
+  assign s2_drop = sense_valid_s2 && stream_fault && !comb_seq_sense_ready;
+  assign sense_issue = sense_take ? (TAGS'(1) << sense_s2.req.tag) : '0;
+  assign offset_value = sense_s2.req.voffset;
+  assign pipe_busy = pick_valid_s1 || sense_valid_s2;
 
   // soft positions 2k - 1 and 2k sit k steps above and below the center
   assign position = picked.picked - SENSE_POS_W'(1);
@@ -108,13 +125,13 @@ module grl_seq_sense
 
   always_comb begin
     if (!picked.is_soft) begin
-      offset_value = retry_offset;
+      built_offset = retry_offset;
     end else if (position == '0) begin
-      offset_value = picked.center;
+      built_offset = picked.center;
     end else if (position[0]) begin
-      offset_value = picked.center + distance;
+      built_offset = picked.center + distance;
     end else begin
-      offset_value = picked.center - distance;
+      built_offset = picked.center - distance;
     end
   end
 
@@ -124,7 +141,7 @@ module grl_seq_sense
     built.req.page_addr = picked.page_addr;
     built.req.page_type = picked.page_type;
     built.req.wl_group = picked.wl_group;
-    built.req.voffset = offset_value;
+    built.req.voffset = built_offset;
     built.req.position = position;
     built.req.group_size = picked.group_size;
     built.req.beats = (picked.geom.z512 ? {1'b0, picked.geom.n_cols, 1'b0}
@@ -140,7 +157,7 @@ module grl_seq_sense
       sense_valid_s2 <= 1'b0;
     end else if (s2_load) begin
       sense_valid_s2 <= 1'b1;
-    end else if (comb_seq_sense_ready) begin
+    end else if (comb_seq_sense_ready || s2_drop) begin
       sense_valid_s2 <= 1'b0;
     end
   end

@@ -27,6 +27,10 @@ module grl_seq_sva
   input logic                   disp_seq_outbuf_ready,
   input logic        [TAGS-1:0] disp_seq_tag_busy,
 
+  input logic [STREAMS-1:0] comb_seq_fault,
+  input logic [STREAMS-1:0] seq_hif_fault,
+  input logic [STREAMS-1:0] seq_hif_caught,
+
   // internal events and table, read only for their tags and marks
   /* verilator lint_off UNUSEDSIGNAL */
   input seq_entry_t  [   TAGS-1:0] entry,
@@ -76,17 +80,6 @@ module grl_seq_sva
     .payload(seq_disp_outbuf)
   );
 
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_sense_hs
-    grl_hs_sva #(
-      .WIDTH($bits(sense_req_t))
-    ) u_sense_hs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (seq_comb_sense_valid[stream]),
-      .ready  (comb_seq_sense_ready[stream]),
-      .payload(seq_comb_sense[stream])
-    );
-  end
 
   // shadow of every tag, kept from the ports alone
   logic job_fire;
@@ -207,6 +200,8 @@ module grl_seq_sva
         open_q <= 1'b0;
         open_tag_q <= '0;
         open_next_q <= '0;
+      end else if (seq_hif_fault[stream]) begin
+        open_q <= 1'b0;
       end else if (sense_fire) begin
         open_q <= seq_comb_sense[stream].req.position + 1'b1
                   != seq_comb_sense[stream].req.group_size;
@@ -217,7 +212,7 @@ module grl_seq_sva
 
     group_contiguous :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_comb_sense_valid[stream]
+      seq_comb_sense_valid[stream] && !seq_hif_fault[stream]
       |-> (open_q ? (seq_comb_sense[stream].req.tag == open_tag_q
                      && seq_comb_sense[stream].req.position == open_next_q)
                   : (seq_comb_sense[stream].req.position == '0)));
@@ -287,6 +282,57 @@ module grl_seq_sva
   outbuf_for_checked_job :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_disp_outbuf_valid |-> in_flight_q[seq_disp_outbuf.tag]);
+
+  // time-out
+  // A sense offered to the combiner is withdrawn only while its stream is in fault.
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_fault
+    sense_held_until_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream] && !comb_seq_sense_ready[stream] && !seq_hif_fault[stream]
+      |=> seq_comb_sense_valid[stream]);
+
+    sense_stable_until_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream] && !comb_seq_sense_ready[stream] && !seq_hif_fault[stream]
+      |=> $stable(seq_comb_sense[stream]));
+
+    sense_valid_known :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown(seq_comb_sense_valid[stream]));
+
+    sense_known_when_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream] |-> !$isunknown(seq_comb_sense[stream]));
+
+    fault_seen_after_combiner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_hif_fault[stream] == $past(comb_seq_fault[stream]));
+
+    caught_only_in_fault :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_hif_caught[stream] |-> comb_seq_fault[stream]);
+
+    no_sense_in_fault :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_hif_fault[stream] |-> !(seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream]));
+
+    fault_left_with_nothing_caught :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $fell(comb_seq_fault[stream]) |-> !$past(seq_hif_caught[stream]));
+
+    cover_seq_fault_caught :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      seq_hif_fault[stream] && seq_hif_caught[stream]);
+  end
+
+  caught_job_error_or_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && entry[seq_hif_cpl.tag].caught
+    |-> seq_hif_cpl.status inside {ST_ABORTED, ST_NAND_ERROR});
+
+  cover_seq_fault_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cpl_fire && entry[seq_hif_cpl.tag].caught && seq_hif_cpl.status == ST_ABORTED);
 
   // cover points of the test plan
   cover_seq_status_ok :

@@ -50,6 +50,8 @@ module grl_seq_table
       logic [SENSE_POS_W-1:0] start_size;
       logic [SENSE_POS_W-1:0] picked;
       logic better;
+      logic fault_stop;
+      logic caught_now;
 
       state = state_q[tag];
       hit = events[tag];
@@ -65,7 +67,12 @@ module grl_seq_table
                                                                                   : GROUP_NARROW;
       picked = state.picked + SENSE_POS_W'(hit.sense_pick) - SENSE_POS_W'(hit.sense_cancel);
 
-      stopping = hit.abort_hit || state.aborted || hit.done_error || state.nand_error;
+      // a time-out stops every job that waits on the stream, and catches those it cut
+      fault_stop = hit.stream_fault && ((state.phase == PHASE_SENSE) || hit.sense_cancel);
+      caught_now = hit.stream_fault && (((state.phase == PHASE_SENSE) && (state.picked != '0))
+                                        || hit.sense_cancel || hit.done_error);
+
+      stopping = hit.abort_hit || state.aborted || hit.done_error || state.nand_error || fault_stop;
       better = !state.decoded || (decode_res.initial_weight < state.best_weight);
 
       update[tag] = (hit != '0) || (state.phase == PHASE_DECIDE);
@@ -113,8 +120,11 @@ module grl_seq_table
           state_next[tag].aborted = 1'b1;
           state_next[tag].outbuf_write = 1'b0;
         end
-        if (hit.done_error) begin
+        if (hit.done_error || fault_stop) begin
           state_next[tag].nand_error = 1'b1;
+        end
+        if (caught_now) begin
+          state_next[tag].caught = 1'b1;
         end
 
         // decode result of the current read
@@ -170,9 +180,9 @@ module grl_seq_table
         // step machine
         unique case (state.phase)
           // A soft group that has begun is issued to its end, because the
-          // combiner merges whole groups.
+          // combiner merges whole groups, unless the stream timed out.
           PHASE_SENSE: begin
-            if (stopping && (picked == '0)) begin
+            if (stopping && ((picked == '0) || fault_stop)) begin
               state_next[tag].phase = PHASE_DRAIN;
             end else if (picked == state.group_size) begin
               state_next[tag].phase = PHASE_DECODE;

@@ -82,6 +82,12 @@ module grl_top
   logic hif_seq_cpl_ready;
   page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg;
   llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr;
+  logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout;
+  logic [STREAMS-1:0] hif_comb_fault_clear;
+  logic [STREAMS-1:0] comb_seq_fault;
+  logic [STREAMS-1:0] comb_seq_cutting;
+  logic [STREAMS-1:0] seq_hif_fault;
+  logic [STREAMS-1:0] seq_hif_caught;
 
   // payload writes
   logic disp_hif_wr_cmd_valid;
@@ -274,6 +280,10 @@ module grl_top
     .hif_seq_cpl_ready     (hif_seq_cpl_ready),
     .hif_seq_page_cfg      (hif_seq_page_cfg),
     .hif_comb_llr          (hif_comb_llr),
+    .hif_comb_timeout      (hif_comb_timeout),
+    .hif_comb_fault_clear  (hif_comb_fault_clear),
+    .seq_hif_fault         (seq_hif_fault),
+    .seq_hif_caught        (seq_hif_caught),
     .disp_hif_wr_cmd_valid (disp_hif_wr_cmd_valid),
     .disp_hif_wr_cmd       (disp_hif_wr_cmd),
     .hif_disp_wr_cmd_ready (hif_disp_wr_cmd_ready),
@@ -364,6 +374,10 @@ module grl_top
     .comb_seq_sense_ready (comb_seq_sense_ready),
     .comb_seq_done_valid  (comb_seq_done_valid),
     .comb_seq_done        (comb_seq_done),
+    .comb_seq_fault       (comb_seq_fault),
+    .comb_seq_cutting     (comb_seq_cutting),
+    .seq_hif_fault        (seq_hif_fault),
+    .seq_hif_caught       (seq_hif_caught),
     .disp_seq_decode_valid(disp_seq_decode_valid),
     .disp_seq_decode      (disp_seq_decode),
     .disp_seq_check_valid (disp_seq_check_valid),
@@ -388,6 +402,10 @@ module grl_top
       .comb_seq_done_valid (comb_seq_done_valid[stream]),
       .comb_seq_done       (comb_seq_done[stream]),
       .hif_comb_llr        (hif_comb_llr),
+      .hif_comb_timeout    (hif_comb_timeout),
+      .hif_comb_fault_clear(hif_comb_fault_clear[stream]),
+      .comb_seq_fault      (comb_seq_fault[stream]),
+      .comb_seq_cutting    (comb_seq_cutting[stream]),
       .nand_req_valid      (nand_req_valid[stream]),
       .nand_req_ready      (nand_req_ready[stream]),
       .nand_req            (nand_req[stream]),
