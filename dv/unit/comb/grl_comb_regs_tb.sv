@@ -55,6 +55,8 @@ module grl_comb_regs_tb;
         .cpl_error_set    (1'b0),
         .cpl_int_set      (1'b0),
         .abort_ignored_inc(1'b0),
+        .nand_fault       ('0),
+        .nand_caught      ('0),
         .ctrl_enable      (),
         .fatal            (),
         .sq_base          (),
@@ -67,6 +69,8 @@ module grl_comb_regs_tb;
         .cq_clear         (),
         .abort_valid      (),
         .abort_tag        (),
+        .nand_timeout     (),
+        .nand_fault_clear (),
         .hif_seq_page_cfg (),
         .hif_comb_llr     (hif_comb_llr[build]),
         .irq              ()

@@ -55,6 +55,9 @@ module grl_comb_tb;
     bit final_sense;
     bit prior_fault;
     bit write_during;
+    int served;
+    bit cut;
+    bit cut_last;
 
     function int first_col_index();
       return (int'(sense.geom.shorten) * 256) / (sense.geom.z512 ? 512 : 256);
@@ -88,6 +91,10 @@ module grl_comb_tb;
   logic comb_disp_col_valid;
   comb_col_t comb_disp_col;
   logic disp_comb_col_ready = 1'b0;
+  logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout = NAND_TIMEOUT_RESET;
+  logic hif_comb_fault_clear = 1'b0;
+  logic comb_seq_fault;
+  logic comb_seq_cutting;
 
   grl_comb u_dut (
       .clk                 (clk),
@@ -98,6 +105,10 @@ module grl_comb_tb;
       .comb_seq_done_valid (comb_seq_done_valid),
       .comb_seq_done       (comb_seq_done),
       .hif_comb_llr        (hif_comb_llr),
+      .hif_comb_timeout    (hif_comb_timeout),
+      .hif_comb_fault_clear(hif_comb_fault_clear),
+      .comb_seq_fault      (comb_seq_fault),
+      .comb_seq_cutting    (comb_seq_cutting),
       .nand_req_valid      (nand_req_valid),
       .nand_req_ready      (nand_req_ready),
       .nand_req            (nand_req),
@@ -119,6 +130,22 @@ module grl_comb_tb;
   int unsigned table_churn_pct = 0;
   bit hold_data_until_full = 1'b0;
   bit in_reset = 1'b1;
+
+  // time-out knobs: the die refuses requests, sends a number of beats and goes silent, sends
+  // beats while the stream is in fault, or pauses a little short of the limit
+  bit req_stuck = 1'b0;
+  int serve_limit = -1;
+  bit late_beats = 1'b0;
+  int unsigned long_gap_pct = 0;
+  bit fault_expected = 1'b0;
+  bit fault_seen = 1'b0;
+  int unsigned stall_run = 0;
+  longint limit_cycle = -1;
+  int unsigned faults_checked = 0;
+  int unsigned cut_senses = 0;
+  int unsigned cut_fills = 0;
+  int unsigned late_taken = 0;
+  int unsigned long_gaps = 0;
 
   group_c groups[$];
   int unsigned next_group = 0;
@@ -298,6 +325,9 @@ module grl_comb_tb;
     s.final_sense = 1'b1;
     s.prior_fault = 1'b0;
     s.write_during = 1'b0;
+    s.served = 0;
+    s.cut = 1'b0;
+    s.cut_last = 1'b0;
     return s;
   endfunction
 
@@ -388,9 +418,10 @@ module grl_comb_tb;
     if (last && s.any_fault()) error = 1'b1;
   endtask
 
+  // a cut sense counts the ones of the beats it took before the cut
   function automatic int ones_of(sense_c s);
     int ones = 0;
-    foreach (s.beat[b]) ones += $countones(s.beat[b]);
+    foreach (s.beat[b]) if (!s.cut || b < s.served) ones += $countones(s.beat[b]);
     return ones;
   endfunction
 
@@ -469,7 +500,7 @@ module grl_comb_tb;
           serve_q.push_back(s);
         end
       end
-      nand_req_ready <= chance(req_ready_pct);
+      nand_req_ready <= !req_stuck && chance(req_ready_pct);
     end
   end
 
@@ -494,19 +525,41 @@ module grl_comb_tb;
       @(posedge clk);
       if (in_reset) begin
         nand_data_valid <= 1'b0;
-      end else if (serve_q.size() > 0 && (!hold_data_until_full || full_seen >= 3)) begin
+      end else if (fault_seen) begin
+        // anything the die sends in fault is taken and dropped
+        if (late_beats && chance(50)) begin
+          nand_data_valid <= 1'b1;
+          nand_data.tag   <= TAG_W'($urandom);
+          nand_data.last  <= 1'($urandom);
+          nand_data.error <= 1'($urandom);
+          nand_data.data  <= {8{$urandom}};
+          late_taken++;
+        end else begin
+          nand_data_valid <= 1'b0;
+        end
+      end else if (serve_q.size() > 0 && serve_limit != 0
+                   && (!hold_data_until_full || full_seen >= 3)) begin
         sense_c s;
         int b;
         bit taken;
+        bit paused;
         s = serve_q[0];
-        b = 0;
+        b = s.served;
+        paused = 1'b0;
         hold_data_until_full = 1'b0;
-        while (b < s.beat.size() && !in_reset) begin
+        while (b < s.beat.size() && !in_reset && !fault_seen && serve_limit != 0) begin
           if (chance(data_gap_pct)) begin
             nand_data_valid <= 1'b0;
             @(posedge clk);
+          end else if (!paused && chance(long_gap_pct)) begin
+            // a pause a few cycles short of the limit, never two without a beat between
+            nand_data_valid <= 1'b0;
+            repeat (int'(hif_comb_timeout) - 4) @(posedge clk);
+            long_gaps++;
+            paused = 1'b1;
           end else begin
             bit center_first;
+            paused = 1'b0;
             center_first = (s.group != null) && (s.sense.req.position == '0) && (b == 0);
             if (center_first) begin
               // the group's table is written no later than its first beat is offered
@@ -527,13 +580,16 @@ module grl_comb_tb;
             nand_data.data  <= s.beat[b];
             do begin
               @(negedge clk);
-              taken = nand_data_ready;
+              taken = nand_data_ready && !comb_seq_fault;
               if (!taken && data_gap_pct == 0 && col_ready_pct == 100) begin
                 stall_cycles++;
               end
               @(posedge clk);
-            end while (!taken && !in_reset);
+            end while (!taken && !in_reset && !fault_seen);
             pin_valid = 1'b0;
+            if (!taken) break;
+            s.served = b + 1;
+            if (serve_limit > 0) serve_limit--;
             if (s.error[b]) faults_served[FAULT_ERROR_ONE]++;
             if (s.tag_bad[b]) faults_served[FAULT_TAG]++;
             if (s.last_bad[b] && b < s.beat.size() - 1) faults_served[FAULT_LAST_EARLY]++;
@@ -542,7 +598,7 @@ module grl_comb_tb;
           end
         end
         nand_data_valid <= 1'b0;
-        if (!in_reset) begin
+        if (!in_reset && !fault_seen && s.served == s.beat.size()) begin
           void'(serve_q.pop_front());
           outstanding--;
         end
@@ -574,6 +630,12 @@ module grl_comb_tb;
     end
     s = col_q[0];
     expected_column(s, s.next_col, hard, llr, error, first, last);
+    // columns from the cut on carry the error flag and no defined data
+    if (s.cut && ((s.next_col + 1) * z_of(s) - 1 - s_of(s)) / 256 >= s.served) begin
+      error = 1'b1;
+      hard = comb_disp_col.hard;
+      llr = comb_disp_col.llr;
+    end
     if (comb_disp_col.tag != s.sense.req.tag || comb_disp_col.code != s.sense.code
         || comb_disp_col.is_soft != s.sense.is_soft || comb_disp_col.col != COL_W'(s.next_col)
         || comb_disp_col.first != first || comb_disp_col.last != last
@@ -625,14 +687,20 @@ module grl_comb_tb;
         bit error;
         bit regions_ok;
         s = done_q.pop_front();
-        error = s.prior_fault || s.any_fault();
+        error = s.prior_fault || s.any_fault() || s.cut;
         regions_ok = 1'b1;
         for (int e = 0; e < REGIONS; e++) begin
           int expected;
           expected = (s.group != null && s.final_sense) ? s.group.regions[e] : 0;
-          if (int'(comb_seq_done.regions[e]) != expected) regions_ok = 1'b0;
+          // a soft page filled after its cut counts regions of undefined data
+          if (s.cut && (s.served == 0 || !s.final_sense)) expected = 0;
+          if (int'(comb_seq_done.regions[e]) != expected
+              && !(s.cut && s.served > 0 && s.final_sense)) begin
+            regions_ok = 1'b0;
+          end
         end
-        if (comb_seq_done.tag != s.sense.req.tag || comb_seq_done.group_last != s.final_sense
+        if (comb_seq_done.tag != s.sense.req.tag
+            || comb_seq_done.group_last != (s.final_sense || s.cut_last)
             || comb_seq_done.error != error || int'(comb_seq_done.ones) != ones_of(
                 s
             ) || !regions_ok) begin
@@ -659,6 +727,110 @@ module grl_comb_tb;
       end
     end
   end
+
+  // time-out monitor: stalled cycles counted from the ports, the fault's timing and the cut
+  // The model cuts every sense taken whose last beat was not taken before the fault. A final
+  // sense that has started still delivers its remaining columns, in error.
+  function automatic void cut_model();
+    sense_c cut[$];
+    foreach (serve_q[i]) cut.push_back(serve_q[i]);
+    foreach (nand_q[i]) cut.push_back(nand_q[i]);
+    foreach (cut[i]) begin
+      $display("cut at cycle %0d: tag %0d position %0d, %0d of %0d beats", cycle,
+               cut[i].sense.req.tag, cut[i].sense.req.position, cut[i].served, cut[i].beat.size());
+      cut[i].cut = 1'b1;
+      cut_senses++;
+      if (cut[i].final_sense && cut[i].served > 0) cut_fills++;
+    end
+    if (cut.size() > 0) cut[cut.size()-1].cut_last = 1'b1;
+    for (int i = col_q.size() - 1; i >= 0; i--) begin
+      if (col_q[i].cut && col_q[i].served == 0) col_q.delete(i);
+    end
+    serve_q.delete();
+    nand_q.delete();
+    outstanding = 0;
+  endfunction
+
+  function automatic bit cut_pending();
+    foreach (done_q[i]) if (done_q[i].cut) return 1'b1;
+    foreach (col_q[i]) if (col_q[i].cut) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n || in_reset) begin
+      stall_run = 0;
+      limit_cycle = -1;
+    end else if (!comb_seq_fault) begin
+      bit counted;
+      counted = nand_data_ready && !(nand_req_valid && nand_req_ready)
+          && !(nand_data_valid && nand_data_ready)
+          && ((nand_req_valid && !nand_req_ready) || (serve_q.size() > 0 && !nand_data_valid));
+      stall_run = counted ? stall_run + 1 : 0;
+      if (stall_run == int'(hif_comb_timeout) && limit_cycle < 0) limit_cycle = cycle;
+      if (limit_cycle >= 0 && cycle - limit_cycle > 4) begin
+        fail("no fault within 4 cycles of the limit");
+        limit_cycle = -1;
+      end
+    end else begin
+      if (!fault_seen) begin
+        if (!fault_expected) fail("fault entered where none was expected");
+        if (limit_cycle < 0 || cycle - limit_cycle < 1 || cycle - limit_cycle > 4) begin
+          fail($sformatf("fault entered %0d cycles after the limit", cycle - limit_cycle));
+        end
+        fault_seen = 1'b1;
+        limit_cycle = -1;
+        stall_run = 0;
+        cut_model();
+      end
+      if (nand_req_valid) fail("request offered in fault");
+      if (!nand_data_ready) fail("data channel not ready in fault");
+      if (comb_seq_sense_ready) fail("sense taken in fault");
+    end
+  end
+
+  task automatic run_fault(input string phase);
+    int unsigned start = cycle;
+    fault_expected = 1'b1;
+    while (!fault_seen) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT_CYCLES) begin
+        fail($sformatf("%s: no fault", phase));
+        $finish;
+      end
+    end
+    start = cycle;
+    while (comb_seq_cutting || cut_pending()) begin
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: cut not finished", phase));
+        $finish;
+      end
+    end
+    repeat (20) @(posedge clk);
+    $display("%s: time-out at cycle %0d, queue %0d, beat %0d", phase, cycle, u_dut.queue_count,
+             u_dut.beat_q);
+    // the die is reset before the clear
+    req_stuck = 1'b0;
+    serve_limit = -1;
+    late_beats = 1'b0;
+    @(posedge clk);
+    hif_comb_fault_clear <= 1'b1;
+    @(posedge clk);
+    hif_comb_fault_clear <= 1'b0;
+    @(negedge clk);
+    if (comb_seq_fault) fail($sformatf("%s: fault not cleared", phase));
+    fault_seen = 1'b0;
+    fault_expected = 1'b0;
+    faults_checked++;
+  endtask
+
+  // the die sends this many beats of the planned senses and then goes silent
+  function automatic int beats_planned(int senses);
+    int total = 0;
+    for (int i = 0; i < senses && i < plan_q.size(); i++) total += plan_q[i].beat.size();
+    return total;
+  endfunction
 
   // every output stays quiet while in reset
   always @(negedge clk) begin
@@ -711,6 +883,11 @@ module grl_comb_tb;
     outstanding = 0;
     hold_data_until_full = 1'b0;
     pin_valid = 1'b0;
+    req_stuck = 1'b0;
+    serve_limit = -1;
+    late_beats = 1'b0;
+    fault_seen = 1'b0;
+    fault_expected = 1'b0;
     rst_n <= 1'b1;
   endtask
 
@@ -790,6 +967,82 @@ module grl_comb_tb;
     @(posedge clk);
     plan(6, 30, 50);
     wait_drained("after reset");
+
+    // time-out with a small limit: pauses a little short of it never time out
+    hif_comb_timeout = 64;
+    req_ready_pct = 100;
+    data_gap_pct = 0;
+    col_ready_pct = 100;
+    sense_gap_pct = 0;
+    table_churn_pct = 0;
+    long_gap_pct = 5;
+    plan(10, 0, 30);
+    wait_drained("pauses");
+    long_gap_pct = 0;
+    if (long_gaps == 0) fail("no pause short of the limit");
+
+    // a die that never accepts: the offered request is withdrawn
+    req_stuck = 1'b1;
+    plan(3, 0);
+    run_fault("never accepts");
+    wait_drained("after never accepts");
+
+    // a die that accepts and never answers, beats sent in fault are dropped
+    serve_limit = 0;
+    late_beats = 1'b1;
+    plan(3, 0, 40);
+    run_fault("never answers");
+    wait_drained("after never answers");
+
+    // stops in the middle of a hard page, then in the second sense of a soft group, then in the
+    // final sense of a soft group
+    plan_q.push_back(make_sense(shapes[0], FAULT_NONE));
+    plan(2, 0);
+    serve_limit = 10;
+    run_fault("mid page");
+    wait_drained("after mid page");
+    plan_group(0, 1'b0);
+    serve_limit = plan_q[0].beat.size() + plan_q[0].beat.size() / 2;
+    col_ready_pct = 60;
+    run_fault("mid group");
+    wait_drained("after mid group");
+    plan_group(0, 1'b0);
+    serve_limit = beats_planned(plan_q.size() - 1) + 3;
+    late_beats = 1'b1;
+    run_fault("mid final pass");
+    col_ready_pct = 100;
+    wait_drained("after mid final pass");
+
+    // an early last flag and then silence: the block still counts beats
+    begin
+      sense_c s;
+      s = make_sense(shapes[2], FAULT_NONE);
+      s.last_bad[5] = 1'b1;
+      plan_q.push_back(s);
+      plan(1, 0);
+      serve_limit = 6;
+      run_fault("early last");
+      wait_drained("after early last");
+    end
+
+    // reset in fault, then a sense in the first cycle after reset
+    serve_limit = 0;
+    fault_expected = 1'b1;
+    plan(2, 0);
+    while (!fault_seen) @(posedge clk);
+    repeat (5) @(posedge clk);
+    apply_reset(3);
+    plan(1, 0);
+    in_reset = 1'b0;
+    @(negedge clk);
+    if (comb_seq_fault) fail("fault kept through reset");
+    plan(3, 0, 30);
+    wait_drained("after reset in fault");
+    hif_comb_timeout = NAND_TIMEOUT_RESET;
+
+    $display("time-outs %0d, senses cut %0d, pages filled %0d, beats dropped in fault %0d",
+             faults_checked, cut_senses, cut_fills, late_taken);
+    if (faults_checked != 6 || cut_fills < 2 || late_taken == 0) fail("time-out cases not reached");
 
     $display(
         "senses %0d, columns %0d (soft %0d), done events %0d, error columns %0d, deepest queue %0d",

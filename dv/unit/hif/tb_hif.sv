@@ -23,6 +23,8 @@ module tb_hif;
   localparam logic [11:0] A_CQ_TAIL = 12'h050;
   localparam logic [11:0] A_ABORT = 12'h060;
   localparam logic [11:0] A_ABORT_IGNORED = 12'h064;
+  localparam logic [11:0] A_NAND_TIMEOUT = 12'h090;
+  localparam logic [11:0] A_NAND_FAULT = 12'h094;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -81,6 +83,10 @@ module tb_hif;
   logic rvalid = 1'b0;
   logic rready;
   logic irq;
+  logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout;
+  logic hif_comb_fault_clear;
+  logic seq_hif_fault = 1'b0;
+  logic seq_hif_caught = 1'b0;
 
   logic hif_seq_job_valid;
   seq_job_t hif_seq_job;
@@ -198,6 +204,10 @@ module tb_hif;
     .seq_hif_cpl           (seq_hif_cpl),
     .hif_seq_cpl_ready     (hif_seq_cpl_ready),
     .hif_seq_page_cfg      (hif_seq_page_cfg),
+    .hif_comb_timeout      (hif_comb_timeout),
+    .hif_comb_fault_clear  (hif_comb_fault_clear),
+    .seq_hif_fault         (seq_hif_fault),
+    .seq_hif_caught        (seq_hif_caught),
     .disp_hif_wr_cmd_valid (disp_hif_wr_cmd_valid),
     .disp_hif_wr_cmd       (disp_hif_wr_cmd),
     .hif_disp_wr_cmd_ready (hif_disp_wr_cmd_ready),

@@ -251,11 +251,87 @@ task automatic check_reset_values();
   rd_check(A_CQ_TAIL, 0);
   rd_check(A_ABORT, 0);
   rd_check(A_ABORT_IGNORED, 0);
+  rd_check(A_NAND_TIMEOUT, 32'h0010_0000);
+  rd_check(A_NAND_FAULT, 0);
+  if (hif_comb_timeout != 24'h10_0000) fail("time-out limit not at its reset value");
   for (int unsigned p = 0; p < 4; p++) begin
     for (int unsigned k = 0; k < 10; k++) rd_check(12'(12'h100 + 64 * p + 4 * k), 0);
   end
   if (hif_seq_page_cfg != '0) fail("page tables not cleared by reset");
   if (irq) fail("irq after reset");
+endtask
+
+// nand channel time-out: the limit register, the fault register and its refused clear
+int unsigned fault_clears_seen = 0;
+
+always @(posedge clk) begin
+  if (rst_n && hif_comb_fault_clear) fault_clears_seen++;
+end
+
+task automatic case_nand_fault();
+  logic [31:0] data;
+  $display("case: nand fault");
+  rd_check(A_NAND_TIMEOUT, 32'h0010_0000);
+  wr(A_NAND_TIMEOUT, 32'h0, 1);
+  wr(A_NAND_TIMEOUT, 32'h7F00_0000, 1);
+  rd_check(A_NAND_TIMEOUT, 32'h0010_0000);
+  wr(A_NAND_TIMEOUT, 32'hFFFF_FFFF);
+  rd_check(A_NAND_TIMEOUT, 32'h00FF_FFFF);
+  if (hif_comb_timeout != 24'hFF_FFFF) fail("time-out limit not passed on");
+  wr(A_NAND_TIMEOUT, 32'h1);
+  rd_check(A_NAND_TIMEOUT, 32'h1);
+  wr(A_NAND_TIMEOUT, 32'h0000_0123);
+  if (hif_comb_timeout != 24'h00_0123) fail("time-out limit not passed on");
+
+  // a clear of a stream not in fault is accepted and passes nothing on
+  fault_clears_seen = 0;
+  wr(A_NAND_FAULT, 32'hFFFF_FFFF);
+  rd_check(A_NAND_FAULT, 0);
+  rd_check(A_INT_STATUS, 0);
+
+  // fault entry raises the interrupt once
+  wr(A_INT_ENABLE, 4);
+  @(negedge clk);
+  seq_hif_fault = 1'b1;
+  seq_hif_caught = 1'b1;
+  wait_cycles(3);
+  if (!irq) fail("no interrupt on fault entry");
+  rd_check(A_INT_STATUS, 4);
+  rd_check(A_NAND_FAULT, 32'h101);
+  wr(A_INT_STATUS, 4);
+  rd_check(A_INT_STATUS, 0);
+  if (irq) fail("interrupt stays after its clear");
+
+  // refused while a caught job is pending, and the client build ignores bit 1
+  wr(A_NAND_FAULT, 32'h1, 1);
+  wr(A_NAND_FAULT, 32'hFFFF_FFFF, 1);
+  wr(A_NAND_FAULT, 32'h2);
+  wr(A_NAND_FAULT, 32'h0);
+  wait_cycles(3);
+  if (fault_clears_seen != 0) fail("a refused or empty clear was passed on");
+  rd_check(A_NAND_FAULT, 32'h101);
+
+  // accepted once nothing is caught, passed on once
+  @(negedge clk);
+  seq_hif_caught = 1'b0;
+  rd_check(A_NAND_FAULT, 32'h1);
+  wr(A_NAND_FAULT, 32'h1);
+  wait_cycles(3);
+  if (fault_clears_seen != 1) fail($sformatf("%0d clears passed on, expected 1", fault_clears_seen));
+  @(negedge clk);
+  seq_hif_fault = 1'b0;
+  rd_check(A_NAND_FAULT, 0);
+  rd_check(A_INT_STATUS, 0);
+
+  // a second entry sets the interrupt again, and reset clears it with the limit
+  @(negedge clk);
+  seq_hif_fault = 1'b1;
+  wait_cycles(3);
+  rd_check(A_INT_STATUS, 4);
+  @(negedge clk);
+  seq_hif_fault = 1'b0;
+  wr(A_INT_ENABLE, 0);
+  wr(A_INT_STATUS, 4);
 endtask
 
 // register map rules
@@ -272,7 +348,7 @@ task automatic case_registers();
       12'h05C,
       12'h068,
       12'h07C,
-      12'h090,
+      12'h098,
       12'h0FC,
       12'h128,
       12'h13C,
@@ -291,7 +367,7 @@ task automatic case_registers();
   rd_check(A_CTRL, 1);
   wr(A_CTRL, 0);
   wr(A_INT_ENABLE, 32'hFFFF_FFFF);
-  rd_check(A_INT_ENABLE, 3);
+  rd_check(A_INT_ENABLE, 7);
   wr(A_INT_ENABLE, 0);
   wr(A_SQ_BASE_LO, 32'h1234_567F);
   rd_check(A_SQ_BASE_LO, 32'h1234_5660);
@@ -787,7 +863,9 @@ initial begin
   wait_cycles(3);
   reset_with_access();
   case_registers();
+  case_nand_fault();
   reset_with_access();
+  check_reset_values();
   case_wrap();
   case_cq_full();
   case_all_tags();

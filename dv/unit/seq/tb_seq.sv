@@ -72,6 +72,12 @@ module tb_seq
     bit outbuf_write;
     bit write_pending;
     int cut;
+    // time-out: senses cut by the fault, the read they belong to, and whether the job was in
+    // flight while its stream was in fault
+    bit fault_cut;
+    int fault_read;
+    bit fault_overlap;
+    bit cpl_offered;
   } job_rec_t;
 
   typedef struct {
@@ -79,6 +85,7 @@ module tb_seq
     int read;
     int pos;
     bit last;
+    bit cut;
     longint due;
   } item_t;
 
@@ -99,6 +106,10 @@ module tb_seq
   logic [STREAMS-1:0] comb_seq_sense_ready;
   logic [STREAMS-1:0] comb_seq_done_valid;
   sense_done_t [STREAMS-1:0] comb_seq_done;
+  logic [STREAMS-1:0] comb_seq_fault = '0;
+  logic [STREAMS-1:0] comb_seq_cutting = '0;
+  logic [STREAMS-1:0] seq_hif_fault;
+  logic [STREAMS-1:0] seq_hif_caught;
   logic disp_seq_decode_valid;
   decode_res_t disp_seq_decode;
   logic disp_seq_check_valid;
@@ -136,6 +147,10 @@ module tb_seq
     .comb_seq_sense_ready (comb_seq_sense_ready),
     .comb_seq_done_valid  (comb_seq_done_valid),
     .comb_seq_done        (comb_seq_done),
+    .comb_seq_fault       (comb_seq_fault),
+    .comb_seq_cutting     (comb_seq_cutting),
+    .seq_hif_fault        (seq_hif_fault),
+    .seq_hif_caught       (seq_hif_caught),
     .disp_seq_decode_valid(disp_seq_decode_valid),
     .disp_seq_decode      (disp_seq_decode),
     .disp_seq_check_valid (disp_seq_check_valid),
@@ -196,6 +211,17 @@ module tb_seq
   int cover_soft_nand;
   int cover_soft_abort_stage[7];
   int cover_soft_abort_mid_group;
+  int cover_fault_entries;
+  int cover_fault_cut;
+  int cover_fault_stopped;
+  int cover_fault_aborted;
+  int cover_fault_refused;
+
+  // time-out model of each stream's combiner
+  bit [STREAMS-1:0] fault_on;
+  bit [STREAMS-1:0] fault_on_seen;
+  bit [STREAMS-1:0] done_cut_now;
+  longint fault_since[STREAMS];
 
   initial begin
     clk = 1'b0;
@@ -508,6 +534,10 @@ module tb_seq
     rec.abort_read = 0;
     rec.outbuf_pending = 1'b0;
     rec.write_pending = 1'b0;
+    rec.fault_cut = 1'b0;
+    rec.fault_read = 0;
+    rec.fault_overlap = 1'b0;
+    rec.cpl_offered = 1'b0;
     jobs[tag] = rec;
     policy(tag);
     rec = jobs[tag];
@@ -637,13 +667,50 @@ module tb_seq
     );
   endfunction
 
+  // completion of a job stopped by a time-out at the given read: the policy with a nand error
+  // there, reporting the senses the job issued and the step of its last read
+  function automatic cpl_req_t fault_expected(int tag, int read);
+    job_rec_t saved;
+    cpl_req_t want;
+    saved = jobs[tag];
+    if (read == SOFT_READ) begin
+      jobs[tag].soft_error_pos = 0;
+    end else begin
+      jobs[tag].outcome[read] = NAND_ERR;
+    end
+    policy(tag);
+    want = jobs[tag].expected;
+    jobs[tag] = saved;
+    want.status = ST_NAND_ERROR;
+    want.corrected = '0;
+    want.senses = 8'(saved.issued);
+    want.step = (saved.issued == 0) ? STEP_NONE
+                                    : STEP_W'(step_of(saved.expected_read[saved.issued-1]));
+    return want;
+  endfunction
+
   function automatic void check_completion(cpl_req_t got);
     int tag;
     job_rec_t rec;
     cpl_req_t want;
+    bit fault_form;
     tag  = int'(got.tag);
     rec  = jobs[tag];
     want = rec.expected;
+    fault_form = 1'b0;
+    // a job cut by a time-out ends there; one in flight during a fault may have been stopped
+    // before its next sense
+    if (!rec.aborted && rec.fault_cut) begin
+      want = fault_expected(tag, rec.fault_read);
+      fault_form = 1'b1;
+      cover_fault_cut++;
+    end else if (!rec.aborted && rec.fault_overlap && got != want
+                 && rec.issued < rec.expected_senses) begin
+      want = fault_expected(tag, rec.expected_read[rec.issued]);
+      fault_form = 1'b1;
+      cover_fault_stopped++;
+    end
+    if (rec.aborted && rec.fault_cut) cover_fault_aborted++;
     if (!rec.admitted) begin
       fail($sformatf("completion of tag %0d not in flight", tag));
       return;
@@ -672,13 +739,13 @@ module tb_seq
       if (rec.abort_stage != STAGE_NONE && rec.abort_read == SOFT_READ) begin
         cover_soft_abort_stage[int'(rec.abort_stage)]++;
       end
-      if (rec.issued != 0 && rec.expected_read[rec.issued-1] == SOFT_READ) begin
+      if (rec.issued != 0 && rec.expected_read[rec.issued-1] == SOFT_READ && !rec.fault_overlap) begin
         if (rec.expected_pos[rec.issued-1] + 1 != rec.soft_size) begin
           fail($sformatf("tag %0d aborted with its soft group cut short", tag));
         end
       end
     end else begin
-      if (rec.issued != rec.expected_senses) begin
+      if (rec.issued != rec.expected_senses && !fault_form) begin
         fail($sformatf(
              "tag %0d issued %0d senses, expected %0d", tag, rec.issued, rec.expected_senses));
       end
@@ -731,6 +798,8 @@ module tb_seq
     outbuf_busy  = '0;
     outbuf_rise  = -1;
     abort_passed = 1'b0;
+    fault_on = '0;
+    fault_on_seen = '0;
   endfunction
 
   // host interface rule: an abort is dropped once the completion is offered
@@ -756,6 +825,8 @@ module tb_seq
       hif_wr_done_valid <= 1'b0;
       disp_seq_tag_busy <= '0;
       in_flight <= '0;
+      comb_seq_fault <= '0;
+      comb_seq_cutting <= '0;
     end else begin
       // events driven in this cycle, for coverage
       sources = int'(disp_seq_decode_valid) + int'(disp_seq_check_valid) + int'(hif_wr_done_valid)
@@ -823,6 +894,7 @@ module tb_seq
           item.pos = jobs[tag].expected_pos[jobs[tag].issued];
           item.last = (item.pos + 1 == jobs[tag].expected_size[jobs[tag].issued]);
           item.due = cycle + pick(2, 25);
+          item.cut = 1'b0;
           sensing[stream].push_back(item);
           trigger_abort(tag, STAGE_SENSE, item.read, 3);
           jobs[tag].issued++;
@@ -870,6 +942,9 @@ module tb_seq
       end
 
       // completions
+      if (seq_hif_cpl_valid) begin
+        jobs[seq_hif_cpl.tag].cpl_offered = 1'b1;
+      end
       if (seq_hif_cpl_valid && hif_seq_cpl_ready) begin
         check_completion(seq_hif_cpl);
       end
@@ -877,6 +952,7 @@ module tb_seq
       // next cycle: combiner done events, in request order per stream
       for (int stream = 0; stream < STREAMS; stream++) begin
         comb_seq_done_valid[stream] <= 1'b0;
+        done_cut_now[stream] = 1'b0;
         if (sensing[stream].size() != 0 && sensing[stream][0].due <= cycle + 1) begin
           item_t item;
           sense_done_t done;
@@ -886,12 +962,17 @@ module tb_seq
           done.group_last = item.last;
           done.error = (item.read == SOFT_READ) ? (item.pos == jobs[item.tag].soft_error_pos)
                                                 : (jobs[item.tag].outcome[item.read] == NAND_ERR);
+          done.error = done.error || item.cut;
+          done_cut_now[stream] = item.cut;
           done.ones = 16'($urandom);
           comb_seq_done[stream] <= done;
           comb_seq_done_valid[stream] <= 1'b1;
           jobs[item.tag].outstanding--;
-          // one decode per group, after its last sense
-          if (item.last) begin
+          // one decode per group, after its last sense; a cut page that never reached a bank
+          // has none
+          if (item.last && item.cut && chance(50)) begin
+            release_later(item.tag, pick(0, 3));
+          end else if (item.last) begin
             trigger_abort(item.tag, STAGE_DECODE, item.read, 1);
             item.due = cycle + 1 + (chance(15) ? 0 : pick(1, 30));
             decoding.push_back(item);
@@ -920,7 +1001,7 @@ module tb_seq
           result = '0;
           result.tag = TAG_W'(item.tag);
           result.is_soft = soft_read;
-          result.discarded = error || (jobs[item.tag].aborted && chance(50));
+          result.discarded = error || item.cut || (jobs[item.tag].aborted && chance(50));
           result.converged = !result.discarded && (outcome inside {PASS, MISCORRECT});
           result.iterations = ITER_W'(jobs[item.tag].iterations[item.read]);
           result.initial_weight = SYN_WEIGHT_W'(jobs[item.tag].initial_weight[item.read]);
@@ -1037,7 +1118,56 @@ module tb_seq
         if (cycle % 256 == 0) begin
           ready_percent[stream] = pick(0, 2) == 0 ? 10 : (chance(50) ? 80 : 100);
         end
-        comb_seq_sense_ready[stream] <= chance(ready_percent[stream]);
+        comb_seq_sense_ready[stream] <= !fault_on[stream] && chance(ready_percent[stream]);
+      end
+
+      // time-out of a stream: the combiner cuts every sense it holds and reports each as done
+      // with an error; firmware clears the fault once no caught job is pending
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        bit pending_cut;
+        if (seq_hif_fault[stream] != fault_on_seen[stream]) begin
+          fail($sformatf("stream %0d fault seen as %0b, driven %0b a cycle before", stream,
+                         seq_hif_fault[stream], fault_on_seen[stream]));
+        end
+        fault_on_seen[stream] = comb_seq_fault[stream];
+        if (fault_on[stream]) begin
+          for (int tag = 0; tag < TAGS; tag++) begin
+            if (jobs[tag].active && int'(jobs[tag].job.stream) == stream) begin
+              jobs[tag].fault_overlap = 1'b1;
+            end
+          end
+          if (seq_hif_fault[stream] && !seq_hif_caught[stream]) begin
+            for (int tag = 0; tag < TAGS; tag++) begin
+              if (jobs[tag].active && jobs[tag].admitted && jobs[tag].fault_cut
+                  && !jobs[tag].cpl_offered && int'(jobs[tag].job.stream) == stream) begin
+                fail($sformatf("stream %0d shows no caught job while tag %0d is caught", stream,
+                               tag));
+              end
+            end
+          end
+          if (seq_hif_fault[stream] && seq_hif_caught[stream]) cover_fault_refused++;
+          pending_cut = 1'b0;
+          foreach (sensing[stream][index]) pending_cut = pending_cut || sensing[stream][index].cut;
+          comb_seq_cutting[stream] <= pending_cut || done_cut_now[stream];
+          if (seq_hif_fault[stream] && !seq_hif_caught[stream] && !pending_cut
+              && !comb_seq_cutting[stream] && cycle - fault_since[stream] > 20 && chance(20)) begin
+            fault_on[stream] = 1'b0;
+            comb_seq_fault[stream] <= 1'b0;
+          end
+        end else if (cycle > 100 && pick(0, sensing[stream].size() != 0 ? 1499 : 7999) == 0) begin
+          fault_on[stream] = 1'b1;
+          fault_since[stream] = cycle;
+          cover_fault_entries++;
+          comb_seq_fault[stream] <= 1'b1;
+          comb_seq_sense_ready[stream] <= 1'b0;
+          foreach (sensing[stream][index]) begin
+            sensing[stream][index].cut = 1'b1;
+            sensing[stream][index].due = cycle + 1 + index;
+            jobs[sensing[stream][index].tag].fault_cut = 1'b1;
+            jobs[sensing[stream][index].tag].fault_read = sensing[stream][index].read;
+          end
+          comb_seq_cutting[stream] <= (sensing[stream].size() != 0);
+        end
       end
       hif_seq_cpl_ready <= chance(cycle % 1024 < 100 ? 5 : 75);
       disp_seq_outbuf_ready <= chance(70);
@@ -1179,6 +1309,13 @@ module tb_seq
     if (cover_retry_pass == 0 || cover_miscorrect_then_pass == 0) fail("no pass after a retry");
     if (cover_busy_sources == 0 || cover_done_decode_same_job == 0 || cover_abort_same_job == 0) begin
       fail("same-cycle events not seen");
+    end
+    $display("time-outs %0d: jobs cut %0d, stopped before a sense %0d, cut and aborted %0d, cycles with a clear refused %0d",
+             cover_fault_entries, cover_fault_cut, cover_fault_stopped, cover_fault_aborted,
+             cover_fault_refused);
+    if (cover_fault_entries == 0 || cover_fault_cut == 0 || cover_fault_stopped == 0
+        || cover_fault_refused == 0) begin
+      fail("time-out cases not reached");
     end
     if (!reset_done) fail("no reset in mid-traffic");
     $display("dropped at reset %0d", dropped);
