@@ -52,7 +52,7 @@ Units
      - job table of 64 entries, per-job step machine, sense budget, sense requests per stream, completion requests
    * - ``grl_comb``
      - ``rtl/comb``
-     - one per stream: NAND requests and data, outstanding-sense queue, soft merge in the region buffer, LLR mapping, column assembly, shortening fill, ones counts and region histograms, data-channel faults
+     - one per stream: NAND requests and data, outstanding-sense queue, soft merge in the region buffer, LLR mapping, column assembly, shortening fill, ones counts and region histograms, data-channel faults, stall counter and time-out cut
    * - ``grl_disp``
      - ``rtl/disp``
      - decoder bank grants, load routing, drain through the checker into two output buffers, results to the sequencer, payload streaming, ended-job rules
@@ -88,7 +88,7 @@ RAMs are instantiated only through ``grl_ram_1r1w`` (one read and one write port
 Host interface
 --------------
 
-``grl_hif`` decodes APB addresses. Code-table registers (0x080 to 0x08F) go to the code table over a register bus (``hif_ct_reg_*``: valid, write, address, write data; the code table answers with ready, read data and error). The retry and soft tables are stored in the host interface and given to the sequencer as ``hif_seq_page_cfg``.
+``grl_hif`` decodes APB addresses. Code-table registers (0x080 to 0x08F) go to the code table over a register bus (``hif_ct_reg_*``: valid, write, address, write data; the code table answers with ready, read data and error). The retry and soft tables are stored in the host interface and given to the sequencer as ``hif_seq_page_cfg``. ``NAND_TIMEOUT`` goes to every combiner as ``hif_comb_timeout``. ``NAND_FAULT`` reads the sequencer's ``seq_hif_fault`` and ``seq_hif_caught``, refuses a clear that names a stream with a caught job, and passes an accepted clear of a stream in fault to its combiner one cycle after the write. A fault flag that rises sets ``INT_STATUS.NAND_FAULT``.
 
 Admission takes one descriptor per cycle at most. It reads the record of the named code in the active bank through ``hif_ct_rec_ref`` and ``ct_hif_rec`` (combinational), checks the descriptor in the order of the interface specification, and either queues an immediate completion or hands the job to the sequencer (``hif_seq_job``, valid/ready) with its bank, geometry and fields, and pulses ``hif_ct_job_start``. The host interface keeps per tag the buffer address, the cookie and the bank. It pulses ``hif_ct_job_end`` with the bank when a job's completion entry has been written, and then frees the tag.
 
@@ -124,6 +124,8 @@ A soft decode is always checked, and its output buffer is always commanded to be
 
 An abort marks the job, is passed to the dispatcher (``seq_disp_abort``, event) and stops the job at its next safe point. From the cycle it arrives, no hard sense, first sense of a soft group or payload write of that job becomes valid. A request already on a port completes and its data is drained. A soft group whose first sense has been picked is issued to its end, even after an abort or a NAND error, because the combiner merges whole groups.
 
+The sequencer registers each combiner's fault flag (``comb_seq_fault``) and, while it is set, picks no sense for the stream and drops the senses held in the stream's two request stages, one a cycle, each as a cancelled pick. A sense counts toward the job's senses only when the combiner takes it, so a dropped one is never counted. Every job of the stream that waits to sense, that had a pick cancelled or that has a soft group under way is marked NAND_ERROR and goes to the drain phase, where it completes once it holds nothing. The senses the combiner cuts come back as sense ends with the error flag and take the existing path of a NAND error. A job is marked caught when it had a sense cut or cancelled or a group under way. ``seq_hif_caught`` has a bit per stream that is set while a caught job has not offered its completion, while the combiner still cuts (``comb_seq_cutting``), while a request stage of the stream holds a sense and while a sense end is on its way into the table. ``seq_hif_fault`` is the registered fault flag, so both bits change in step for the register file.
+
 Every event source is registered for one cycle, then decoded into one strobe per entry, and each entry's update takes all its strobes in one pass. A job moves through the phases free, sense, decode, check, decide, drain (waiting for its resources) and completion. The final status is chosen in this order: ABORTED, NAND_ERROR, HOST_WRITE_ERROR, OK, CHECK_MISMATCH, UNCORRECTABLE. Each stream has a two-stage request pipeline (round-robin pick, then the request is built), which issues up to one request per cycle.
 
 Combiner
@@ -143,6 +145,13 @@ A beat is in error when it carries the error flag, when its echoed tag differs f
 
 Every sense's end is reported six cycles after its final beat, with the count of ones in its data and an error flag covering the sense and the earlier senses of its group. The last sense of a soft group also reports the number of positions S to N - 1 holding each region index, from eight ``grl_popcount`` instances over the last pass. The region counts are zero for hard reads and for the other senses of a group.
 
+Time-out
+~~~~~~~~
+
+A 24-bit counter per stream counts consecutive stalled cycles as the interface specification defines them. A request is outstanding when the queue holds more entries than the one request on offer. The counter holds at the limit from ``NAND_TIMEOUT`` (``hif_comb_timeout``). Its compare against the limit is registered (``limit_reached_q``) and the fault flag one cycle later, so the stream enters fault three cycles after the counter's L-th cycle and the compare stays off the beat path. No sense is taken once the compare has fired, so every request the combiner takes is seen on the port before a withdrawal.
+
+In fault, ``nand_req_valid`` is gated low, which withdraws an offered request, ``nand_data_ready`` is high and port beats are discarded. The queue is then cut one entry a cycle. A final sense whose page has started is filled to its end with internal beats of zero data, marked in error, so its columns reach the dispatcher in error and the bank is released undecoded as for a NAND error. Any other entry is popped at once as a single final beat that writes nothing and pushes no column. Each cut sense ends with the error flag, and the last one also carries group-last so that the statistics unit starts its next group afresh. The group error flag is cleared and the beat count ends at zero. ``comb_seq_cutting`` is set in fault while the queue or the pipeline after the beat register holds anything. A clear (``hif_comb_fault_clear``) is accepted from the register file only when no caught job is pending, so the combiner finds its queue empty.
+
 .. list-table::
    :header-rows: 1
    :widths: 28 72
@@ -157,6 +166,10 @@ Every sense's end is reported six cycles after its final beat, with the count of
      - one column per transfer (valid/ready)
    * - ``comb_seq_done``
      - sense end with tag, group-last and error flags, ones and region counts (event)
+   * - ``hif_comb_timeout``, ``hif_comb_fault_clear``
+     - time-out limit from ``NAND_TIMEOUT``, and the accepted clear of this stream's fault (event)
+   * - ``comb_seq_fault``, ``comb_seq_cutting``
+     - the stream is in fault, and it still cuts its queue or has cut senses in its pipeline
 
 Dispatcher
 ----------

@@ -71,3 +71,35 @@ The architecture was reviewed before design work by reviewers who had no part in
      - medium
      - Start-at-soft jobs take the center offset from the descriptor's soft center field and use 7 senses only when the descriptor's soft wide flag is set, the build allows 7 and the budget holds 7, and 3 otherwise.
      - ``test-top-soft-start-client``, ``test-top-soft-start-enterprise``, ``test-seq``
+
+NAND channel time-out
+---------------------
+
+The time-out of a silent NAND die was reviewed against a die that never accepts, accepts and never answers, stops in the middle of a page or of a soft group, and meets an abort or a reset. Its findings and their fixes follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - finding
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 11
+     - The die sends 10 of the 129 beats of a hard read and stops. The job was to complete once it holds nothing, but its filling bank is freed only at the end of its group and the stream discards beats, so the bank, the tag and the code bank's job count are held for ever. Two such faults hold both hard banks, the data channel is held not ready, the counter pauses and the block hangs. A beat count that survived the fault would shift every later page.
+     - high
+     - Entering fault cuts the page on the wire. The filling bank is filled with columns in error and freed undecoded, the region buffer is released, the group is marked in error, and the stream's request records, queued senses, beat count and group position are dropped. A clear of the fault is refused until every caught job has completed.
+     - ``test-top-tmo-midpage-client``, ``test-top-tmo-midpage-enterprise``, ``test-top-tmo-soft-client``, ``test-top-tmo-soft-enterprise``, ``test-top-tmo-clear-client``, ``test-top-tmo-clear-enterprise``, ``test-comb`` (mid page, mid group, mid final pass), ``test-seq``, ``test-hif``
+   * - 12
+     - A sense is offered with the request channel not ready when the time-out fires. The job completes and its tag is reused, the reset channel takes the stale request, and its page returns as the new job's read with a valid CRC. A channel that never raises ready never starts the counter at all.
+     - high
+     - The counter also runs while a request is offered and not accepted, and entering fault withdraws the offered request. No sense is taken once the limit is reached, so a withdrawn request has always been on the port.
+     - ``test-top-tmo-accept-client``, ``test-top-tmo-accept-enterprise``, ``test-comb`` (never accepts)
+   * - 13
+     - Firmware aborts a job whose die went silent, before the time-out. The time-out then completes it as NAND_ERROR, so the abort has neither of its two specified outcomes.
+     - medium
+     - An abort taken before the completion is queued gives ABORTED, as for any other end of a job.
+     - ``test-top-tmo-abort-client``, ``test-top-tmo-abort-enterprise``, ``test-seq``
+
+The remaining cases of the review have their own top-level tests, each in both builds unless named otherwise: a die that accepts and never answers (``test-top-tmo-answer-*``), an early last flag and then silence (``test-top-tmo-early-last-*``), late beats of a cut page, which are taken and discarded (``test-top-tmo-late-*``), a reset during a fault with an access in the first cycle after it (``test-top-tmo-reset-*``), and, in the enterprise build, a fault of one stream while the other runs traffic (``test-top-tmo-other-stream``).
