@@ -217,3 +217,60 @@ def predict_read_job(code, desc, page_cfg, enterprise, sense, hard_decode=None) 
     if senses == 0:
         return result
     return _finish_soft(result, code, soft_read(code, result.best_offset, senses, page_cfg, sense))
+
+
+@dataclass
+class TimeoutOutcome:
+    """Completion fields a NAND channel time-out fixes. The senses field is known to a range,
+    because the senses of a soft group reach the combiner one at a time."""
+    status: int
+    step: int
+    senses_min: int
+    senses_max: int
+
+
+def sense_steps(result):
+    """Step of every sense of a job's flow, in order: one sense per hard step, then the group."""
+    group = result.soft.senses if result.soft is not None else 0
+    hard = len(result.offsets_sensed) - group
+    return list(range(hard)) + [STEP_SOFT] * group
+
+
+def caught_at(result, cut, aborted=False):
+    """A job caught by a fault of its stream at sense `cut` (queued in the combiner, offered,
+    outstanding or its page cut). It ends NAND_ERROR, or ABORTED when an abort was taken before
+    its completion was queued. Its senses count every sense handed to the combiner: a hard sense
+    is handed alone, while a soft group may have been handed up to its last sense."""
+    steps = sense_steps(result)
+    if not 0 <= cut < len(steps):
+        raise ValueError(f"the job has no sense {cut}")
+    status = ST_ABORTED if aborted else ST_NAND_ERROR
+    if steps[cut] != STEP_SOFT:
+        return TimeoutOutcome(status, steps[cut], cut + 1, cut + 1)
+    return TimeoutOutcome(status, STEP_SOFT, cut + 1, len(steps))
+
+
+def refused_at(result, cut):
+    """A job that needs a stream in fault for sense `cut` ends NAND_ERROR without issuing it, and
+    reports the step of its last read (none before its first sense). A group once started is
+    caught rather than refused, so a refusal comes at a hard sense or at a group's first sense."""
+    steps = sense_steps(result)
+    if not 0 <= cut <= len(steps):
+        raise ValueError(f"the job has no sense {cut}")
+    if 0 < cut < len(steps) and steps[cut] == STEP_SOFT and steps[cut - 1] == STEP_SOFT:
+        raise ValueError("a refusal inside a soft group")
+    step = steps[cut - 1] if cut > 0 else STEP_NONE
+    return TimeoutOutcome(ST_NAND_ERROR, step, cut, cut)
+
+
+def timeout_range(result, first, last):
+    """Every completion a fault can give a job whose state at the fault lies between sense
+    `first` and sense `last`: refused before one of them, or caught at one."""
+    outcomes = []
+    steps = sense_steps(result)
+    for cut in range(first, last + 1):
+        if cut == 0 or cut == len(steps) or steps[cut] != STEP_SOFT or steps[cut - 1] != STEP_SOFT:
+            outcomes.append(refused_at(result, cut))
+        if cut < len(steps):
+            outcomes.append(caught_at(result, cut))
+    return outcomes
