@@ -20,6 +20,8 @@ int consumed_total = 0;
 int resets = 0;
 logic [31:0] ignored_mark = '0;
 int cpl_irqs = 0;
+int fault_irqs = 0;
+int fault_refusals = 0;
 
 // apb
 task automatic apb_lock();
@@ -73,7 +75,54 @@ task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input
   apb_unlock();
   if (err !== exp_err)
     fail($sformatf("apb write %h <- %h: pslverr %0d, expected %0d", addr, data, err, exp_err));
+  if (err === 1'b0) apb_written(addr, data);
 endtask
+
+// registers the testbench mirrors
+function automatic void apb_written(input logic [11:0] addr, input logic [31:0] data);
+  if (addr == REG_NAND_TIMEOUT) nand_limit = int'(data[23:0]);
+  if (addr == REG_INT_ENABLE) int_enable_shadow = data;
+  if (addr == REG_INT_STATUS && data[2]) begin
+    bit faulted;
+    faulted = 1'b0;
+    for (int s = 0; s < STREAMS; s++) faulted |= tmo_may[s];
+    tmo_since_w1c = faulted;
+  end
+endfunction
+
+// a stream reads as in fault only once its stalled cycles reached the limit, and must read so
+// from four cycles after the limit counted with data ready high
+function automatic void apb_read_check(input logic [11:0] addr, input logic [31:0] data,
+                                       input logic err);
+  if (err !== 1'b0) return;
+  if (addr == REG_INT_STATUS && data[2] && !tmo_since_w1c)
+    fail($sformatf("INT_STATUS %h has NAND_FAULT set with no stream at its time-out", data));
+  if (addr != REG_NAND_FAULT) return;
+  for (int s = 0; s < STREAMS_MAX; s++) begin
+    if (s >= STREAMS) begin
+      if (data[s] || data[8+s])
+        fail($sformatf("NAND_FAULT %h shows stream %0d, which the build lacks", data, s));
+      continue;
+    end
+    if (data[s] && !tmo_may[s])
+      fail($sformatf(
+           "NAND_FAULT %h: stream %0d in fault after %0d stalled cycles, limit %0d",
+           data,
+           s,
+           tmo_stall[s],
+           nand_limit
+           ));
+    if (!data[s] && tmo_must[s] && !tmo_clearing[s] && cycle > tmo_must_cycle[s] + 8)
+      fail($sformatf(
+           "NAND_FAULT %h: stream %0d not in fault %0d cycles after its time-out",
+           data,
+           s,
+           cycle - tmo_must_cycle[s]
+           ));
+    if (data[8+s] && !data[s])
+      fail($sformatf("NAND_FAULT %h: stream %0d has caught jobs but no fault", data, s));
+  end
+endfunction
 
 task automatic apb_write_strb(input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strb, input bit exp_err);
@@ -97,12 +146,15 @@ task automatic apb_guarded(input bit write, input logic [11:0] addr, input logic
   if (done) apb_xfer(write, addr, data, write ? 4'hF : 4'h0, 1'b0, rd, err);
   apb_unlock();
   if (done && err) fail($sformatf("consumer access to %h got pslverr", addr));
+  if (done && !write) apb_read_check(addr, rd, err);
+  if (done && write && !err) apb_written(addr, data);
 endtask
 
 task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic err);
   apb_lock();
   apb_xfer(1'b0, addr, '0, '0, 1'b0, data, err);
   apb_unlock();
+  apb_read_check(addr, data, err);
 endtask
 
 task automatic apb_expect(input logic [11:0] addr, input logic [31:0] value,
@@ -320,6 +372,7 @@ task automatic submit(input int j);
   jobs[j].pay_ws = 0;
   jobs[j].pay_bs_pending = 0;
   jobs[j].consumed = 0;
+  jobs[j].submit_cycle = cycle;
   jobs[j].submitted = 1'b1;
   host_mem[at(sq_base>>5, sq_tail)] = d;
   sq_tail = (sq_tail + 1) % sq_entries;
@@ -389,6 +442,7 @@ function automatic void consume(input logic [255:0] e);
            jobs[j].fields
            ));
   end
+  if (jobs[j].bounded) check_bounds(j, w);
   if (is_encode(j)) begin
     enc_consume(j, status);
     return;
@@ -428,6 +482,184 @@ function automatic void consume(input logic [255:0] e);
   consumed_total++;
 endfunction
 
+// a job a fault may catch: its senses within the model's range, never below the requests the
+// die took, and its completion within the bound of its budget
+function automatic void check_bounds(input int j, input logic [7:0][31:0] w);
+  int senses;
+  longint unsigned took;
+  senses = int'(w[1][15:8]);
+  took = (jobs[j].cpl_cycle != 0 ? jobs[j].cpl_cycle : cycle) - jobs[j].submit_cycle;
+  if (senses < jobs[j].senses_min || senses > jobs[j].senses_max)
+    fail($sformatf(
+         "job %0d tag %0d status %0d reports %0d senses, expected %0d to %0d",
+         j,
+         job_tag(
+             j
+         ),
+         w[0][23:16],
+         senses,
+         jobs[j].senses_min,
+         jobs[j].senses_max
+         ));
+  if (w[0][23:16] == STATUS_NAND_ERROR && senses < jobs[j].nand_reqs)
+    fail($sformatf(
+         "job %0d tag %0d reports %0d senses, the die took %0d", j, job_tag(j), senses,
+         jobs[j].nand_reqs));
+  if (took > jobs[j].cycles_max)
+    fail($sformatf(
+         "job %0d tag %0d completed %0d cycles after submission, bound %0d",
+         j,
+         job_tag(
+             j
+         ),
+         took,
+         jobs[j].cycles_max
+         ));
+endfunction
+
+task automatic load_bounds();
+  int fd;
+  int n;
+  int idx;
+  int lo;
+  int hi;
+  longint unsigned limit;
+  fd = $fopen({test_dir, "/bounds.txt"}, "r");
+  if (fd == 0) return;
+  forever begin
+    n = $fscanf(fd, "%d %d %d %d", idx, lo, hi, limit);
+    if (n != 4) begin
+      if (n > 0) fail("bounds.txt: a line is cut short");
+      break;
+    end
+    jobs[idx].bounded = 1'b1;
+    jobs[idx].senses_min = lo;
+    jobs[idx].senses_max = hi;
+    jobs[idx].cycles_max = limit;
+  end
+  $fclose(fd);
+endtask
+
+// time-out handling: wait for the stream's fault, reset the channel, clear the fault
+task automatic wait_fault(input int s, input int limit);
+  logic [31:0] rd;
+  logic err;
+  int waited;
+  waited = 0;
+  forever begin
+    apb_read(REG_NAND_FAULT, rd, err);
+    if (err) begin
+      fail("NAND_FAULT read got pslverr");
+      return;
+    end
+    if (rd[s]) break;
+    repeat (25) @(posedge clk);
+    waited += 25;
+    if (waited > limit) begin
+      fail($sformatf(
+           "stream %0d not in fault after %0d cycles, %0d stalled cycles counted", s, waited,
+           tmo_stall[s]));
+      return;
+    end
+  end
+  note($sformatf("stream %0d in fault, NAND_FAULT %h, %0d cycles after the time-out", s, rd,
+                 cycle - tmo_must_cycle[s]));
+endtask
+
+task automatic die_channel_reset(input int s);
+  die_reset[s] = 1'b1;
+  while (die_reset[s]) @(posedge clk);
+endtask
+
+// a clear is refused exactly while the stream still has a caught job, which only clears once
+task automatic fault_clear(input logic [31:0] streams, input int limit);
+  logic [31:0] rd;
+  logic [31:0] unused;
+  logic err;
+  int waited;
+  bit caught;
+  waited = 0;
+  forever begin
+    apb_read(REG_NAND_FAULT, rd, err);
+    if (err) begin
+      fail("NAND_FAULT read got pslverr");
+      return;
+    end
+    caught = 1'b0;
+    for (int s = 0; s < STREAMS; s++) caught |= streams[s] && rd[8+s];
+    for (int s = 0; s < STREAMS; s++) tmo_clearing[s] = streams[s];
+    apb_lock();
+    apb_xfer(1'b1, REG_NAND_FAULT, streams, 4'hF, 1'b0, unused, err);
+    apb_unlock();
+    if (!err) begin
+      for (int s = 0; s < STREAMS; s++) if (streams[s] && tmo_may[s]) tmo_clear[s] = 1'b1;
+      @(posedge clk);
+      for (int s = 0; s < STREAMS; s++) tmo_clearing[s] = 1'b0;
+      break;
+    end
+    for (int s = 0; s < STREAMS; s++) tmo_clearing[s] = 1'b0;
+    if (!caught) fail($sformatf("clear of %h refused after NAND_FAULT read %h", streams, rd));
+    fault_refusals++;
+    repeat (20) @(posedge clk);
+    waited += 20;
+    if (waited > limit) begin
+      fail($sformatf("clear of %h still refused after %0d cycles, NAND_FAULT %h", streams, waited,
+                     rd));
+      return;
+    end
+  end
+  apb_read(REG_NAND_FAULT, rd, err);
+  for (int s = 0; s < STREAMS; s++)
+  if (streams[s] && (rd[s] || rd[8+s]))
+    fail($sformatf("NAND_FAULT %h after the clear of stream %0d", rd, s));
+endtask
+
+// an abort written a given number of stalled cycles before the limit, or cycles after the time-out
+task automatic abort_near(input int s, input int tag, input bit after, input int cycles,
+                          input int j);
+  logic [31:0] rd;
+  logic err;
+  int waited;
+  apb_lock();
+  waited = 0;
+  while (after ? !(tmo_may[s] && cycle >= tmo_may_cycle[s] + longint'(cycles)) :
+         tmo_stall_any[s] < int'(nand_limit) - cycles) begin
+    @(posedge clk);
+    waited++;
+    if (waited > 4 * int'(nand_limit) + 100000) begin
+      fail($sformatf("stream %0d never stalls long enough for the abort", s));
+      break;
+    end
+  end
+  apb_xfer(1'b1, REG_ABORT, 32'(tag), 4'hF, 1'b0, rd, err);
+  apb_unlock();
+  if (err) fail("abort write got pslverr");
+  jobs[j].abort_cycle = cycle;
+  note($sformatf("abort of tag %0d done at stalled cycle %0d, limit %s", tag, tmo_stall_any[s],
+                 tmo_may[s] ? $sformatf("reached %0d cycles before", cycle - tmo_may_cycle[s]) :
+                 "still to come"));
+endtask
+
+// an abort that reached the sequencer before the stream could enter fault must win
+task automatic abort_order(input int j, input int s);
+  if (jobs[j].consumed != 1) begin
+    fail($sformatf("job %0d has not completed for its abort order check", j));
+    return;
+  end
+  if (jobs[j].abort_cycle + 1 <= tmo_may_cycle[s]) begin
+    if (jobs[j].status_seen != ST_ABORTED)
+      fail($sformatf(
+           "job %0d aborted at %0d, before the time-out at %0d, ended with status %0d",
+           j,
+           jobs[j].abort_cycle,
+           tmo_may_cycle[s],
+           jobs[j].status_seen
+           ));
+  end
+  note($sformatf("job %0d: abort at %0d, time-out at %0d, status %0d", j, jobs[j].abort_cycle,
+                 tmo_may_cycle[s], jobs[j].status_seen));
+endtask
+
 task automatic drain_cq(input int generation);
   int taken;
   logic [31:0] rd;
@@ -462,9 +694,10 @@ task automatic consumer();
       apb_guarded(1'b0, REG_INT_STATUS, '0, generation, st, done);
       if (!done) continue;
       if (st[1]) fatal_seen = 1'b1;
-      if (st[1:0] != 0) apb_guarded(1'b1, REG_INT_STATUS, st & 32'h3, generation, rd, done);
+      if (st[2:0] != 0) apb_guarded(1'b1, REG_INT_STATUS, st & 32'h7, generation, rd, done);
       if (st[0]) cpl_irqs++;
-      if (st[1:0] == 0) fail($sformatf("irq with INT_STATUS %h", st));
+      if (st[2]) fault_irqs++;
+      if (st[2:0] == 0) fail($sformatf("irq with INT_STATUS %h", st));
     end else begin
       repeat (15) @(posedge clk);
     end
@@ -544,6 +777,9 @@ task automatic do_reset(input int cycles, input int first_access);
   rst_n = 1'b0;
   rings_ok = 1'b0;
   resets++;
+  nand_limit = NAND_TIMEOUT_RESET;
+  int_enable_shadow = '0;
+  tmo_since_w1c = 1'b0;
   for (int j = 0; j < JOBS_MAX; j++) begin
     if (jobs[j].submitted && jobs[j].consumed == 0 && !jobs[j].lost) begin
       jobs[j].lost = 1'b1;
@@ -573,7 +809,10 @@ task automatic do_reset(input int cycles, input int first_access);
     rst_n = 1'b1;
   end
   apb_unlock();
-  if (first_access == 2) apb_expect(REG_INT_ENABLE, 32'h3, 32'h3, 1'b0);
+  if (first_access == 2) begin
+    apb_expect(REG_INT_ENABLE, 32'h3, 32'h3, 1'b0);
+    int_enable_shadow = 32'h3;
+  end
 endtask
 
 task automatic measure(input int j0, input int j1, input int limit, input int kind,
@@ -882,8 +1121,54 @@ task automatic run_script();
       "rings": rings_setup(a[0], int'(a[1]), a[2], int'(a[3]));
       "irq_mode": begin
         irq_mode = a[0] != 0;
-        apb_write(REG_INT_ENABLE, irq_mode ? 32'h3 : 32'h0, 1'b0);
+        apb_write(REG_INT_ENABLE, irq_mode ? (a[1] != 0 ? a[1][31:0] : 32'h3) : 32'h0, 1'b0);
       end
+      "die": begin
+        die_skip[a[0][0]] = int'(a[2]);
+        die_beat[a[0][0]] = int'(a[3]);
+        die_delay[a[0][0]] = int'(a[4]);
+        die_mode[a[0][0]] = int'(a[1]);
+      end
+      "die_reset": die_channel_reset(int'(a[0]));
+      "wait_die_idle": begin
+        int waited;
+        waited = 0;
+        while (die_held[a[0][0]] != 0 && waited <= int'(a[1])) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (die_held[a[0][0]] != 0)
+          fail($sformatf("stream %0d die still holds %0d requests", a[0], die_held[a[0][0]]));
+      end
+      "wait_fault": wait_fault(int'(a[0]), int'(a[1]));
+      "fault_clear": fault_clear(a[0][31:0], int'(a[1]));
+      "expect_refusals": begin
+        if (fault_refusals < int'(a[0]))
+          fail($sformatf("%0d clears refused, expected at least %0d", fault_refusals, a[0]));
+        note($sformatf("%0d clears refused", fault_refusals));
+      end
+      "expect_late": begin
+        if (die_late_beats[a[0][0]] < int'(a[1]))
+          fail($sformatf(
+               "stream %0d: %0d beats taken in fault, expected at least %0d",
+               a[0],
+               die_late_beats[a[0][0]],
+               a[1]
+               ));
+        note($sformatf("stream %0d: %0d beats taken in fault", a[0], die_late_beats[a[0][0]]));
+      end
+      "expect_faults": begin
+        if (tmo_faults[a[0][0]] != int'(a[1]))
+          fail($sformatf(
+               "stream %0d reached its limit %0d times, expected %0d", a[0], tmo_faults[a[0][0]],
+               a[1]));
+      end
+      "expect_fault_irqs": begin
+        if (fault_irqs < int'(a[0]))
+          fail($sformatf("%0d fault interrupts taken, expected at least %0d", fault_irqs, a[0]));
+      end
+      "abort_near": abort_near(int'(a[0]), int'(a[1]), a[2] != 0, int'(a[3]), int'(a[4]));
+      "abort_order": abort_order(int'(a[0]), int'(a[1]));
       "consumer": consumer_on = a[0] != 0;
       "submit": for (int j = int'(a[0]); j <= int'(a[1]); j++) submit(j);
       "doorbell": apb_write(REG_SQ_TAIL, 32'(sq_tail), 1'b0);
@@ -955,6 +1240,7 @@ initial begin
   load_jobs();
   load_enc();
   load_pages();
+  load_bounds();
   $readmemh({test_dir, "/payload.hex"}, pay_mem);
   #1 rst_n = 1'b0;
   repeat (5) @(negedge clk);

@@ -12,7 +12,8 @@ module grl_tb_nand
     input  nand_req_t  req,
     output logic       data_valid,
     input  logic       data_ready,
-    output nand_data_t data
+    output nand_data_t data,
+    input  logic       irq
 );
 
   typedef struct {
@@ -142,14 +143,45 @@ module grl_tb_nand
     sense_q.push_back(s);
   endfunction
 
+  // fault state of the die: pages ended since the fault was set, and when the broken page stopped
+  int pages_done = 0;
+  longint unsigned stop_cycle = 0;
+
+  function automatic bit die_silent(input sense_t s);
+    int stop_at;
+    if (die_mode[STREAM] == DIE_NO_ANSWER) return 1'b1;
+    if (die_mode[STREAM] < DIE_STOP || pages_done != die_skip[STREAM]) return 1'b0;
+    stop_at = die_beat[STREAM] + (die_mode[STREAM] == DIE_EARLY_LAST ? 1 : 0);
+    if (s.beat < stop_at) return 1'b0;
+    if (stop_cycle == 0) stop_cycle = cycle;
+    return die_mode[STREAM] != DIE_LATE || cycle < stop_cycle + longint'(die_delay[STREAM]);
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sense_q.delete();
       group_left = 0;
+      pages_done = 0;
+      stop_cycle = 0;
       req_ready  <= 1'b0;
       data_valid <= 1'b0;
       data       <= '0;
+    end else if (die_reset[STREAM]) begin
+      // channel reset: every request held is dropped and the die works again
+      die_reset[STREAM] = 1'b0;
+      die_mode[STREAM] = DIE_OK;
+      note($sformatf("stream %0d channel reset drops %0d requests", STREAM, sense_q.size()));
+      sense_q.delete();
+      group_left = 0;
+      pages_done = 0;
+      stop_cycle = 0;
+      req_ready  <= 1'b0;
+      data_valid <= 1'b0;
     end else begin
+      if (die_mode[STREAM] == DIE_OK) begin
+        pages_done = 0;
+        stop_cycle = 0;
+      end
       if (req_valid && req_ready) take_request(req);
 
       // the page ends on its beat count, whatever the last flag says
@@ -160,21 +192,31 @@ module grl_tb_nand
           jobs[sense_q[0].job].nand_beats++;
           if (page_end) jobs[sense_q[0].job].nand_lasts++;
         end
+        if (tmo_must[STREAM]) die_late_beats[STREAM]++;
         sense_q[0].beat++;
-        if (page_end) void'(sense_q.pop_front());
+        if (page_end) begin
+          void'(sense_q.pop_front());
+          if (die_mode[STREAM] != DIE_OK) pages_done++;
+        end
       end
 
       if (!data_valid || data_ready) begin
-        if (sense_q.size() != 0 && sense_q[0].ready_at <= cycle && !chance(
+        if (sense_q.size() != 0 && sense_q[0].ready_at <= cycle && !die_silent(
+                sense_q[0]
+            ) && !chance(
                 nand_gap_pct[STREAM]
             )) begin
           sense_t s;
           bit at_fault;
+          bit early;
           s = sense_q[0];
           at_fault = s.fault_kind != FAULT_NONE && s.beat == s.fault_beat;
+          early = die_mode[STREAM] == DIE_EARLY_LAST && pages_done == die_skip[STREAM] &&
+              s.beat == die_beat[STREAM];
           data_valid <= 1'b1;
           data.tag   <= (at_fault && s.fault_kind == FAULT_TAG) ? s.req.tag ^ TAG_W'(1) : s.req.tag;
-          if (at_fault && (s.fault_kind == FAULT_EXTRA_LAST || s.fault_kind == FAULT_MOVED_LAST))
+          if (early || (at_fault && (s.fault_kind == FAULT_EXTRA_LAST ||
+                                     s.fault_kind == FAULT_MOVED_LAST)))
             data.last <= 1'b1;
           else if (s.beat == s.beats - 1) data.last <= s.fault_kind != FAULT_MOVED_LAST;
           else data.last <= 1'b0;
@@ -185,7 +227,103 @@ module grl_tb_nand
         end
       end
 
-      req_ready <= !nand_hold[STREAM] && chance(nand_req_ready_pct[STREAM]);
+      req_ready <= !nand_hold[STREAM] && die_mode[STREAM] != DIE_NO_READY &&
+          chance(nand_req_ready_pct[STREAM]);
+    end
+    die_held[STREAM] = sense_q.size();
+  end
+
+  // time-out reference: the block's outstanding requests and its stalled cycles, counted twice
+  // because the limit may or may not count an offered request while data ready is low
+  int outstanding[$];
+  int stall_any = 0;
+  bit offered = 1'b0;
+  nand_req_t offered_req;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding.delete();
+      stall_any = 0;
+      offered = 1'b0;
+      tmo_stall[STREAM] = 0;
+      tmo_stall_any[STREAM] = 0;
+      tmo_may[STREAM] = 1'b0;
+      tmo_must[STREAM] = 1'b0;
+      tmo_clear[STREAM] = 1'b0;
+      tmo_clearing[STREAM] = 1'b0;
+    end else begin
+      bit moved;
+      bit req_stall;
+      bit data_stall;
+
+      // a request leaves the port only by a transfer, or withdrawn once the stream may be in fault
+      if (offered && !req_valid && !tmo_may[STREAM])
+        fail($sformatf(
+             "stream %0d request of tag %0d withdrawn after %0d stalled cycles, limit %0d",
+             STREAM,
+             offered_req.tag,
+             stall_any,
+             nand_limit
+             ));
+      if (offered && req_valid && req !== offered_req)
+        fail($sformatf("stream %0d request changed while offered", STREAM));
+      if (req_valid && $isunknown(req)) fail($sformatf("stream %0d request unknown", STREAM));
+      offered = req_valid && !req_ready;
+      offered_req = req;
+
+      if (tmo_clear[STREAM]) begin
+        tmo_clear[STREAM] = 1'b0;
+        tmo_may[STREAM] = 1'b0;
+        tmo_must[STREAM] = 1'b0;
+        outstanding.delete();
+        stall_any = 0;
+        tmo_stall[STREAM] = 0;
+      end else if (!tmo_must[STREAM]) begin
+        moved = (req_valid && req_ready) || (data_valid && data_ready);
+        req_stall = req_valid && !req_ready;
+        data_stall = outstanding.size() != 0 && !data_valid && data_ready;
+        stall_any = moved || !(req_stall || data_stall) ? 0 : stall_any + 1;
+        tmo_stall[STREAM] = moved || !((req_stall || data_stall) && data_ready) ? 0 :
+            tmo_stall[STREAM] + 1;
+        tmo_stall_any[STREAM] = stall_any;
+        if (!tmo_may[STREAM] && stall_any >= int'(nand_limit)) begin
+          tmo_may[STREAM] = 1'b1;
+          tmo_may_cycle[STREAM] = cycle;
+          tmo_since_w1c = 1'b1;
+          tmo_irq_seen[STREAM] = 1'b0;
+        end
+        if (tmo_stall[STREAM] >= int'(nand_limit)) begin
+          tmo_must[STREAM] = 1'b1;
+          tmo_must_cycle[STREAM] = cycle;
+          tmo_faults[STREAM]++;
+          outstanding.delete();
+          note($sformatf(
+               "stream %0d reaches the time-out limit of %0d cycles (%0d requests held by the die)",
+               STREAM,
+               nand_limit,
+               sense_q.size()
+               ));
+        end
+      end
+
+      // the block's view of its requests, dropped at the fault
+      if (!tmo_must[STREAM]) begin
+        if (req_valid && req_ready) outstanding.push_back(int'(req.beats));
+        if (data_valid && data_ready && outstanding.size() != 0) begin
+          outstanding[0]--;
+          if (outstanding[0] == 0) void'(outstanding.pop_front());
+        end
+      end
+
+      // in fault every beat is taken and no request is offered
+      if (tmo_may[STREAM] && irq) tmo_irq_seen[STREAM] = 1'b1;
+      if (tmo_must[STREAM] && cycle == tmo_must_cycle[STREAM] + 8 && int_enable_shadow[2] &&
+          !tmo_irq_seen[STREAM])
+        fail($sformatf("stream %0d: no interrupt 8 cycles after the time-out limit", STREAM));
+      if (tmo_must[STREAM] && !tmo_clearing[STREAM] && cycle >= tmo_must_cycle[STREAM] + 5) begin
+        if (req_valid) fail($sformatf("stream %0d offers a request while in fault", STREAM));
+        if (!data_ready) fail($sformatf("stream %0d holds data ready low while in fault", STREAM));
+      end
     end
   end
 

@@ -9,6 +9,8 @@ package grl_tb_pkg;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
+  localparam logic [7:0] STATUS_NAND_ERROR = 8'h04;
+
   // expectation modes
   localparam int unsigned MODE_EXACT = 0;
 
@@ -118,6 +120,13 @@ package grl_tb_pkg;
     int pay_bs_pending;
     longint unsigned cpl_cycle;
     logic [7:0] status_seen;
+    // completion bounds of jobs a fault may catch: senses reported and cycles from submission
+    bit bounded;
+    int senses_min;
+    int senses_max;
+    longint unsigned cycles_max;
+    longint unsigned submit_cycle;
+    longint unsigned abort_cycle;
   } job_t;
 
   job_t jobs[JOBS_MAX];
@@ -147,6 +156,40 @@ package grl_tb_pkg;
   int nand_gap_pct[STREAMS_MAX] = '{0, 0};
   int nand_req_ready_pct[STREAMS_MAX] = '{100, 100};
   bit nand_hold[STREAMS_MAX] = '{0, 0};
+
+  // die faults, per stream: requests never taken, requests never answered, a page that stops
+  // after some beats, a last flag early then silence, or the rest of a page sent after a delay
+  localparam int unsigned DIE_OK = 0;
+  localparam int unsigned DIE_NO_READY = 1;
+  localparam int unsigned DIE_NO_ANSWER = 2;
+  localparam int unsigned DIE_STOP = 3;
+  localparam int unsigned DIE_EARLY_LAST = 4;
+  localparam int unsigned DIE_LATE = 5;
+
+  int die_mode[STREAMS_MAX] = '{DIE_OK, DIE_OK};
+  int die_skip[STREAMS_MAX] = '{0, 0};
+  int die_beat[STREAMS_MAX] = '{0, 0};
+  int die_delay[STREAMS_MAX] = '{0, 0};
+  bit die_reset[STREAMS_MAX] = '{0, 0};
+  int die_late_beats[STREAMS_MAX] = '{0, 0};
+  int die_held[STREAMS_MAX] = '{0, 0};
+
+  // time-out reference per stream: the stream may be in fault once its stalled cycles reach the
+  // limit, and must be in fault four cycles after the limit counted with data ready high only
+  localparam int unsigned NAND_TIMEOUT_RESET = 32'h0010_0000;
+  int unsigned nand_limit = NAND_TIMEOUT_RESET;
+  int tmo_stall[STREAMS_MAX] = '{0, 0};
+  int tmo_stall_any[STREAMS_MAX] = '{0, 0};
+  bit tmo_may[STREAMS_MAX] = '{0, 0};
+  bit tmo_must[STREAMS_MAX] = '{0, 0};
+  longint unsigned tmo_may_cycle[STREAMS_MAX] = '{0, 0};
+  longint unsigned tmo_must_cycle[STREAMS_MAX] = '{0, 0};
+  bit tmo_clearing[STREAMS_MAX] = '{0, 0};
+  bit tmo_clear[STREAMS_MAX] = '{0, 0};
+  int tmo_faults[STREAMS_MAX] = '{0, 0};
+  bit tmo_irq_seen[STREAMS_MAX] = '{0, 0};
+  bit tmo_since_w1c = 1'b0;
+  logic [31:0] int_enable_shadow = '0;
 
   // axi timing
   int axi_ready_pct = 100;

@@ -23,6 +23,8 @@ module grl_tb_top
   localparam logic [11:0] REG_ABORT = 12'h060;
   localparam logic [11:0] REG_CT_ADDR = 12'h088;
   localparam logic [11:0] REG_CT_DATA = 12'h08C;
+  localparam logic [11:0] REG_NAND_TIMEOUT = 12'h090;
+  localparam logic [11:0] REG_NAND_FAULT = 12'h094;
 
   localparam logic [15:0] WRITE_STATUSES = 16'h0049;  // ok, aborted, host write error
 
@@ -200,7 +202,8 @@ module grl_tb_top
         .req       (nand_req[s]),
         .data_valid(nand_data_valid[s]),
         .data_ready(nand_data_ready[s]),
-        .data      (nand_data[s])
+        .data      (nand_data[s]),
+        .irq       (irq)
     );
   end
 
@@ -235,17 +238,8 @@ module grl_tb_top
       .payload({arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, arqos})
   );
 
-  for (genvar s = 0; s < STREAMS; s++) begin : g_nand_sva
-    grl_hs_sva #(
-        .WIDTH($bits(nand_req_t))
-    ) u_req_sva (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .valid  (nand_req_valid[s]),
-        .ready  (nand_req_ready[s]),
-        .payload(nand_req[s])
-    );
-  end
+  // the nand request handshake is checked by the die model, which allows the withdrawal of an
+  // offered request at a time-out
 
   // clock, cycle count and the quiet window around reset
   initial clk = 1'b0;
