@@ -35,12 +35,16 @@ REG_SQ_BASE_LO, REG_SQ_BASE_HI, REG_SQ_SIZE, REG_SQ_TAIL, REG_SQ_HEAD = 0x020, 0
 REG_CQ_BASE_LO, REG_CQ_BASE_HI, REG_CQ_SIZE, REG_CQ_HEAD, REG_CQ_TAIL = 0x040, 0x044, 0x048, 0x04C, 0x050
 REG_ABORT, REG_ABORT_IGNORED = 0x060, 0x064
 REG_CT_CTRL, REG_CT_COUNT, REG_CT_ADDR, REG_CT_DATA = 0x080, 0x084, 0x088, 0x08C
+REG_NAND_TIMEOUT, REG_NAND_FAULT = 0x090, 0x094
+NAND_TIMEOUT_RESET = 0x10_0000
 
 ALL_FIELDS = [0xFFFF_FFFE] + [0xFFFF_FFFF] * 7
 # an aborted job is checked for tag, status and cookie only
 ABORT_FIELDS = [0x00FF_3F00, 0, 0, 0, 0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_FFFF]
 # a nand error is checked for tag, status, step and senses
 NAND_FIELDS = [0x0FFF_3F00, 0x0000_FF00, 0, 0, 0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_FFFF]
+# a job caught by a time-out whose soft group may have been handed on further: no senses compared
+CAUGHT_FIELDS = [0x0FFF_3F00, 0, 0, 0, 0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_FFFF]
 # a host write error is checked like a success, less the corrected count
 HOST_FIELDS = [0xFFFF_FFFE, 0x0000_FFFF] + [0xFFFF_FFFF] * 6
 
@@ -179,6 +183,8 @@ class Scenario:
         self.rng = np.random.default_rng(seed)
         self.script = []
         self.jobs = {}
+        self.bounds = {}
+        self.limit = NAND_TIMEOUT_RESET
         self.page_lines = []
         self.page_beats = []
         self.payload_beats = []
@@ -465,7 +471,7 @@ class Scenario:
                        sensed=len(res.offsets_sensed),
                        offsets=[s8(o) for o in res.offsets_sensed],
                        positions=[0] * hard + list(range(group)),
-                       groups=[1] * hard + [group] * group, soft=res.soft)
+                       groups=[1] * hard + [group] * group, soft=res.soft, result=res)
         # the flow is read a second time here; a disagreement stops the generator
         mine = predict(code, sense, self.offsets[page_type], retries, budget, stop_default,
                        self.enterprise, self.wide[page_type], start_soft, soft_wide,
@@ -485,6 +491,46 @@ class Scenario:
         job["cpl"][0] = (job["cpl"][0] & ~0x00FF_0000) | (status << 16)
         job["mask"] = 1 << status
         job["fields"] = fields
+
+    def bound(self, idx, senses_min, senses_max, cycles=None):
+        """Senses a fault may leave a job reporting, and the cycles it may take from submission:
+        every sense it may issue can stall for the whole limit."""
+        if cycles is None:
+            cycles = (senses_max + 1) * (self.limit + 4000) + 40000
+        self.bounds[idx] = (senses_min, senses_max, cycles)
+
+    def time_out(self, idx, cut, kind="caught"):
+        """The completion the time-out rules give a job met by a fault at its sense cut: caught
+        with the sense handed on, or refused before it."""
+        job = self.jobs[idx]
+        result = job["outcome"]["result"]
+        if kind == "caught":
+            got = seqmodel.caught_at(result, cut)
+        else:
+            got = seqmodel.refused_at(result, cut)
+        job["mask"] = 0
+        job["mode"] = MODE_EXACT
+        job["pay_start"] = -1
+        self.expect(idx, got.status, step=got.step, senses=got.senses_min)
+        job["fields"] = NAND_FIELDS if got.senses_min == got.senses_max else CAUGHT_FIELDS
+        job["senses"] = list(zip(job["outcome"]["offsets"], job["outcome"]["positions"],
+                                 job["outcome"]["groups"]))[:got.senses_max]
+        self.bound(idx, got.senses_min, got.senses_max)
+        return got
+
+    def time_out_any(self, idx, first, last):
+        """A job whose state at the fault is known only to lie between two of its senses."""
+        job = self.jobs[idx]
+        outcomes = seqmodel.timeout_range(job["outcome"]["result"], first, last)
+        job["mask"] = 0
+        job["mode"] = MODE_EXACT
+        job["pay_start"] = -1
+        self.expect(idx, NAND_ERROR, step=STEP_NONE)
+        job["fields"] = ABORT_FIELDS
+        high = max(o.senses_max for o in outcomes)
+        job["senses"] = list(zip(job["outcome"]["offsets"], job["outcome"]["positions"],
+                                 job["outcome"]["groups"]))[:high]
+        self.bound(idx, min(o.senses_min for o in outcomes), high)
 
     def never(self, idx):
         """A job that must never complete (its descriptor is lost to a fatal error)."""
@@ -534,6 +580,10 @@ class Scenario:
                 senses = job.get("senses", [])
                 sense_list = [str(len(senses))] + [f"{o:02x} {p} {g}" for o, p, g in senses]
                 handle.write(" ".join(sense_list) + "\n")
+        if self.bounds:
+            with open(self.out / "bounds.txt", "w") as handle:
+                for idx, (low, high, cycles) in sorted(self.bounds.items()):
+                    handle.write(f"{idx} {low} {high} {cycles}\n")
         with open(self.out / "pages.txt", "w") as handle:
             handle.write("\n".join(self.page_lines) + "\n")
         with open(self.out / "pages.hex", "w") as handle:
@@ -640,7 +690,7 @@ def sc_regs(sc):
                 REG_CT_CTRL, REG_CT_COUNT, REG_CT_ADDR):
         sc.apbr(reg, 0)
     # unmapped
-    unmapped = [0x014, 0x01C, 0x034, 0x054, 0x068, 0x090, 0x0FC, 0x128, 0x13C, 0x300, 0x3FC, 0x800,
+    unmapped = [0x014, 0x01C, 0x034, 0x054, 0x068, 0x098, 0x0FC, 0x128, 0x13C, 0x300, 0x3FC, 0x800,
                 0xFFC]
     if not sc.enterprise:
         # the client build maps the tables of wordline group 0 only
@@ -648,6 +698,28 @@ def sc_regs(sc):
     for addr in unmapped:
         sc.apbr(addr, 0, 0, 1)
         sc.apbw(addr, 0x1234_5678, 1)
+    # nand time-out limit and fault state
+    sc.apbr(REG_NAND_TIMEOUT, NAND_TIMEOUT_RESET)
+    sc.apbr(REG_NAND_FAULT, 0)
+    sc.apbw(REG_NAND_TIMEOUT, 0, 1)
+    sc.apbr(REG_NAND_TIMEOUT, NAND_TIMEOUT_RESET)
+    sc.apbw(REG_NAND_TIMEOUT, 0x12_3456)
+    sc.apbr(REG_NAND_TIMEOUT, 0x12_3456, 0xFF_FFFF)
+    sc.apbw(REG_NAND_TIMEOUT, 1)
+    sc.apbr(REG_NAND_TIMEOUT, 1, 0xFF_FFFF)
+    sc.apbw(REG_NAND_TIMEOUT, NAND_TIMEOUT_RESET)
+    sc.apbr(REG_NAND_TIMEOUT, NAND_TIMEOUT_RESET, 0xFF_FFFF)
+    # a clear of a stream not in fault is taken and changes nothing
+    sc.apbw(REG_NAND_FAULT, 1)
+    sc.apbw(REG_NAND_FAULT, 3)
+    sc.apbw(REG_NAND_FAULT, 0)
+    sc.apbr(REG_NAND_FAULT, 0)
+    sc.cmd("apbw_strb", REG_NAND_TIMEOUT, 0x40, 3, 1)
+    sc.apbr(REG_NAND_TIMEOUT, NAND_TIMEOUT_RESET, 0xFF_FFFF)
+    sc.apbw(REG_INT_ENABLE, 7)
+    sc.apbr(REG_INT_ENABLE, 7, 7)
+    sc.apbw(REG_INT_ENABLE, 0)
+    sc.apbr(REG_INT_STATUS, 0)
     # read-only
     for reg in (0x000, REG_STATUS, REG_SQ_HEAD, REG_CQ_TAIL, REG_ABORT_IGNORED, REG_CT_COUNT):
         sc.apbw(reg, 0xFFFF_FFFF, 1)
@@ -1190,6 +1262,7 @@ sys.modules.setdefault("gen_top", sys.modules[__name__])
 from sc_encode import ENCODE_SCENARIOS  # noqa: E402
 from sc_soft import SOFT_SCENARIOS  # noqa: E402
 from sc_stats import STATS_SCENARIOS  # noqa: E402
+from sc_tmo import TMO_SCENARIOS  # noqa: E402
 from uc3_stress import STRESS_SCENARIOS  # noqa: E402
 
 
@@ -1197,7 +1270,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario", choices=sorted(SCENARIOS) + sorted(ENCODE_SCENARIOS)
                         + sorted(SOFT_SCENARIOS) + sorted(STATS_SCENARIOS)
-                        + sorted(STRESS_SCENARIOS))
+                        + sorted(STRESS_SCENARIOS) + sorted(TMO_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1212,13 +1285,15 @@ def main():
         seed = args.seed * 1000 + 700 + sorted(STATS_SCENARIOS).index(args.scenario)
     elif args.scenario in STRESS_SCENARIOS:
         seed = args.seed * 1000 + 800 + sorted(STRESS_SCENARIOS).index(args.scenario)
+    elif args.scenario in TMO_SCENARIOS:
+        seed = args.seed * 1000 + 900 + sorted(TMO_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
     sc = Scenario(args.scenario, args.build, args.out, seed)
     sc.args = args
     {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
-     **STRESS_SCENARIOS}[args.scenario](sc)
+     **STRESS_SCENARIOS, **TMO_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 
