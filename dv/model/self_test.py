@@ -355,6 +355,36 @@ def sequencer_rules():
 
 
 @case
+def timeout_rules():
+    code = CODES["z256"]
+    rng = case_rng(17)
+    cw = random_codeword(code, rng)
+    bad = cw ^ (rng.random(code.n) < 0.05).astype(np.uint8)
+    cfg = seqmodel.PageConfig(offsets=[0, -3, 3, -6, 6, -9, 9, -12, 12], wide_threshold=100)
+    res = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, cfg, False,
+                                    ListPage(code, {}, bad))
+    expect(seqmodel.sense_steps(res) == [0, 1, 9, 9, 9], "two hard steps, then a group of 3")
+    got = seqmodel.caught_at(res, 1)
+    expect((got.status, got.step, got.senses_min, got.senses_max) == (seqmodel.ST_NAND_ERROR, 1, 2, 2),
+           "a hard sense caught counts up to itself")
+    got = seqmodel.caught_at(res, 3, aborted=True)
+    expect((got.status, got.step, got.senses_min, got.senses_max) == (seqmodel.ST_ABORTED, 9, 4, 5),
+           "a group caught counts up to its end at most")
+    got = seqmodel.refused_at(res, 2)
+    expect((got.step, got.senses_min, got.senses_max) == (1, 2, 2), "a group refused before its first sense")
+    got = seqmodel.refused_at(res, 0)
+    expect((got.step, got.senses_min) == (seqmodel.STEP_NONE, 0), "a job refused before its first sense")
+    try:
+        seqmodel.refused_at(res, 3)
+        expect(False, "a refusal inside a group")
+    except ValueError:
+        pass
+    outcomes = seqmodel.timeout_range(res, 2, 3)
+    expect(sorted((o.senses_min, o.senses_max) for o in outcomes) == [(2, 2), (3, 5), (4, 5)],
+           "every outcome between two senses")
+
+
+@case
 def plant_calibration():
     from plant import make_page
     code = CODES["default"]
