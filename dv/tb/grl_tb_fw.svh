@@ -545,20 +545,24 @@ task automatic wait_fault(input int s, input int limit);
   logic [31:0] rd;
   logic err;
   int waited;
+  bit refused;
   waited = 0;
+  refused = 1'b0;
   forever begin
     apb_read(REG_NAND_FAULT, rd, err);
-    if (err) begin
-      fail("NAND_FAULT read got pslverr");
-      return;
-    end
-    if (rd[s]) break;
+    if (err && !refused) fail("NAND_FAULT read got pslverr");
+    refused |= err;
+    if (!err && rd[s]) break;
     repeat (25) @(posedge clk);
     waited += 25;
     if (waited > limit) begin
       fail($sformatf(
-           "stream %0d not in fault after %0d cycles, %0d stalled cycles counted", s, waited,
-           tmo_stall[s]));
+           "stream %0d not in fault after %0d cycles, %0d stalled cycles counted (%0d with data ready low)",
+           s,
+           waited,
+           tmo_stall[s],
+           tmo_stall_any[s]
+           ));
       return;
     end
   end
