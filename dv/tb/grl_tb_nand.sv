@@ -291,18 +291,18 @@ module grl_tb_nand
           tmo_may_cycle[STREAM] = cycle;
           tmo_since_w1c = 1'b1;
           tmo_irq_seen[STREAM] = 1'b0;
-        end
-        if (tmo_stall[STREAM] >= int'(nand_limit)) begin
-          tmo_must[STREAM] = 1'b1;
-          tmo_must_cycle[STREAM] = cycle;
           tmo_faults[STREAM]++;
-          outstanding.delete();
           note($sformatf(
                "stream %0d reaches the time-out limit of %0d cycles (%0d requests held by the die)",
                STREAM,
                nand_limit,
                sense_q.size()
                ));
+        end
+        if (tmo_stall[STREAM] >= int'(nand_limit)) begin
+          tmo_must[STREAM] = 1'b1;
+          tmo_must_cycle[STREAM] = cycle;
+          outstanding.delete();
         end
       end
 
