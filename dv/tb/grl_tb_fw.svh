@@ -825,7 +825,8 @@ task automatic measure(input int j0, input int j1, input int limit, input int ki
   longint unsigned last;
   real per_job;
   string name;
-  name  = kind == 1 ? "sdec-top-cycles" : "hdec-top-cycles";
+  name = kind == 1 ? "sdec-top-cycles" : kind == 2 ? "hard decodes after time-outs" :
+      "hdec-top-cycles";
   first = '1;
   last  = 0;
   for (int j = j0; j <= j1; j++) begin

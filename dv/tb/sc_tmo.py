@@ -64,10 +64,15 @@ def leak_check(sc, streams=None):
     streams = list(range(sc.streams)) if streams is None else streams
     for s in streams:
         sc.cmd("cfg_nand", s, 4, 0, 100)
+    # back-to-back pages of one stream fill a bank while the other decodes and drains, so a
+    # hard bank lost to a fault shows as loads no longer hidden behind the decodes
     first = sc.next_job
-    # back-to-back pages of one stream fill a bank while the other decodes and drains
-    for i in range(8):
-        sc.read_job("default", [("ok", 3)], code_index=2, stream=streams[i % len(streams)])
+    for _ in range(12):
+        sc.read_job("default", [("ok", 3)], code_index=2, stream=streams[0])
+    sc.submit(first, sc.next_job - 1)
+    sc.wait_all(200000)
+    sc.cmd("measure", first + 2, first + 11, 600, 2, 1)
+    first = sc.next_job
     for i in range(2 * len(streams)):
         sc.read_job("z256", [("fail",), ("ok",)], stream=streams[i % len(streams)])
     for i in range(2 * len(streams)):
