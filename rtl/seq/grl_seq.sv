@@ -310,7 +310,8 @@ module grl_seq
     end
   end
 
+  // the caught bits are read only with the fault bits they belong to
   assign seq_hif_fault  = fault_s1;
-  assign seq_hif_caught = caught_pending;
+  assign seq_hif_caught = caught_pending & fault_s1;
 
 endmodule

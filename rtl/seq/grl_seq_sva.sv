@@ -310,7 +310,7 @@ module grl_seq_sva
 
     caught_only_in_fault :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_hif_caught[stream] |-> comb_seq_fault[stream]);
+      seq_hif_caught[stream] |-> comb_seq_fault[stream] && seq_hif_fault[stream]);
 
     no_sense_in_fault :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -36,6 +36,7 @@ NAND->| soft merge,   |       +---v-------+  +-----+ CRC-32C    |
 - Code table of two banks with 8 codes each, bank flips that take effect at the submission-ring tail recorded at the request, per-bank job counts, refusal of writes into a bank in use, code loads into every consumer's local copies and invalidation of stale copies.
 - Read-recovery sequencer: default read, up to 8 read-retries from per-page-type tables, a soft read of 3 or 7 senses centred on the read with the lowest initial syndrome weight, the sense-budget rule, start-at-soft and stop-after-default jobs, miscorrections caught by the CRC, completion only once a job holds no resource.
 - Combiner per stream: sense requests and page data, soft merge of up to 7 senses into region indices in a region buffer, LLR mapping through tables chosen by page type, sense count and wordline group, latched per group; ones counts and region histograms; defined outcomes for data-channel faults (wrong echoed tag, misplaced last flag).
+- NAND channel time-out per stream: a count of consecutive stalled cycles against `NAND_TIMEOUT`, a fault that withdraws an offered request and cuts the page on the wire (filling bank freed undecoded, queued senses dropped), NAND_ERROR or ABORTED completions of the caught jobs once they hold nothing, and `NAND_FAULT` with a clear that is refused while a caught job is pending.
 - Dispatcher: bank grants of the hard decoder and every soft core, round robin between streams and cores, drain through the checker into two output buffers, payload writes, ended-job rules for aborts and NAND errors.
 - Hard decoder: weighted bit flipping over two circulants per cycle (1,024 lanes) with flip thresholds by syndrome-weight band and column weight, double-buffered banks, early stop at a zero syndrome, stop on request.
 - Soft decoder core: layered offset min-sum, one circulant per cycle on 512 lanes in eight 64-lane kernel slices, 5-bit channel LLRs, 6-bit messages, 8-bit posteriors, compressed check-node state, per-iteration offsets, two posterior banks with their own rotation files, column scoreboard with stall and forwarding, early termination with the speculative layer squashed, stop at a layer boundary.
@@ -135,7 +136,6 @@ Weaknesses found:
 - Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
-- A NAND die that stops sending after an early last flag stalls its stream, because the block counts beats and has no time-out.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
 - Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so testbenches fill a multi-dimensional packed value through a flat vector.
