@@ -50,6 +50,11 @@ elab:
 formal:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh
 
+# the sequencer's bounded job check and its cover, outside ci for their run time
+.PHONY: formal-seq
+formal-seq:
+	FORMAL_DIR=$(BUILD)/formal FORMAL_TIMEOUT=1200 dv/formal/run.sh seq_job:bmc seq_job:cover
+
 # each deliberate test bug of dv/formal/planted.tsv on a copy, its proof expected to fail
 .PHONY: formal-planted
 formal-planted:

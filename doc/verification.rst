@@ -425,12 +425,52 @@ Formal
      - ``abc pdr``
      - none
      - 5 s
+   * - ``grl_hif_admit``, ``grl_hif_tags`` and ``grl_hif_cpl``
+     - a completion entry from the job path is written only for a held tag and only once for each admission, a tag is released only after its entry's write response, an abort of a tag not in flight is counted as ignored, and no abort of a tag not in flight or with its completion offered reaches the sequencer
+     - 2 tags in use (of 64), entry queue 2, response queue 2
+     - ``abc pdr``
+     - none
+     - 48 s
+   * - ``grl_code_table``
+     - the active bank changes only in the cycle the submission head equals the tail recorded when the flip was accepted (at once on an empty ring), a flip request made while one is pending is refused, and no edge-list or record write is accepted into the active bank, the bank of a pending flip or a bank with a job in flight or starting
+     - 64 tags, 2 banks
+     - ``abc pdr``
+     - none
+     - 54 s
+   * - ``grl_hdec``
+     - a bank leaves the free state only by a first column and takes its tag, the tag is kept until the bank is free, the core runs, writes decisions and finishes only on a decoding bank, the drain reads only a draining bank, a load and the core never write the same bank in one cycle, and a report names its bank's owner
+     - 2 banks, datapath cut
+     - ``abc pdr``
+     - none
+     - 53 s
+   * - ``grl_disp_obuf``
+     - a buffer leaves the free state only by an allocation and takes its tag, the tag is kept until the buffer is free, the write engine reads only the buffer it writes out, its write command names that buffer's owner, a fill never meets a read of the same buffer, and a write done frees at most one buffer
+     - 2 buffers
+     - ``abc pdr``
+     - none
+     - 34 s
+   * - ``grl_seq``
+     - a completion is taken only for a job in flight and only once for each acceptance, no completion is offered while a sense of the job is outstanding, its decode or check is awaited, or its output buffer or payload write is held, and the senses taken by the combiner never exceed the job's budget
+     - 2 tags in use (of 64), one stream
+     - ``smtbmc`` yices, bounded
+     - 13
+     - 357 s
 
 The harnesses assume only what the neighbouring units guarantee, each of which a bound checker asserts in simulation. The completion path releases only a held tag. The dispatcher grants only a grantable bank, loads only a filling bank, takes only an offered result and starts no drain while a bank of the table drains. The decoder may hold off a command for any time. Both decoders of the product hold their command ready from the first cycle after reset, so there the release bound is 6 clock cycles. The bound is reached by the second bank, whose commands wait behind the first bank's. The time from a stop command to the decoder's stopped result belongs to the decoder and is not bounded here.
 
+The job-path proofs run at the smallest size at which requests meet. Firmware uses two tags in the host interface proof, so two jobs compete for the completion queue and a tag can be refused as in use while its job runs. Both queues of ``grl_hif_cpl`` are two entries deep there, set through its ``QUEUE_DEPTH`` and ``TRACK_DEPTH`` parameters, whose defaults are the product's 4 and 8. The harness follows one tag, chosen freely at the start of the run, so the result holds for either tag. The sequencer and the encode path are modelled at their ports: a completion is offered only for a tag the sequencer or the encode path holds, stays offered until taken, and comes from the sequencer no sooner than three cycles after it accepted the job (its table and completion stages take four). The encode path takes an abort only for a tag it holds whose completion it has not offered. Aborts from APB are never in adjacent cycles, and a completion entry's write response follows its write.
+
+The code table proof drives the register bus as the host interface does: one access at a time, held until ready, with ``SQ_TAIL`` unchanged during it. Every job starts on the active bank, ends on the bank it started on, and at most 64 are in flight. A flip is taken as accepted at its error-free response, and its point is the tail of that access.
+
+The hard decoder proof cuts the bank arrays' read data, the code copies' edge lists and the syndrome weight to free values with Yosys ``cutpoint``. The datapath then leaves the model, while the bank table, the core's state machine and the drain keep every behaviour they have in the product, since the cut values may take any value in any cycle. The dispatcher is held to the rules its checker asserts: a first column only into a free bank, later columns only into the bank their tag is loading, and a drain or release only after the report was taken. The output buffer proof holds the drain, the sequencer and the host interface to the dispatcher checker's rules, and a job holds at most one buffer.
+
+The sequencer check holds the host interface to a free tag, a budget of at least one sense, a legal retry count and stream, tables that do not change, and aborts only of tags in use, never in adjacent cycles. It follows one of the two tags in use as the combiner and the dispatcher see it. A sense counts once the combiner takes it, and its done event comes only while one is outstanding. A decode report comes only while the job waits in its decode step after a sense's data and with none outstanding, a check only after a converged or soft decode report, and a write done only after a write command. The dispatcher shows the job busy from a sense's data to its decode report, from a converged report to its check, and while it holds the job's output buffer or payload write, so the decoder bank and the buffer are seen through that flag. Results and aborts of the other tag are free, and the stream may enter or leave its time-out in any cycle. The table entries of the 62 tags not in use are cut to free values with Yosys ``cutpoint``, so they may take any state in any cycle and compete for the senses, the buffer commands and the completions. With all 64 entries in the model, ``abc pdr`` did not decide the properties within 10 minutes, and with the cut it did not within 15. The properties are therefore checked with ``smtbmc`` to 13 cycles from reset only, the first depth at which the cover task reaches a completed job with a sense, and the result is not a proof. A longer run passed every cycle up to 15 before it was stopped, each cycle past 13 taking over a minute. The check and its cover run outside CI with ``make formal-seq``, because together they took 12 minutes (357 s and 356 s) on the loaded machine. The bound on a job's completion time, from its budget and bounded answers of the NAND and the decoder, is not proved.
+
+Each of the five job-path tasks has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and expects the proof to fail with a counterexample.
+
 The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s. The soft decoder's own bank state machine is not proved.
 
-The times above are those of one ``make formal`` run on a machine shared with other jobs. The whole target took 34 s, with the cover jobs included.
+The times above are those of one ``make formal`` run on a machine shared with other jobs (a load of about 25 on 8 cores). The whole target took 310 s with the cover jobs included, 260 s of it in the tasks of the host interface, code table, hard decoder and output buffer proofs.
 
 Not yet run
 -----------

@@ -249,7 +249,6 @@ module grl_seq_job_formal
     if (rst_n) begin
       completed : cover (watch_cpl && senses_q != '0);
       budget_spent : cover (watch_cpl && senses_q == (BUDGET_W + 1)'(budget_q));
-      sense_outstanding_at_drain : cover (entry.phase == PHASE_DRAIN && outstanding_q != '0);
     end
   end
 

@@ -37,6 +37,14 @@ jobs=(
   "hdec_own prove" "hdec_own cover" "disp_obuf prove" "disp_obuf cover"
 )
 
+# jobs named on the command line, as file:task, replace the list
+if [ $# -gt 0 ]; then
+  jobs=()
+  for job in "$@"; do
+    jobs+=("${job%%:*} ${job#*:}")
+  done
+fi
+
 status=0
 passed=0
 total=0

@@ -64,7 +64,9 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models |
 | `make test` | every unit and top-level test, with a closing count |
-| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table and the round-robin arbiter, with their cover tasks (`dv/formal`) |
+| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter and the job path (tags and completions, code table flips, decoder banks, output buffers), with their cover tasks (`dv/formal`) |
+| `make formal-seq` | the sequencer's bounded job check and its cover task (outside CI, 12 minutes on a loaded machine) |
+| `make formal-planted` | each deliberate test bug of `dv/formal/planted.tsv` on a copy, its proof expected to fail (outside CI) |
 | `make regress` | the top-level tests on other seeds, `SEEDS` (default 2 3 4) and `REGRESS_BUILDS` (default both), two runs at a time (outside CI) |
 | `make coverage` | the test list again with line, branch and cover-point coverage, a figure per unit (outside CI, about two hours) |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
@@ -80,6 +82,33 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys tasks of `dv/formal` and fails on anything but a pass; the sequencer's tasks run apart, with `make formal-seq`. The job-path proofs of the host interface, the code table, the hard decoder and the output buffers are unbounded (`abc pdr`). The sequencer's properties are checked to a bound only, because `abc pdr` did not decide them even with the table entries of unused tags cut to free values. Each task has a cover task that reaches the case its properties are about. Sizes are set through module parameters of the harness or the unit, at the smallest size at which requests meet. The properties and the harnesses' assumptions are listed in the verification document's section "Formal", and each property is asserted again in the unit's bound checker in every simulation.
+
+| proof (task) | what is proved | size | depth | time |
+|---|---|---|---|---|
+| `hif_job prove` | one completion entry per admitted tag, written while the tag is held; the tag released only after its entry; an abort of a tag not in flight counted as ignored and never sent on | 2 tags in use, completion queues 2 deep | unbounded | 48 s |
+| `ct_flip prove` | the active bank changes only at the tail recorded with the flip; a second flip refused while one is pending; no write into the active bank, a pending flip's bank or a bank with a job in flight | 64 tags, 2 banks | unbounded | 54 s |
+| `hdec_own prove` | each hard decoder bank has one owner from its first column to free; the core, the drain and the loads use a bank only in its own state; a report names the owner | 2 banks, datapath cut | unbounded | 53 s |
+| `disp_obuf prove` | each output buffer has one owner from allocation to free; the write engine reads and names only the buffer it writes out; a write done frees at most one buffer | 2 buffers | unbounded | 34 s |
+| `seq_job bmc` (`make formal-seq`, outside CI) | a completion taken only for a job in flight and once per acceptance; no completion offered while a sense is outstanding, a decode or check is awaited, or an output buffer or payload write is held; senses taken never above the budget | 2 tags in use, the other 62 table entries free, one stream | bounded, 13 cycles from reset (not a proof) | 357 s |
+| cover tasks | the properties' antecedents are reached | as above | 16, 12, 24, 16 and 14 | 6, 7, 56, 2 and 356 s |
+
+The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 25 on 8 cores). The whole `make formal` took 310 s, 260 s of it in the job-path tasks, so their aim of about 4 minutes is just missed. The sequencer check is left out of it for its time.
+
+Deliberate test bugs of the proofs are kept apart from `dv/mutants/mutants.tsv`, whose script runs a simulation test per row. `make formal-planted` applies each to a copy of `rtl` and `dv/formal` (`dv/formal/planted.tsv`) and expects its proof to fail with a counterexample:
+
+| bug | change | task | fails |
+|---|---|---|---|
+| F01 | the completion path releases the tag of every written entry, a refusal's included | `hif_job prove` | `release_after_entry` |
+| F02 | a flip records the submission head instead of the tail | `ct_flip prove` | `flip_at_point` |
+| F03 | the hard decoder drains the wrong bank when only bank 1 waits | `hdec_own prove` | `drain_reads_draining_bank` |
+| F04 | the output buffer's write command takes the tag of the previous buffer | `disp_obuf prove` | `command_names_owner` |
+| F05 | the sequencer completes a draining job with a sense outstanding | `seq_job bmc` | `completion_holds_nothing` |
+
+In one run of `make formal-planted` each failed with the assertion listed, F01 to F04 within 4 to 75 s and F05 at step 8 after 191 s.
 
 ## Measured results
 
@@ -102,7 +131,7 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 17 of 17 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
+| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 25 of 25 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.1% (2,569 of 2,592 points, 31 excluded), every unit 97.9% or more, 45 of 45 cover points hit; measured in parts (see Known issues) | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 4 proved equivalent (loop bounds past an array), 3 waived (their faults reach no port) | `make mutants` |
@@ -134,7 +163,11 @@ Weaknesses found:
 - The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
 - Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
-- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
+- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the host interface's completion path with two tags in use and queues of two, the sequencer with two tags in use. The soft decoder's bank state machine is not proved.
+- The sequencer's job properties (one completion per job, nothing held at completion, senses within the budget) are checked only to 13 cycles from reset, enough for one job of one sense, and outside CI (`make formal-seq`). `abc pdr` did not decide them in 15 minutes even with the entries of the 62 unused tags cut to free values, and each `smtbmc` cycle past 13 took over a minute. The bound on a job's completion time, derived from its budget with bounded NAND and decoder answers, is not proved.
+- The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. A run of that proof with sequencer completions allowed one cycle after the job's acceptance found an abort, held while its job was still offered, reaching the sequencer after the job's completion had been taken and without being counted as ignored. The sequencer takes at least four cycles from acceptance to its completion offer, so this cannot happen in the product; the proof assumes at least three.
+- The hard decoder proof cuts the bank arrays, the edge lists and the syndrome weight to free values, so it covers the bank table and the core's and drain's control, not the decisions.
+- The sequencer check sees the decoder bank only through the dispatcher's busy flag, which it assumes raised from a sense's data to the decode report and from a converged report to the check.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
