@@ -167,7 +167,7 @@ Weaknesses found:
 - The sequencer's job properties (one completion per job, nothing held at completion, senses within the budget) are checked only to 13 cycles from reset, enough for one job of one sense, and outside CI (`make formal-seq`). `abc pdr` did not decide them in 15 minutes even with the entries of the 62 unused tags cut to free values, and each `smtbmc` cycle past 13 took over a minute. The bound on a job's completion time, derived from its budget with bounded NAND and decoder answers, is not proved.
 - The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. A run of that proof with sequencer completions allowed one cycle after the job's acceptance found an abort, held while its job was still offered, reaching the sequencer after the job's completion had been taken and without being counted as ignored. The sequencer takes at least four cycles from acceptance to its completion offer, so this cannot happen in the product; the proof assumes at least three.
 - The hard decoder proof cuts the bank arrays, the edge lists and the syndrome weight to free values, so it covers the bank table and the core's and drain's control, not the decisions.
-- The sequencer check sees the decoder bank only through the dispatcher's busy flag, which it assumes raised from a sense's data to the decode report and from a converged report to the check.
+- The sequencer check sees the decoder bank and the output buffer only through the dispatcher's busy flag, which it assumes raised from a sense's data to the decode report, from a converged report to the check, and while the buffer or the payload write is held.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
