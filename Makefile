@@ -50,10 +50,15 @@ elab:
 formal:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh
 
-# the deliberate test bugs of dv/formal/planted.tsv, each on a copy, must fail their proof
+# the sequencer's bounded job check and its cover, outside ci for their run time
+.PHONY: formal-seq
+formal-seq:
+	FORMAL_DIR=$(BUILD)/formal FORMAL_TIMEOUT=1200 dv/formal/run.sh seq_job:bmc seq_job:cover
+
+# each deliberate test bug of dv/formal/planted.tsv on a copy, its proof expected to fail
 .PHONY: formal-planted
 formal-planted:
-	FORMAL_DIR=$(BUILD)/formal dv/formal/planted.sh
+	$(PYTHON) dv/formal/planted.py --out $(BUILD)/formal/planted
 
 # shared simulator builds are made once before the tests run side by side
 test:

@@ -25,7 +25,7 @@ Reference model
    * - ``checker``
      - syndrome weight, zero syndrome, CRC match
    * - ``seqmodel``
-     - the sequencer's choices for a read job: offsets sensed, budget rule, soft read, status and completion fields
+     - the sequencer's choices for a read job: offsets sensed, budget rule, soft read, status and completion fields, and the completion a NAND channel time-out gives a caught or refused job
    * - ``sdec``
      - the soft decoder's layered offset min-sum, bit-exact, with every iteration's check weight and sign changes
    * - ``mapper``
@@ -98,10 +98,21 @@ A unit test is run on another seed with two make variables, for example ``make t
      - the first 100 pages of the recovery set through the whole flow, every outcome equal to the model's
    * - ``test-top-uc3-stress-*``
      - 38 pages of the harder recovery set, pages of every kind, every outcome equal to the model's
+   * - ``test-top-tmo-*``
+     - the NAND channel time-out in both builds: a die that never takes a request, takes requests and never answers, stops in the middle of a page (three times in a row), sends an early last flag and stops, stops inside a soft group, or resumes after the time-out; a clear refused while a caught job has not completed; an abort a few cycles before and after the time-out; reset during a fault; a fault on one stream while the other carries traffic (``test-top-tmo-other-stream``, enterprise build only). Each test reuses the caught jobs' tags and then runs jobs that need both hard banks, both output buffers and every soft core
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
      - hard decode cycles per default codeword measured at the top level, NAND returning one beat per cycle
+
+NAND channel time-out
+~~~~~~~~~~~~~~~~~~~~~
+
+The NAND die model takes a fault per stream from the scenario: it never raises request ready, takes requests and never answers, stops after k beats of the page that follows a given number of whole pages, sends ``last`` on beat k and stops, or stops after k beats and sends the rest of what it holds after a delay. A channel reset drops every request the die holds and ends its fault. The firmware model sets a limit of 2,000 cycles, waits for the stream's fault, resets the channel and clears the fault, and checks that a clear is refused only while ``NAND_FAULT`` showed a caught job.
+
+Each die model counts the stream's stalled cycles by the rule of the interface specification from the port signals alone, with the block's outstanding requests taken from the request and data transfers. The specification does not say whether an offered request counts in a cycle where the block holds ``nand_data_ready`` low, so the model counts both ways. The stream may enter fault once the count that includes such cycles reaches the limit, and must be in fault four cycles after the count that excludes them reaches it. A request withdrawn before the first point, or a ``NAND_FAULT`` read that shows the fault before it, fails the test. From the fifth cycle after the second point until the clear, ``nand_req_valid`` must be low and ``nand_data_ready`` high, and the interrupt must have been high within eight cycles when ``INT_ENABLE.NAND_FAULT`` is set. The eight cycles are the testbench's allowance for the interrupt path, which the specification does not fix. The die model's request checks replace the handshake checker on the NAND request port, because the time-out may withdraw a request.
+
+The sequence model gives the completion of a caught job from its flow: NAND_ERROR with the step of the caught sense and, for a hard read, exactly the senses up to that one. A soft group's senses reach the combiner one at a time, so a job caught in a group may report any count from the caught sense to the group's end, and the test checks that range and that the count is never below the requests the die took. A job that needs a stream in fault reports the senses before it and the step of its last read. Where the state of a job at the fault depends on timing, the test allows every outcome the model lists for it, and checks the tag, the status and that the job completed once. Every job of these tests must complete within (senses + 1) (L + 4,000) + 40,000 cycles of its submission, with L the limit, except jobs whose completions the clear test holds back in a full completion ring.
 
 Other seeds
 ~~~~~~~~~~~
@@ -414,6 +425,36 @@ Formal
      - ``abc pdr``
      - none
      - 5 s
+   * - ``grl_hif_admit``, ``grl_hif_tags`` and ``grl_hif_cpl``
+     - a completion entry from the job path is written only for a held tag and only once for each admission, a tag is released only after its entry's write response, an abort of a tag not in flight is counted as ignored, and no abort of a tag not in flight or with its completion offered reaches the sequencer
+     - 2 tags in use (of 64), entry queue 2, response queue 2
+     - ``abc pdr``
+     - none
+     - 48 s
+   * - ``grl_code_table``
+     - the active bank changes only in the cycle the submission head equals the tail recorded when the flip was accepted (at once on an empty ring), a flip request made while one is pending is refused, and no edge-list or record write is accepted into the active bank, the bank of a pending flip or a bank with a job in flight or starting
+     - 64 tags, 2 banks
+     - ``abc pdr``
+     - none
+     - 54 s
+   * - ``grl_hdec``
+     - a bank leaves the free state only by a first column and takes its tag, the tag is kept until the bank is free, the core runs, writes decisions and finishes only on a decoding bank, the drain reads only a draining bank, a load and the core never write the same bank in one cycle, and a report names its bank's owner
+     - 2 banks, datapath cut
+     - ``abc pdr``
+     - none
+     - 53 s
+   * - ``grl_disp_obuf``
+     - a buffer leaves the free state only by an allocation and takes its tag, the tag is kept until the buffer is free, the write engine reads only the buffer it writes out, its write command names that buffer's owner, a fill never meets a read of the same buffer, and a write done frees at most one buffer
+     - 2 buffers
+     - ``abc pdr``
+     - none
+     - 34 s
+   * - ``grl_seq``
+     - a completion is taken only for a job in flight and only once for each acceptance, no completion is offered while a sense of the job is outstanding, its decode or check is awaited, or its output buffer or payload write is held, and the senses taken by the combiner never exceed the job's budget
+     - 2 tags in use (of 64), one stream
+     - ``smtbmc`` yices, bounded
+     - 13
+     - 357 s
    * - ``grl_sdec_banks``
      - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
      - 2 banks
@@ -471,6 +512,20 @@ Formal
 
 The harnesses assume only what the neighbouring units guarantee, each of which a bound checker asserts in simulation. The completion path releases only a held tag. The dispatcher grants only a grantable bank, loads only a filling bank, takes only an offered result and starts no drain while a bank of the table drains. The decoder may hold off a command for any time. Both decoders of the product hold their command ready from the first cycle after reset, so there the release bound is 6 clock cycles. The bound is reached by the second bank, whose commands wait behind the first bank's. The time from a stop command to the decoder's stopped result belongs to the decoder and is not bounded here.
 
+The job-path proofs run at the smallest size at which requests meet. Firmware uses two tags in the host interface proof, so two jobs compete for the completion queue and a tag can be refused as in use while its job runs. Both queues of ``grl_hif_cpl`` are two entries deep there, set through its ``QUEUE_DEPTH`` and ``TRACK_DEPTH`` parameters, whose defaults are the product's 4 and 8. The harness follows one tag, chosen freely at the start of the run, so the result holds for either tag. The sequencer and the encode path are modelled at their ports: a completion is offered only for a tag the sequencer or the encode path holds, stays offered until taken, and comes from the sequencer no sooner than three cycles after it accepted the job (its table and completion stages take four). The encode path takes an abort only for a tag it holds whose completion it has not offered. Aborts from APB are never in adjacent cycles, and a completion entry's write response follows its write.
+
+The code table proof drives the register bus as the host interface does: one access at a time, held until ready, with ``SQ_TAIL`` unchanged during it. Every job starts on the active bank, ends on the bank it started on, and at most 64 are in flight. A flip is taken as accepted at its error-free response, and its point is the tail of that access.
+
+The hard decoder proof cuts the bank arrays' read data, the code copies' edge lists and the syndrome weight to free values with Yosys ``cutpoint``. The datapath then leaves the model, while the bank table, the core's state machine and the drain keep every behaviour they have in the product, since the cut values may take any value in any cycle. The dispatcher is held to the rules its checker asserts: a first column only into a free bank, later columns only into the bank their tag is loading, and a drain or release only after the report was taken. The output buffer proof holds the drain, the sequencer and the host interface to the dispatcher checker's rules, and a job holds at most one buffer.
+
+The sequencer check holds the host interface to a free tag, a budget of at least one sense, a legal retry count and stream, tables that do not change, and aborts only of tags in use, never in adjacent cycles. It follows one of the two tags in use as the combiner and the dispatcher see it. A sense counts once the combiner takes it, and its done event comes only while one is outstanding. A decode report comes only while the job waits in its decode step after a sense's data and with none outstanding, a check only after a converged or soft decode report, and a write done only after a write command. The dispatcher shows the job busy from a sense's data to its decode report, from a converged report to its check, and while it holds the job's output buffer or payload write, so the decoder bank and the buffer are seen through that flag. Results and aborts of the other tag are free, and the stream may enter or leave its time-out in any cycle. The table entries of the 62 tags not in use are cut to free values with Yosys ``cutpoint``, so they may take any state in any cycle and compete for the senses, the buffer commands and the completions. With all 64 entries in the model, ``abc pdr`` did not decide the properties within 10 minutes, and with the cut it did not within 15. The properties are therefore checked with ``smtbmc`` to 13 cycles from reset only, the first depth at which the cover task reaches a completed job with a sense, and the result is not a proof. A longer run passed every cycle up to 15 before it was stopped, each cycle past 13 taking over a minute. The check and its cover run outside CI with ``make formal-seq``, because together they took 12 minutes (357 s and 356 s) on the loaded machine. The bound on a job's completion time, from its budget and bounded answers of the NAND and the decoder, is not proved.
+
+Each of the five job-path tasks has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and expects the proof to fail with a counterexample.
+
+The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s. The soft decoder's own bank state machine is not proved.
+
+The times above are those of one ``make formal`` run on a machine shared with other jobs (a load of about 25 on 8 cores). The whole target took 310 s with the cover jobs included, 260 s of it in the tasks of the host interface, code table, hard decoder and output buffer proofs.
+
 The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s.
 
 Soft decoder
@@ -489,7 +544,7 @@ The properties are written again as concurrent assertions in ``grl_sdec_banks_sv
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/planted.tsv`` lists one deliberate test bug per soft decoder proof. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and runs the proof's task there. A bug counts only when the task ends with a failed assertion, so an error or a time-out does not count.
+``dv/formal/planted.tsv`` lists one deliberate test bug per soft decoder proof (F06 to F14) beside those of the job-path proofs (F01 to F05). ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and runs the proof's task there. A bug counts only when the task ends with a failed assertion, so an error or a time-out does not count.
 
 .. list-table::
    :header-rows: 1
@@ -499,39 +554,39 @@ Deliberate test bugs
      - change
      - task
      - failing assertion
-   * - F01
+   * - F06
      - A loading bank is queued by the last column of any bank's load
      - ``sdec_banks prove``
      - ``load_into_loading``
-   * - F02
+   * - F07
      - A read takes any write that lands in its cycle as forwarded, whatever its column
      - ``sdec_issue hazard``
      - ``read_waits_for_write``
-   * - F03
+   * - F08
      - A layer's first edge also issues at the open-layer limit
      - ``sdec_issue limits``
      - ``issue_within_open_layers``
-   * - F04
+   * - F09
      - An edge's place in its row is not advanced
      - ``sdec_issue rows``
      - ``issued_row_in_order``
-   * - F05
+   * - F10
      - A layer pops one word more than it holds
      - ``sdec_slots fifo``
      - ``fifo_pops_landed_word``
-   * - F06
+   * - F11
      - Every edge that leaves B1 closes a layer
      - ``sdec_slots layers``
      - ``close_of_open_layer``
-   * - F07
+   * - F12
      - A squash leaves the slots, the FIFO pointers and phase B as they are
      - ``sdec_slots squash``
      - ``write_of_live_edge``
-   * - F08
+   * - F13
      - B3 takes its edge from B1 instead of B2
      - ``sdec_slots writes``
      - ``write_in_issue_order``
-   * - F09
+   * - F14
      - A finished layer moves only when both slots are free
      - ``sdec_slots layers_deep``
      - ``finished_layer_kept``

@@ -39,7 +39,17 @@ jobs=(
   "sdec_slots fifo" "sdec_slots layers" "sdec_slots layers_deep" "sdec_slots squash"
   "sdec_slots writes" "sdec_slots cover_fifo" "sdec_slots cover_layers"
   "sdec_slots cover_layers_deep" "sdec_slots cover_squash" "sdec_slots cover_writes"
+  "hif_job prove" "hif_job cover" "ct_flip prove" "ct_flip cover"
+  "hdec_own prove" "hdec_own cover" "disp_obuf prove" "disp_obuf cover"
 )
+
+# jobs named on the command line, as file:task, replace the list
+if [ $# -gt 0 ]; then
+  jobs=()
+  for job in "$@"; do
+    jobs+=("${job%%:*} ${job#*:}")
+  done
+fi
 
 status=0
 passed=0

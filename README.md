@@ -36,6 +36,7 @@ NAND->| soft merge,   |       +---v-------+  +-----+ CRC-32C    |
 - Code table of two banks with 8 codes each, bank flips that take effect at the submission-ring tail recorded at the request, per-bank job counts, refusal of writes into a bank in use, code loads into every consumer's local copies and invalidation of stale copies.
 - Read-recovery sequencer: default read, up to 8 read-retries from per-page-type tables, a soft read of 3 or 7 senses centred on the read with the lowest initial syndrome weight, the sense-budget rule, start-at-soft and stop-after-default jobs, miscorrections caught by the CRC, completion only once a job holds no resource.
 - Combiner per stream: sense requests and page data, soft merge of up to 7 senses into region indices in a region buffer, LLR mapping through tables chosen by page type, sense count and wordline group, latched per group; ones counts and region histograms; defined outcomes for data-channel faults (wrong echoed tag, misplaced last flag).
+- NAND channel time-out per stream: a count of consecutive stalled cycles against `NAND_TIMEOUT`, a fault that withdraws an offered request and cuts the page on the wire (filling bank freed undecoded, queued senses dropped), NAND_ERROR or ABORTED completions of the caught jobs once they hold nothing, and `NAND_FAULT` with a clear that is refused while a caught job is pending.
 - Dispatcher: bank grants of the hard decoder and every soft core, round robin between streams and cores, drain through the checker into two output buffers, payload writes, ended-job rules for aborts and NAND errors.
 - Hard decoder: weighted bit flipping over two circulants per cycle (1,024 lanes) with flip thresholds by syndrome-weight band and column weight, double-buffered banks, early stop at a zero syndrome, stop on request.
 - Soft decoder core: layered offset min-sum, one circulant per cycle on 512 lanes in eight 64-lane kernel slices, 5-bit channel LLRs, 6-bit messages, 8-bit posteriors, compressed check-node state, per-iteration offsets, two posterior banks with their own rotation files, column scoreboard with stall and forwarding, early termination with the speculative layer squashed, stop at a layer boundary.
@@ -63,8 +64,9 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models |
 | `make test` | every unit and top-level test, with a closing count |
-| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the soft decoder's bank control and the soft core's issue and layer control, with their cover tasks (`dv/formal`) |
-| `make formal-planted` | the deliberate test bugs of `dv/formal/planted.tsv`, each on a copy, each of which must fail its soft decoder proof (outside CI) |
+| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the job path (tags and completions, code table flips, hard decoder banks, output buffers), the soft decoder's bank control and the soft core's issue and layer control, with their cover tasks (`dv/formal`) |
+| `make formal-seq` | the sequencer's bounded job check and its cover task (outside CI, 12 minutes on a loaded machine) |
+| `make formal-planted` | each deliberate test bug of `dv/formal/planted.tsv` on a copy, its proof expected to fail (outside CI) |
 | `make regress` | the top-level tests on other seeds, `SEEDS` (default 2 3 4) and `REGRESS_BUILDS` (default both), two runs at a time (outside CI) |
 | `make coverage` | the test list again with line, branch and cover-point coverage, a figure per unit (outside CI, about two hours) |
 | `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
@@ -80,6 +82,53 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
+
+## Formal proofs
+
+`make formal` runs the SymbiYosys tasks of `dv/formal` and fails on anything but a pass; the sequencer's tasks run apart, with `make formal-seq`. The job-path proofs of the host interface, the code table, the hard decoder and the output buffers are unbounded (`abc pdr`). The sequencer's properties are checked to a bound only, because `abc pdr` did not decide them even with the table entries of unused tags cut to free values. Each task has a cover task that reaches the case its properties are about. Sizes are set through module parameters of the harness or the unit, at the smallest size at which requests meet. The properties and the harnesses' assumptions are listed in the verification document's section "Formal", and each property is asserted again in the unit's bound checker in every simulation.
+
+| proof (task) | what is proved | size | depth | time |
+|---|---|---|---|---|
+| `hif_job prove` | one completion entry per admitted tag, written while the tag is held; the tag released only after its entry; an abort of a tag not in flight counted as ignored and never sent on | 2 tags in use, completion queues 2 deep | unbounded | 48 s |
+| `ct_flip prove` | the active bank changes only at the tail recorded with the flip; a second flip refused while one is pending; no write into the active bank, a pending flip's bank or a bank with a job in flight | 64 tags, 2 banks | unbounded | 54 s |
+| `hdec_own prove` | each hard decoder bank has one owner from its first column to free; the core, the drain and the loads use a bank only in its own state; a report names the owner | 2 banks, datapath cut | unbounded | 53 s |
+| `disp_obuf prove` | each output buffer has one owner from allocation to free; the write engine reads and names only the buffer it writes out; a write done frees at most one buffer | 2 buffers | unbounded | 34 s |
+| `seq_job bmc` (`make formal-seq`, outside CI) | a completion taken only for a job in flight and once per acceptance; no completion offered while a sense is outstanding, a decode or check is awaited, or an output buffer or payload write is held; senses taken never above the budget | 2 tags in use, the other 62 table entries free, one stream | bounded, 13 cycles from reset (not a proof) | 357 s |
+| `sdec_banks prove` | a bank is loaded only while free, decoded and drained at most once per load and freed once per load after its done report, a decode starts only on a queued bank with its code copy, and a stop leaves every bank in a defined state (`grl_sdec_banks`) | 2 banks | unbounded | 10 s (2 s CPU) |
+| `sdec_issue hazard` | a column with a posterior write in flight is read only with that write forwarded (`grl_sdec_issue`) | 2 columns, FIFO of 2 words | unbounded | 16 s (3 s CPU) |
+| `sdec_issue limits` | issue keeps to the FIFO depth and the open-layer limit (`grl_sdec_issue`) | 2 columns, FIFO of 2 words | unbounded | 7 s (1 s CPU) |
+| `sdec_issue rows` | edges leave issue in whole rows and in order (`grl_sdec_issue`) | prefetch queue of 2 | bounded, 20 cycles | 32 s (9 s CPU) |
+| `sdec_slots fifo` | the message FIFO never overflows or underflows (`grl_sdec_slots`) | FIFO of 2 words | unbounded | 21 s (6 s CPU) |
+| `sdec_slots layers` | layers close only while open, and a finished layer is kept until it moves to a slot (`grl_sdec_slots`) | FIFO of 2 words | unbounded | 145 s (35 s CPU) |
+| `sdec_slots layers_deep` | the same, at the size where a finished layer waits for a slot (`grl_sdec_slots`) | FIFO of 6 words | bounded, 20 cycles | 34 s (8 s CPU) |
+| `sdec_slots squash` | no write of a squashed decode lands (`grl_sdec_slots`) | FIFO of 2 words | unbounded | 16 s (3 s CPU) |
+| `sdec_slots writes` | posterior writes land in issue order, each of a column in flight (`grl_sdec_slots`) | FIFO of 2 words | unbounded | 237 s (53 s CPU) |
+| cover tasks | the properties' antecedents are reached | as above | 16, 12, 24, 16 and 14 | 6, 7, 56, 2 and 356 s |
+
+The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 25 on 8 cores). The whole `make formal` took 310 s, 260 s of it in the job-path tasks, so their aim of about 4 minutes is just missed. The sequencer check is left out of it for its time.
+
+Each proof has a cover task that reaches its antecedent. The issue and slot proofs each assume what the others prove, and the issue proofs take edge lists of up to 4 edges in rows of up to 2 and iteration limits up to 2. The same properties run as bound assertions (`grl_sdec_banks_sva`, `grl_sdec_layers_sva`) in the soft decoder's unit and top-level tests.
+
+Deliberate test bugs of the proofs are kept apart from `dv/mutants/mutants.tsv`, whose script runs a simulation test per row. `make formal-planted` applies each to a copy of `rtl` and `dv/formal` (`dv/formal/planted.tsv`) and expects its proof to fail with a counterexample:
+
+| bug | change | task | fails |
+|---|---|---|---|
+| F01 | the completion path releases the tag of every written entry, a refusal's included | `hif_job prove` | `release_after_entry` |
+| F02 | a flip records the submission head instead of the tail | `ct_flip prove` | `flip_at_point` |
+| F03 | the hard decoder drains the wrong bank when only bank 1 waits | `hdec_own prove` | `drain_reads_draining_bank` |
+| F04 | the output buffer's write command takes the tag of the previous buffer | `disp_obuf prove` | `command_names_owner` |
+| F05 | the sequencer completes a draining job with a sense outstanding | `seq_job bmc` | `completion_holds_nothing` |
+| F06 | `grl_sdec_banks` queues a loading bank on the last column of any bank's load | `sdec_banks prove` | `load_into_loading` |
+| F07 | `grl_sdec_issue` takes any write that lands in a read's cycle as forwarded, whatever its column | `sdec_issue hazard` | `read_waits_for_write` |
+| F08 | `grl_sdec_issue` also issues a layer's first edge at the open-layer limit | `sdec_issue limits` | `issue_within_open_layers` |
+| F09 | `grl_sdec_issue` does not advance an edge's place in its row | `sdec_issue rows` | `issued_row_in_order` |
+| F10 | `grl_sdec_slots` pops one word more than a layer holds | `sdec_slots fifo` | `fifo_pops_landed_word` |
+| F11 | `grl_sdec_slots` closes a layer with every edge that leaves B1 | `sdec_slots layers` | `close_of_open_layer` |
+| F12 | `grl_sdec_slots` leaves the slots, the FIFO pointers and phase B as they are at a squash | `sdec_slots squash` | `write_of_live_edge` |
+| F13 | `grl_sdec_slots` takes the B3 edge from B1 instead of B2 | `sdec_slots writes` | `write_in_issue_order` |
+| F14 | `grl_sdec_slots` moves a finished layer only when both slots are free | `sdec_slots layers_deep` | `finished_layer_kept` |
+
+In one run of `make formal-planted` each failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run.
 
 ## Measured results
 
@@ -102,7 +151,7 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 35 of 35 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
+| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 43 of 43 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.1% (2,569 of 2,592 points, 31 excluded), every unit 97.9% or more, 45 of 45 cover points hit; measured in parts (see Known issues) | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 4 proved equivalent (loop bounds past an array), 3 waived (their faults reach no port) | `make mutants` |
@@ -112,36 +161,6 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
 The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included. Layout (`make pnr`) and gate-level simulation have not been run.
-
-## Formal proofs
-
-The soft decoder's proofs are below, with the time of one `make formal` run on this shared machine. The other jobs of `make formal` and the assumptions of each harness are described in doc/verification.rst under Formal. A bounded check holds to the depth given and is not a proof.
-
-| task | property | module | size | depth | time |
-|---|---|---|---|---|---|
-| `sdec_banks prove` | a bank is loaded only while free, decoded and drained at most once per load and freed once per load after its done report, a decode starts only on a queued bank with its code copy, and a stop leaves every bank in a defined state | `grl_sdec_banks` | 2 banks | unbounded | 10 s (2 s CPU) |
-| `sdec_issue hazard` | a column with a posterior write in flight is read only with that write forwarded | `grl_sdec_issue` | 2 columns, FIFO of 2 words | unbounded | 16 s (3 s CPU) |
-| `sdec_issue limits` | issue keeps to the FIFO depth and the open-layer limit | `grl_sdec_issue` | 2 columns, FIFO of 2 words | unbounded | 7 s (1 s CPU) |
-| `sdec_issue rows` | edges leave issue in whole rows and in order | `grl_sdec_issue` | prefetch queue of 2 | bounded, 20 cycles | 32 s (9 s CPU) |
-| `sdec_slots fifo` | the message FIFO never overflows or underflows | `grl_sdec_slots` | FIFO of 2 words | unbounded | 21 s (6 s CPU) |
-| `sdec_slots layers` | layers close only while open, and a finished layer is kept until it moves to a slot | `grl_sdec_slots` | FIFO of 2 words | unbounded | 145 s (35 s CPU) |
-| `sdec_slots layers_deep` | the same, at the size where a finished layer waits for a slot | `grl_sdec_slots` | FIFO of 6 words | bounded, 20 cycles | 34 s (8 s CPU) |
-| `sdec_slots squash` | no write of a squashed decode lands | `grl_sdec_slots` | FIFO of 2 words | unbounded | 16 s (3 s CPU) |
-| `sdec_slots writes` | posterior writes land in issue order, each of a column in flight | `grl_sdec_slots` | FIFO of 2 words | unbounded | 237 s (53 s CPU) |
-
-Each proof has a cover task that reaches its antecedent. The issue and slot proofs each assume what the others prove, and the issue proofs take edge lists of up to 4 edges in rows of up to 2 and iteration limits up to 2. The same properties run as bound assertions (`grl_sdec_banks_sva`, `grl_sdec_layers_sva`) in the soft decoder's unit and top-level tests.
-
-These deliberate test bugs, each applied to a copy by `make formal-planted`, make their proof fail:
-
-- F01 (`grl_sdec_banks`) queues a loading bank on the last column of any bank's load, and `sdec_banks prove` fails at `load_into_loading`.
-- F02 (`grl_sdec_issue`) takes any write that lands in a read's cycle as forwarded, whatever its column, and `sdec_issue hazard` fails at `read_waits_for_write`.
-- F03 (`grl_sdec_issue`) also issues a layer's first edge at the open-layer limit, and `sdec_issue limits` fails at `issue_within_open_layers`.
-- F04 (`grl_sdec_issue`) does not advance an edge's place in its row, and `sdec_issue rows` fails at `issued_row_in_order`.
-- F05 (`grl_sdec_slots`) pops one word more than a layer holds, and `sdec_slots fifo` fails at `fifo_pops_landed_word`.
-- F06 (`grl_sdec_slots`) closes a layer with every edge that leaves B1, and `sdec_slots layers` fails at `close_of_open_layer`.
-- F07 (`grl_sdec_slots`) leaves the slots, the FIFO pointers and phase B as they are at a squash, and `sdec_slots squash` fails at `write_of_live_edge`.
-- F08 (`grl_sdec_slots`) takes the B3 edge from B1 instead of B2, and `sdec_slots writes` fails at `write_in_issue_order`.
-- F09 (`grl_sdec_slots`) moves a finished layer only when both slots are free, and `sdec_slots layers_deep` fails at `finished_layer_kept`.
 
 ## Known issues
 
@@ -164,10 +183,12 @@ Weaknesses found:
 - The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
 - Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
-- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
-- A soft core's sign-change count D_i saturates at 65,535, which the specification does not mention.
+- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the host interface's completion path with two tags in use and queues of two, the sequencer with two tags in use, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
+- The sequencer's job properties (one completion per job, nothing held at completion, senses within the budget) are checked only to 13 cycles from reset, enough for one job of one sense, and outside CI (`make formal-seq`). `abc pdr` did not decide them in 15 minutes even with the entries of the 62 unused tags cut to free values, and each `smtbmc` cycle past 13 took over a minute. The bound on a job's completion time, derived from its budget with bounded NAND and decoder answers, is not proved.
+- The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. A run of that proof with sequencer completions allowed one cycle after the job's acceptance found an abort, held while its job was still offered, reaching the sequencer after the job's completion had been taken and without being counted as ignored. The sequencer takes at least four cycles from acceptance to its completion offer, so this cannot happen in the product; the proof assumes at least three.
+- The hard decoder proof cuts the bank arrays, the edge lists and the syndrome weight to free values, so it covers the bank table and the core's and drain's control, not the decisions.
+- The sequencer check sees the decoder bank and the output buffer only through the dispatcher's busy flag, which it assumes raised from a sense's data to the decode report, from a converged report to the check, and while the buffer or the payload write is held.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
-- A NAND die that stops sending after an early last flag stalls its stream, because the block counts beats and has no time-out.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
 - Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so testbenches fill a multi-dimensional packed value through a flat vector.
