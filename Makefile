@@ -6,18 +6,30 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 VERILATOR ?= verilator
+# the run-time code is compiled at -O1 and the code that runs once (constructors, coverage
+# point tables) at -O0, because -O1 on the large once-only files of the top-level testbench
+# and of the coverage builds costs more compile time than the whole simulation
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	--x-assign unique --x-initial unique -O2 \
-	-CFLAGS "-O1 -std=c++17" -Irtl/common
+	-CFLAGS "-std=c++17" -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Irtl/common
 # SIM_SEED picks the simulator seed of every run, UNIT_SEED the unit tests' vector and testbench seeds
 SIM_SEED ?= 1
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
+# compiler cache for the simulator builds, kept under build/ of the checkout; mutant copies
+# point CCACHE_DIR at the checkout's cache, so a copy compiles only the files its fault changed
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_NOHASHDIR ?= 1
+endif
+
 # COVERAGE=1 adds line and user coverage, and every simulator run writes its own data file
 # (the process id and a random number keep the runs of one recipe apart)
 ifeq ($(COVERAGE),1)
-VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
+VERILATOR_SIM_FLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
 COVERAGE_DATA ?= $(BUILD)/coverage-data
 COVERAGE_RUN_FLAGS := $(SIM_RUN_FLAGS)
 COVERAGE_FILE = +verilator+coverage+file+$(COVERAGE_DATA)/$@.$$$$.$$RANDOM.dat
@@ -26,7 +38,6 @@ $(shell mkdir -p $(COVERAGE_DATA))
 endif
 
 TESTS :=
-TEST_PREBUILD :=
 
 # rules made by $(eval $(call ...)) expand the flags while the makefiles are read, before the
 # target is known, so the coverage file name is left for the recipe to expand
@@ -45,15 +56,24 @@ lint:
 elab:
 	scripts/elab.sh
 
+# deliberate loops and a latch planted in copies of the rtl, each of which the elaboration must catch
+.PHONY: elab-plants
+elab-plants:
+	$(PYTHON) scripts/elab_plants.py
+
 # symbiyosys proofs and covers of dv/formal
 .PHONY: formal
 formal:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh
 
-# shared simulator builds are made once before the tests run side by side
+# the longest tests and the first users of the shared simulator builds start first, the
+# rest in list order; a shared build is made by its first user while the others wait on its lock
+TEST_FIRST := test-top-uc3-stress-enterprise test-top-uc3-stress-client test-sdec test-sdec-b \
+	test-top-uc3-enterprise test-top-uc3-client test-hdec test-hdec-smoke test-sdec-smoke
+TEST_ORDER = $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
+
 test:
-	$(if $(TEST_PREBUILD),$(MAKE) -j2 $(TEST_PREBUILD))
-	scripts/run_tests.sh $(TESTS)
+	scripts/run_tests.sh $(TEST_ORDER)
 
 # the top-level tests on other seeds, outside ci (SEEDS, REGRESS_BUILDS, REGRESS_PARALLEL)
 .PHONY: regress
@@ -89,9 +109,11 @@ coverage:
 # deliberate test bugs, each applied to a copy of the repository
 MUTANT_UNITS := hif hdec seq disp ct comb chk cshift fifo sdec enc stats
 
+MUTANT_JOBS ?= 4
+
 .PHONY: mutants
 mutants:
-	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS) --jobs 4
+	$(PYTHON) scripts/mutants.py run $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
 
 # stock openroad flow synthesis at 400 mhz, outside ci
 SYNTH_BUILDS ?= client enterprise

@@ -7,14 +7,16 @@ logs=${LOG_DIR:-build/logs}
 mkdir -p "$logs"
 known=dv/known_failing.txt
 parallel=${TEST_PARALLEL:-6}
+limit=${TEST_TIMEOUT:-2400}
 
 run_one() {
   local target=$1
   local log=$logs/$target.log
   local start
   start=$(date +%s)
-  make --no-print-directory "$target" >"$log" 2>&1
+  timeout --kill-after=30 "$limit" make --no-print-directory "$target" >"$log" 2>&1
   local rc=$?
+  [ $rc -eq 124 ] && echo "FAIL $target: no result within $limit s" >>"$log"
   echo "$rc $(($(date +%s) - start))" >"$logs/$target.rc"
 }
 

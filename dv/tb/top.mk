@@ -19,13 +19,15 @@ $(TB_BUILD)/enterprise/Vgrl_tb_top: $(TB_DEPS)
 
 tb-build: $(TB_BUILD)/client/Vgrl_tb_top $(TB_BUILD)/enterprise/Vgrl_tb_top
 
-TEST_PREBUILD += tb-build
+# the first test of a build makes its simulator while the others wait on the lock
+TB_SIM = mkdir -p $(TB_BUILD) && flock $(TB_BUILD)/$(1).lock $(MAKE) --no-print-directory $(TB_BUILD)/$(1)/Vgrl_tb_top
 
 # test name, build, scenario
 define TOP_TEST
 TESTS += $(1)
 .PHONY: $(1)
-$(1): $(TB_BUILD)/$(2)/Vgrl_tb_top
+$(1):
+	@$(call TB_SIM,$(2))
 	@$(TB_RUN) $(1) $(2) $(3) "$(PYTHON)" "$(TB_BUILD)" "$(SIM_RUN_FLAGS)"
 endef
 
@@ -148,7 +150,8 @@ tb-lint:
 define ENC_TEST
 TESTS += $(1)
 .PHONY: $(1)
-$(1): $(TB_BUILD)/$(2)/Vgrl_tb_top
+$(1):
+	@$(call TB_SIM,$(2))
 	@$(TB_RUN) $(1) $(2) $(3) "$(PYTHON)" "$(TB_BUILD)" "$(SIM_RUN_FLAGS)" | grep -v '^PASS '; \
 		[ $$$${PIPESTATUS[0]} -eq 0 ] || exit 1; \
 		$(PYTHON) dv/tb/sc_encode.py check $(TB_BUILD)/$(1) || { echo "FAIL $(1): codeword check"; exit 1; }; \

@@ -1,5 +1,4 @@
 TESTS += test-sdec test-sdec-b sdec-cycles
-TEST_PREBUILD += $(BUILD)/model/sdec/sim
 
 SDEC_TB_BUILD := $(BUILD)/model/sdec
 SDEC_TB_RTL := -f rtl/sdec/sdec.f -f rtl/sdec/sva.f
