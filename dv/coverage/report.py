@@ -8,6 +8,7 @@ import re
 import sys
 
 TARGET = 90.0
+CHECKERS = re.compile(r"(_sva\.sv$|^rtl/bind/)")
 RTL_EXCLUDED = re.compile(r"(_sva\.sv$|^rtl/bind/|^rtl/lint/)")
 NO_POINTS = re.compile(r"_pkg\.sv$")
 
@@ -41,20 +42,71 @@ def parse_data(path):
     return points
 
 
+def module_files():
+    files = {}
+    for path in sorted(pathlib.Path("rtl").rglob("*.sv")):
+        for match in re.finditer(r"^module\s+(\w+)", path.read_text(), re.MULTILINE):
+            files[match.group(1)] = str(path)
+    return files
+
+
+def arm_end(text, first):
+    """Last line (0-based) of the case arm or block that starts at line first."""
+    if not re.search(r"\bbegin\b", text[first]):
+        return first
+    depth = 0
+    for number in range(first, len(text)):
+        code = text[number].split("//")[0]
+        depth += len(re.findall(r"\bbegin\b", code)) - len(re.findall(r"\bend\b", code))
+        if depth <= 0:
+            return number
+    raise ReportError(f"no end of the block at line {first + 1}")
+
+
+def find_span(text, kind, name):
+    """Line spans (1-based, inclusive) of a function or of a case default arm assigning a signal."""
+    spans = []
+    if kind == "function":
+        for number, line in enumerate(text):
+            if re.search(rf"^\s*function\b.*\b{re.escape(name)}\s*\(", line):
+                last = next((n for n in range(number, len(text)) if re.match(r"^\s*endfunction\b", text[n])),
+                            None)
+                if last is None:
+                    raise ReportError(f"function {name} has no endfunction")
+                spans.append((number + 1, last + 1))
+    elif kind == "default":
+        assigns = re.compile(rf"\b{re.escape(name)}\b(\s*\[[^]]*\])*\s*<?=[^=]")
+        for number, line in enumerate(text):
+            if re.match(r"^\s*default\s*:", line):
+                last = arm_end(text, number)
+                if any(assigns.search(text[n].split("//")[0]) for n in range(number, last + 1)):
+                    spans.append((number + 1, last + 1))
+    else:
+        raise ReportError(f"unknown exclusion kind {kind}")
+    return spans
+
+
 def parse_exclusions(path):
+    files = module_files()
     exclusions = []
     for number, raw in enumerate(pathlib.Path(path).read_text().splitlines(), start=1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
-        parts = line.split(None, 2)
-        if len(parts) < 3 or not re.fullmatch(r"\d+(-\d+)?", parts[1]):
-            raise ReportError(f"{path}:{number}: expected file, line or range, reason")
-        if not pathlib.Path(parts[0]).is_file():
-            raise ReportError(f"{path}:{number}: no file {parts[0]}")
-        first, _, last = parts[1].partition("-")
-        exclusions.append({"file": parts[0], "first": int(first), "last": int(last or first),
-                           "reason": parts[2], "where": f"{path}:{number}", "points": 0})
+        parts = line.split(None, 3)
+        where = f"{path}:{number}"
+        if len(parts) < 4 or parts[1] not in ("function", "default"):
+            raise ReportError(f"{where}: expected module, function or default, name, reason")
+        module, kind, name, reason = parts
+        if module not in files:
+            raise ReportError(f"{where}: no module {module} in rtl/")
+        spans = find_span(pathlib.Path(files[module]).read_text().splitlines(), kind, name)
+        if len(spans) != 1:
+            raise ReportError(f"{where}: {kind} {name} matches {len(spans)} places in {files[module]}, "
+                              "expected exactly one")
+        first, last = spans[0]
+        exclusions.append({"file": files[module], "first": first, "last": last, "label": f"{module} {kind} {name}",
+                           "reason": reason, "where": where, "points": 0})
     return exclusions
 
 
@@ -155,8 +207,22 @@ def main():
 
     stale = [e for e in exclusions if e["points"] == 0]
     for exclusion in stale:
-        problems.append(f"{exclusion['where']}: {exclusion['file']} {exclusion['first']}-{exclusion['last']} "
-                        "matches no coverage point")
+        problems.append(f"{exclusion['where']}: {exclusion['label']} ({exclusion['file']} lines "
+                        f"{exclusion['first']}-{exclusion['last']}) matches no coverage point")
+
+    # bound checkers, reported apart and outside the target
+    checker_units = collections.OrderedDict()
+    checker_points = {}
+    for fields, count in data:
+        name = fields["f"]
+        if fields["t"] not in ("line", "branch") or not name.startswith("rtl/") or not CHECKERS.search(name):
+            continue
+        key = (name, int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""))
+        checker_points[key] = checker_points.get(key, 0) + count
+    for key, count in sorted(checker_points.items()):
+        figures = checker_units.setdefault(unit_of(key[0]), {"total": 0, "hit": 0})
+        figures["total"] += 1
+        figures["hit"] += count > 0
 
     # cover points named by the test plan, summed over instances and builds
     cover_counts = collections.defaultdict(lambda: None)
@@ -203,7 +269,18 @@ def main():
     absent = [name for name in rtl_files if name not in seen_files and not NO_POINTS.search(name)]
     if absent:
         summary.append("RTL files with no coverage point in any simulator: " + " ".join(absent))
+        problems.append("RTL files with no coverage point: " + " ".join(absent))
 
+    summary.append("bound checkers (rtl/*/*_sva.sv, rtl/common/*_sva.sv, rtl/bind), line and branch points, "
+                   "reported apart and not part of the 90% target")
+    for unit, figures in checker_units.items():
+        percent = 100.0 * figures["hit"] / figures["total"] if figures["total"] else 0.0
+        summary.append(f"{unit:<8} {figures['total']:>7} {figures['hit']:>7} {'':>8} {percent:>8.1f}%")
+    if not checker_units:
+        problems.append("no coverage point of any bound checker")
+    summary.append("exclusions (points excluded, rule)")
+    for exclusion in exclusions:
+        summary.append(f"  {exclusion['points']:>3} {exclusion['label']}: {exclusion['reason']}")
     summary.append("cover points of the test plan (hits summed over instances and builds)")
     for name, item in cover_points:
         count = cover_counts[name]
@@ -227,7 +304,11 @@ def main():
                        + [f"error: {line}" for line in problems])
     (out / "summary.txt").write_text(report + "\n")
     print(report)
-    return 1 if problems else 0
+    if problems or missed:
+        print("coverage: FAIL")
+        return 1
+    print("coverage: PASS")
+    return 0
 
 
 if __name__ == "__main__":
