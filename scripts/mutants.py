@@ -21,6 +21,10 @@ WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
+# rough cost of each test in a mutant copy, build included, so the longest rows start first
+TEST_COST = {"test-top-rings": 50, "test-sdec": 40, "test-hdec": 30, "test-sdec-smoke": 20,
+             "test-hdec-smoke": 20, "test-enc": 10, "test-hif": 10, "test-disp": 10}
+
 # fixed operator list, tried in this order on a drawn line; " <= " is left out because it is
 # mostly the nonblocking assignment
 OPERATORS = [
@@ -191,16 +195,21 @@ def apply_in_copy(row, workdir):
     return True
 
 
-def run_one(row):
+def run_one(row, test, limit):
     workdir = ROOT / "build" / "mutants" / row["id"]
     if not apply_in_copy(row, workdir):
         return row["id"], "line gone"
     log = workdir / "mutant.log"
+    # the copies share the checkout's compiler cache, so unchanged simulator files are not compiled again
+    env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
     with log.open("w") as handle:
-        result = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=workdir,
-                                stdout=handle, stderr=subprocess.STDOUT)
+        try:
+            result = subprocess.run(["make", "--no-print-directory", test], cwd=workdir, env=env,
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=limit)
+        except subprocess.TimeoutExpired:
+            return row["id"], "timed out"
     text = log.read_text()
-    if result.returncode == 0 and text.rstrip().endswith(f"PASS {row['test']}"):
+    if result.returncode == 0 and text.rstrip().endswith(f"PASS {test}"):
         return row["id"], "survived"
     if re.search(r"%Error: Exiting due to \d+ error", text):
         return row["id"], "build error"
@@ -217,6 +226,31 @@ def file_list(root, listing):
         elif line and not line.startswith(("-", "//")):
             files.append(str(root / line))
     return files
+
+
+def prove_unused(row, entry, limit):
+    """SymbiYosys proof on a copy of the mutated repository that the changed value is never used."""
+    workdir = ROOT / "build" / "mutants" / row["id"]
+    proof = workdir / "proof"
+    shutil.rmtree(proof, ignore_errors=True)
+    for folder in ("rtl", "dv/mutants"):
+        shutil.copytree(workdir / folder, proof / "repo" / folder)
+    # the proof may run on a smaller copy of a queue, named in the table as old and new text
+    if entry["cut"] != "-":
+        old, new = entry["cut"].split(" => ")
+        modules = [path for path in (proof / "repo" / "rtl").rglob("*.sv")
+                   if re.search(rf"^module\s+{entry['module']}\b", path.read_text(), re.MULTILINE)]
+        if len(modules) != 1 or modules[0].read_text().count(old) != 1:
+            return "not proven"
+        modules[0].write_text(modules[0].read_text().replace(old, new))
+    log = proof / "sby.log"
+    with log.open("w") as handle:
+        try:
+            subprocess.run(["sby", "-f", "-d", "run", str(proof / "repo" / entry["proof"])], cwd=proof,
+                           stdout=handle, stderr=subprocess.STDOUT, timeout=limit)
+        except subprocess.TimeoutExpired:
+            return "not proven"
+    return "equivalent" if re.search(r"DONE \(PASS", log.read_text()) else "not proven"
 
 
 def prove_equivalent(row, module):
@@ -246,17 +280,25 @@ def run(args):
             if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
     if not rows:
         sys.exit("no mutant rows for the requested units")
+    # the longest tests start first
+    order = sorted(rows, key=lambda row: TEST_COST.get(args.test or row["test"], 0), reverse=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(run_one, rows))
+        results = dict(pool.map(lambda row: run_one(row, args.test or row["test"], args.timeout), order))
     # a survivor listed as equivalent counts only when the proof succeeds on this run
     equivalent = {}
     if EQUIVALENT.exists():
         with EQUIVALENT.open() as handle:
-            equivalent = {row["id"]: row["module"] for row in csv.DictReader(handle, delimiter="\t")}
+            equivalent = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
+
+    def prove(row):
+        entry = equivalent[row["id"]]
+        if entry["proof"] == "equiv":
+            return row["id"], prove_equivalent(row, entry["module"])
+        return row["id"], prove_unused(row, entry, args.timeout)
+
     proofs = [row for row in rows if results[row["id"]] == "survived" and row["id"] in equivalent]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, outcome in pool.map(lambda row: (row["id"], prove_equivalent(row, equivalent[row["id"]])),
-                                      proofs):
+        for name, outcome in pool.map(prove, proofs):
             results[name] = outcome
     killed = 0
     for row in rows:
@@ -287,6 +329,8 @@ def main():
     run_parser.add_argument("units", nargs="+")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     run_parser.add_argument("--ids", nargs="+", help="only these rows")
+    run_parser.add_argument("--test", help="run this test instead of each row's own, to check a kill")
+    run_parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one row in seconds")
     args = parser.parse_args()
     draw(args) if args.command == "draw" else run(args)
 
