@@ -1,42 +1,102 @@
 #!/usr/bin/env bash
 # yosys elaboration of each build: no latch, combinational loop, undriven or multiply driven net
+#
+# The decoder cores are checked alone, and each build around them with the cores as black boxes.
+# A core fails its own run if any output depends combinationally on an input, so no loop of a
+# build can pass through a black box unseen.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 elab_dir=${ELAB_DIR:-build/elab}
+rtl=${ELAB_RTL:-rtl}
+parallel=${ELAB_PARALLEL:-3}
+limit=${ELAB_TIMEOUT:-1800}
 mkdir -p "$elab_dir"
 export TMPDIR=/tmp
 # the flattened enterprise build once crashed yosys in opt_clean; that pass is only a
 # cleanup, so it is left out, and the stack is raised for the deep netlist walks
 ulimit -s unlimited 2>/dev/null || ulimit -s "$(ulimit -Hs)"
 
+if ! command -v yosys >/dev/null 2>&1; then
+  echo "elab: FAIL (yosys not found)"
+  exit 1
+fi
+
+cores=(grl_hdec grl_sdec)
+flops='$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff'
+latches='t:$dlatch t:$adlatch t:$dlatchsr t:$sr'
+
+# name, top, soft cores, yosys read options; the two soft cores differ in their CORE parameter
+runs=(
+  "core-sdec0 grl_sdec 1 -G CORE=0"
+  "core-sdec1 grl_sdec 1 -G CORE=1"
+  "core-hdec grl_hdec 0"
+  "client grl_top 1 -GENTERPRISE=0"
+  "enterprise grl_top 2 -GENTERPRISE=1"
+)
+
 elaborate() {
-  local build=$1
-  yosys -q -l "$elab_dir/$build.log" -p "
-    read_slang -f rtl/$build.f --top grl_top --unroll-limit 100000
-    hierarchy -top grl_top
+  local name=$1 top=$2 soft_cores=$3
+  shift 3
+  local read="read_slang -f $rtl/units.f --top $top $* --unroll-limit 100000"
+  local cone
+  if [ "${name%%-*}" = core ]; then
+    cone="select -assert-none i:* %co*:-$flops o:* %i"
+  else
+    read+=$(printf ' --blackboxed-module %s' "${cores[@]}")
+    cone="select -assert-count 1 t:grl_hdec
+    select -assert-count $soft_cores t:grl_sdec"
+  fi
+  timeout "$limit" yosys -q -l "$elab_dir/$name.log" -p "
+    $read
+    hierarchy -top $top
     proc
-    select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+    select -assert-none $latches
     flatten
     check -assert -noinit
+    $cone
   " >/dev/null 2>&1
-  echo $? >"$elab_dir/$build.rc"
+  echo $? >"$elab_dir/$name.rc"
 }
 
-# one build at a time, because the flattened enterprise build alone takes about 12 GB
-builds=(client enterprise)
-for build in "${builds[@]}"; do
-  rm -f "$elab_dir/$build.rc"
-  elaborate "$build"
-done
+# the core runs are the largest, so they start first
+# ELAB_RUNS picks some of the runs by name
+if [ -n "${ELAB_RUNS:-}" ]; then
+  picked=()
+  for run in "${runs[@]}"; do
+    read -r name _ <<<"$run"
+    [[ " $ELAB_RUNS " == *" $name "* ]] && picked+=("$run")
+  done
+  runs=("${picked[@]}")
+  if [ ${#runs[@]} -eq 0 ]; then
+    echo "elab: FAIL (no run named $ELAB_RUNS)"
+    exit 1
+  fi
+fi
 
-status=0
-for build in "${builds[@]}"; do
-  if [ "$(cat "$elab_dir/$build.rc" 2>/dev/null)" = 0 ]; then
-    echo "elab $build: PASS"
-  else
-    status=1
-    echo "elab $build: FAIL"
-    grep -i 'warning\|error\|assert\|segmentation' "$elab_dir/$build.log" | head -30
+running=0
+for run in "${runs[@]}"; do
+  read -r name _ <<<"$run"
+  rm -f "$elab_dir/$name.rc"
+  # shellcheck disable=SC2086
+  elaborate $run &
+  running=$((running + 1))
+  if [ $running -ge "$parallel" ]; then
+    wait -n
+    running=$((running - 1))
   fi
 done
+wait
+
+status=0
+for run in "${runs[@]}"; do
+  read -r name _ <<<"$run"
+  if [ "$(cat "$elab_dir/$name.rc" 2>/dev/null)" = 0 ]; then
+    echo "elab $name: PASS"
+  else
+    status=1
+    echo "elab $name: FAIL"
+    grep -i 'warning\|error\|assert\|segmentation\|selection contains' -A4 "$elab_dir/$name.log" | head -30
+  fi
+done
+
 exit $status
