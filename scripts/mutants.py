@@ -213,6 +213,9 @@ def run_one(row, test, limit):
         return row["id"], "survived"
     if re.search(r"%Error: Exiting due to \d+ error", text):
         return row["id"], "build error"
+    # a test that could not start is no kill
+    if re.search(r"command not found|No rule to make target", text):
+        return row["id"], "did not run"
     return row["id"], "killed"
 
 
@@ -276,6 +279,9 @@ def prove_equivalent(row, module):
 
 
 def run(args):
+    missing = [tool for tool in ("make", "verilator", "yosys", "sby") if shutil.which(tool) is None]
+    if missing:
+        sys.exit("mutants: FAIL (not found: " + " ".join(missing) + ")")
     rows = [row for row in read_table()
             if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
     if not rows:
