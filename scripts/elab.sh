@@ -2,8 +2,8 @@
 # yosys elaboration of each build: no latch, combinational loop, undriven or multiply driven net
 #
 # The decoder cores are checked alone, and each build around them with the cores as black boxes.
-# A core fails its own run if any output depends combinationally on an input, so no loop of a
-# build can pass through a black box unseen.
+# A core fails its own run if any output bit depends combinationally on an input bit, so no loop
+# of a build can pass through a black box unseen.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 elab_dir=${ELAB_DIR:-build/elab}
@@ -40,7 +40,13 @@ elaborate() {
   local read="read_slang -f $rtl/units.f --top $top $* --unroll-limit 100000"
   local cone
   if [ "${name%%-*}" = core ]; then
-    cone="select -assert-none i:* %co*:-$flops o:* %i"
+    # select works on whole wires and cells, so the cells between the input and output cones are
+    # kept alone and mapped to single-bit gates on single-bit wires before the cones are taken again
+    cone="select -set between i:* %co*:-$flops o:* %ci*:-$flops %i
+    delete t:* @between %d
+    aigmap
+    splitnets -ports
+    select -assert-none i:* %co*:-$flops o:* %i"
   else
     read+=$(printf ' --blackboxed-module %s' "${cores[@]}")
     cone="select -assert-count 1 t:grl_hdec

@@ -5,6 +5,7 @@ Each plant of dv/mutants/elab_plants.tsv is applied to its own copy under build/
 never to the product, and the named elaboration run must fail there with the named finding.
 """
 
+import argparse
 import collections
 import csv
 import os
@@ -24,8 +25,14 @@ FINDINGS = {
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ids", nargs="+", help="only these plants")
+    args = parser.parse_args()
     with TABLE.open() as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
+        rows = [row for row in csv.DictReader(handle, delimiter="\t") if not args.ids or row["id"] in args.ids]
+    if not rows:
+        print("elab plants: FAIL (no plant selected)")
+        return 1
     plants = collections.OrderedDict()
     for row in rows:
         plants.setdefault(row["id"], []).append(row)
