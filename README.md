@@ -57,17 +57,18 @@ NAND->| soft merge,   |       +---v-------+  +-----+ CRC-32C    |
 
 ## Building and testing
 
-The test command is `make lint test formal elab mutants`, which `.ci/run` calls after installing what it needs. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Verible and Python 3 with NumPy, galois and crc32c.
+The test command is `make lint coverage formal elab mutants`, which `.ci/run` calls after installing what it needs. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Verible, ccache and Python 3 with NumPy, galois and crc32c.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models |
-| `make test` | every unit and top-level test, with a closing count |
+| `make coverage` | every unit and top-level test in one run with line, branch and cover-point counters, a closing count, and the figures per unit; fails on a failed test, a missed figure or a missing report line |
+| `make test` | the same test list without counters, with a closing count (outside CI) |
 | `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table and the round-robin arbiter, with their cover tasks (`dv/formal`) |
-| `make regress` | the top-level tests on other seeds, `SEEDS` (default 2 3 4) and `REGRESS_BUILDS` (default both), two runs at a time (outside CI) |
-| `make coverage` | the test list again with line, branch and cover-point coverage, a figure per unit (outside CI, about two hours) |
-| `make elab` | Yosys elaboration of both builds, failing on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets (see below) |
+| `make elab-plants` | the elaboration on copies of the RTL holding a loop through a decoder core, a loop between the sequencer and the combiner, and a latch, each of which must be reported (deliberate test bugs, outside CI) |
 | `make mutants` | runs the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
+| `make regress` | the top-level tests on other seeds, `SEEDS` (default 2 3 4) and `REGRESS_BUILDS` (default both), two runs at a time (outside CI) |
 | `make rank-check` | full rank of every code's parity part with galois, H c = 0 in NumPy (also in `make test`) |
 | `make hdec-sweep` | frame error rate of the hard decoder model against raw bit error rate (outside CI) |
 | `make sdec-sweep` | fixed-point and floating-point soft decoder models on binary-input AWGN, Eb/N0 at frame error rate 1e-2 (outside CI, about 30 minutes) |
@@ -77,6 +78,41 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
 | `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
 | `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
+
+### Test runs
+
+`make coverage` runs the whole test list once with Verilator's line and user coverage, so one run gives both the closing count and the figures. Every top-level test of a build shares one simulator, and the tests of a unit testbench share that testbench's simulator (`test-sdec`, `test-sdec-b` and `sdec-cycles` share one, as do `test-hdec` and `hdec-cycles`, `test-enc` and `enc-cycles`, and the RAM tests). The first test to need a shared simulator builds it under a lock while the others wait, so no test list has to be built ahead. The longest tests and the first users of the large builds start first (`TEST_FIRST` in the Makefile), `TEST_PARALLEL` at a time (6 by default). A test that has no result within `TEST_TIMEOUT` seconds (2,400 by default) fails, and a top-level simulation has its own limit.
+
+The simulators compile their run-time code at `-O1` and the code that runs once at `-O0`, with no machine-specific flags. The C++ compiler goes through ccache, with its cache in `build/ccache`, which the mutant copies share. Testbench and model files carry no coverage counters (`dv/coverage/coverage.vlt`).
+
+The long runs keep their full size in CI: the 2,000 random soft codewords run as two halves of 1,000 side by side (`test-sdec`, `test-sdec-b`), and the recovery tests run 100 pages of the first set and 38 of the second. The whole sets run outside CI (`make uc3-client` and the others above).
+
+### Coverage
+
+The figure counts the lines and branch arms of the shipped RTL, every file under `rtl/` except the bound checkers (`*_sva.sv` and `rtl/bind/`), summed over instances, builds and tests. Each unit must reach 90%, as must the whole. The bound checkers are given in a table of their own and are not part of the target. Every cover point of the test plan (`dv/coverage/points.txt`) must be hit. The report is `build/coverage/report/summary.txt`, with the points that were missed in `uncovered-<unit>.txt` beside it.
+
+Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, each with its reason. A rule names a module and either a function (constant functions evaluated during elaboration) or the default arm of a case statement by the signal the arm assigns, so it follows its code when lines move. A rule that matches no place, more than one place or no coverage point fails the report, and an excluded point that was hit is reported.
+
+### Elaboration
+
+`make elab` checks the two decoder cores alone and each build around them, in Yosys after `read_slang`. The cores (`grl_hdec` and both settings of `grl_sdec`) are flattened and checked for latches, combinational loops, undriven and multiply driven nets, and each fails if any output bit depends combinationally on an input bit, that is, if a path from an input port to an output port passes no flop. Because Yosys selects whole wires and cells, the cells between the two cones are mapped to single-bit gates on single-bit wires before the cones are taken again, so a wide bus that mixes flopped and combinational bits is not reported. Each build is then flattened with the cores as black boxes and given the same checks. Because no path through a core is combinational, a loop of a build cannot pass through a black box, so the two steps together find every loop that the flattened build would show. `opt_clean` is left out, because it once crashed Yosys on the flattened enterprise build and the checks do not need it.
+
+`make elab-plants` shows that the method reports a loop that runs from the dispatcher through the hard decoder and back (found in the core's own run), a loop between the sequencer and the combiner, and a latch in the combiner. These are deliberate test bugs in copies of the RTL under `build/elab-plants`, listed in `dv/mutants/elab_plants.tsv`.
+
+### CI time
+
+CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB, and must finish within 120 minutes; the aim is 30 minutes and the limit 60. The phases below were timed on this release on a machine shared with six other jobs (load average 15 to 36 on 8 cores), so the wall-clock figures are inflated. The processor time is the sum of user and system time of the phase and its children. The whole `.ci/run` on a quiet clean clone has not been timed yet.
+
+| phase | make target | wall clock, shared machine | processor time | last release, clean clone |
+|---|---|---|---|---|
+| lint | `make lint` | 23.6 min | 3.2 min | 3.5 min |
+| tests with coverage | `make coverage` | not finished (see Known issues) | not measured | 23 min without counters, about two hours with them |
+| formal | `make formal` | 2.9 min | 0.5 min | 0.5 min |
+| elaboration, soft core alone (each of two) | `make elab` | 25.5 min | 6.6 min, 5.5 GB | |
+| elaboration, client build around the cores | `make elab` | 9.2 min | 1.4 min, 0.9 GB | 8 min flattened whole |
+| elaboration, enterprise build around the cores | `make elab` | 9.1 min | 1.5 min, 1.1 GB | 15 min flattened whole, 12 GB |
+| elaboration, hard core alone | `make elab` | 3.6 min | 0.6 min, 0.3 GB | |
+| mutants | `make mutants` | not run in full | not measured | 23 min |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
@@ -101,10 +137,10 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, test, formal, elaboration | pass | lint 0 findings in both builds with either RAM body, 99 tests pass, 17 of 17 formal tasks pass, elaboration passes in both builds | `make lint test formal elab` |
+| lint, tests, formal, elaboration | pass | on this release: lint 0 findings in both builds with either RAM body, 17 of 17 formal tasks pass, elaboration passes for the hard core alone, the first soft core alone and the client build around the cores (the rest in the report); the tests pass only in part so far (see Known issues) | `make lint coverage formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | 99.1% (2,569 of 2,592 points, 31 excluded), every unit 97.9% or more, 45 of 45 cover points hit; measured in parts (see Known issues) | `make coverage` |
-| deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 4 proved equivalent (loop bounds past an array), 3 waived (their faults reach no port) | `make mutants` |
+| line and branch coverage of the RTL | 90% | not yet measured in one run of this release (see Known issues); the last figure, 99.1% measured in parts, no longer counts | `make coverage` |
+| deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 5 proved equivalent (four loop bounds past an array, and M46, whose LLR table reset value is never used), 2 waived (their faults reach no port); on this release the rows whose test or proof changed were run again (M06, M08 to M10, M37, M39 and M42 killed by the smoke tests, M46 proved), the full run not yet | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
@@ -118,9 +154,9 @@ Targets missed or not yet measured:
 
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run; the flow repairs hold after clock tree synthesis, which has not been run.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
-- `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
-- CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour.
-- Three deliberate test bugs are waived, one more than the target allows. The third (M46) changes the reset value of the combiner's latched LLR table, which every soft group overwrites at its first beat before it is used, so no test can see it.
+- The tests with coverage (`make coverage`) have not finished a whole run of this release, so the coverage figure per unit and the closing count are not yet known. The run made here shared the machine with six other jobs (load average 15 to 36 on 8 cores, `TEST_PARALLEL=3`, `JOBS=3`). Its instrumented simulators took 17 minutes (client) and 27 minutes (enterprise) to build, `test-sdec` and `test-sdec-b` passed, and the four recovery tests (`test-top-uc3-*`) ran out of their wall-clock limits (1,200 seconds of simulation, 2,400 seconds a test) before finishing. These limits are failures, as they must be, and are sized for CI's own machine.
+- The whole `.ci/run` has not been timed on a quiet clean clone, so whether it meets the aim of 30 minutes is not known. The phase table under CI time gives the figures measured so far.
+- The proof that M46 (the reset value of the combiner's latched LLR table) changes nothing runs with the combiner's sense queue cut from 16 entries to 4, because at 16 entries it had not finished after 13 minutes. Two deliberate test bugs are waived, as the target allows.
 
 Not built:
 
@@ -132,7 +168,6 @@ Weaknesses found:
 - The first recovery set does not separate the options (the model recovers it whole with 3 senses and without retries). The second set (`uc3-stress`) does. Its miscorrections come from pages that hold another codeword of the code, because the plant's noise at these rates never brings a decode to a wrong codeword. Its LLR tables follow the plant's symmetric Gaussian model, so no table has sides of different strength.
 - The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
-- Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
 - A soft core's sign-change count D_i saturates at 65,535, which the specification does not mention.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
