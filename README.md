@@ -97,7 +97,7 @@ Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, e
 
 `make elab` checks the two decoder cores alone and each build around them, in Yosys after `read_slang`. The cores (`grl_hdec` and both settings of `grl_sdec`) are flattened and checked for latches, combinational loops, undriven and multiply driven nets, and each fails if any output bit depends combinationally on an input bit, that is, if a path from an input port to an output port passes no flop. Because Yosys selects whole wires and cells, the cells between the two cones are mapped to single-bit gates on single-bit wires before the cones are taken again, so a wide bus that mixes flopped and combinational bits is not reported. Each build is then flattened with the cores as black boxes and given the same checks. Because no path through a core is combinational, a loop of a build cannot pass through a black box, so the two steps together find every loop that the flattened build would show. `opt_clean` is left out, because it once crashed Yosys on the flattened enterprise build and the checks do not need it.
 
-`make elab-plants` shows that the method reports a loop that runs from the dispatcher through the hard decoder and back (found in the core's own run), a loop between the sequencer and the combiner, and a latch in the host interface's encode write path. Yosys-slang builds a signal that an `always_comb` block leaves unassigned on some path as a combinational loop through that signal rather than as a latch cell, so such a latch is reported by the loop check. Latch cells come only from `always_latch` and are refused by the latch check. These are deliberate test bugs in copies of the RTL under `build/elab-plants`, listed in `dv/mutants/elab_plants.tsv`.
+`make elab-plants` shows that the method reports a loop that runs from the dispatcher through the hard decoder and back (found in the core's own run), a loop between the sequencer and the combiner, and a latch in the host interface's encode write path. Yosys-slang builds a signal that an `always_comb` block leaves unassigned on some path as a combinational loop through that signal rather than as a latch cell, so such a latch is reported by the loop check. Any latch cell that the frontend does build is refused by the latch check. These are deliberate test bugs in copies of the RTL under `build/elab-plants`, listed in `dv/mutants/elab_plants.tsv`.
 
 ### CI time
 
