@@ -7,8 +7,8 @@ JOBS ?= $(shell nproc)
 
 VERILATOR ?= verilator
 # the run-time code is compiled at -O1 and the code that runs once (constructors, coverage
-# point tables) at -O0, because -O1 on the large once-only files of the top-level testbench
-# and of the coverage builds costs more compile time than the whole simulation
+# point tables) at -O0: these files are the largest of the top-level and coverage builds, and
+# optimizing them costs minutes of compile time while saving nothing at run time
 VERILATOR_SIM_FLAGS := --binary --timing --assert -j $(JOBS) \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
 	--x-assign unique --x-initial unique -O2 \
