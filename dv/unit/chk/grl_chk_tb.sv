@@ -355,9 +355,11 @@ module grl_chk_tb;
     int col_base = 0;
     int loads_before;
     int random_count;
-    $readmemh("build/combchk/chk/vectors/codes.hex", code_mem);
-    $readmemh("build/combchk/chk/vectors/cw_meta.hex", meta_mem);
-    $readmemh("build/combchk/chk/vectors/cw_cols.hex", col_mem);
+    string vector_dir;
+    if (!$value$plusargs("vectors=%s", vector_dir)) vector_dir = "build/combchk/chk/vectors";
+    $readmemh({vector_dir, "/codes.hex"}, code_mem);
+    $readmemh({vector_dir, "/cw_meta.hex"}, meta_mem);
+    $readmemh({vector_dir, "/cw_cols.hex"}, col_mem);
     count = int'(meta_mem[0]);
     if (count == 0 || count > MAX_CODEWORDS) begin
       $display("FAIL test-chk: no vectors");
