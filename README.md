@@ -106,7 +106,7 @@ CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB, and must finish 
 | phase | make target | wall clock, shared machine | processor time | last release, clean clone |
 |---|---|---|---|---|
 | lint | `make lint` | 23.6 min | 3.2 min | 3.5 min |
-| tests with coverage | `make coverage` | not finished (see Known issues) | not measured | 23 min without counters, about two hours with them |
+| tests with coverage | `make coverage` | 109 min with `TEST_PARALLEL=3`, `JOBS=3` | not measured | 23 min without counters, about two hours with them |
 | formal | `make formal` | 2.9 min | 0.5 min | 0.5 min |
 | elaboration, soft core alone (each of two) | `make elab` | 25.5 and 43.8 min | 6.6 and 7.1 min, 5.5 GB each | |
 | elaboration, client build around the cores | `make elab` | 9.2 min | 1.4 min, 0.9 GB | 8 min flattened whole |
@@ -139,7 +139,7 @@ CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB, and must finish 
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | on this release: lint 0 findings in both builds with either RAM body, 17 of 17 formal tasks pass, elaboration passes for the hard core alone, both soft cores alone and both builds around the cores, each run on its own (the five together in one `make elab` not yet); `make elab-plants` reports all three planted bugs; the tests pass only in part so far (see Known issues) | `make lint coverage formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | not yet measured in one run of this release (see Known issues); the last figure, 99.1% measured in parts, no longer counts | `make coverage` |
+| line and branch coverage of the RTL | 90% | one run of this release: 99.3% (2,344 of 2,360 points, 31 excluded), every unit 98.3% or more (chk 99.2, comb 100, common 100, ct 98.8, disp 100, enc 98.9, hdec 99.4, hif 99.6, sdec 98.3, seq 100, stats 100); bound checkers apart, 94.7% or more; 45 of 45 cover points hit; five of the 99 tests failed in that run (see Known issues), so their points are missing | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 5 proved equivalent (four loop bounds past an array, and M46, whose LLR table reset value is never used), 2 waived (their faults reach no port); on this release the rows whose test or proof changed were run again (M06, M08 to M10, M37, M39 and M42 killed by the smoke tests, M46 proved), the full run not yet | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
@@ -154,7 +154,7 @@ Targets missed or not yet measured:
 
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run; the flow repairs hold after clock tree synthesis, which has not been run.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
-- The tests with coverage (`make coverage`) have not finished a whole run of this release, so the coverage figure per unit and the closing count are not yet known. The run made here shared the machine with six other jobs (load average 15 to 36 on 8 cores, `TEST_PARALLEL=3`, `JOBS=3`). Its instrumented simulators took 17 minutes (client) and 27 minutes (enterprise) to build, `test-sdec` and `test-sdec-b` passed, and the four recovery tests (`test-top-uc3-*`) ran out of their wall-clock limits (1,200 seconds of simulation, 2,400 seconds a test) before finishing. These limits are failures, as they must be, and are sized for CI's own machine.
+- The one run of `make coverage` on this release failed five of its 99 tests, so its figure lacks their points. It shared the machine with six other jobs (load average 15 to 36 on 8 cores, `TEST_PARALLEL=3`, `JOBS=3`) and took 109 minutes. Its instrumented simulators took 17 minutes (client) and 27 minutes (enterprise) to build. The four recovery tests (`test-top-uc3-*`) ran out of their wall-clock limits (1,200 seconds of simulation, 2,400 seconds a test) before finishing; these limits are failures, as they must be, and are sized for CI's own machine. `test-chk` failed because its testbench read its vectors from the default build folder; it now takes the folder as a plusarg and passes with coverage in its own folder.
 - The whole `.ci/run` has not been timed on a quiet clean clone, so whether it meets the aim of 30 minutes is not known. The phase table under CI time gives the figures measured so far.
 - The proof that M46 (the reset value of the combiner's latched LLR table) changes nothing runs with the combiner's sense queue cut from 16 entries to 4, because at 16 entries it had not finished after 13 minutes. Two deliberate test bugs are waived, as the target allows.
 
