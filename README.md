@@ -137,7 +137,7 @@ CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB, and must finish 
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | on this release: lint 0 findings in both builds with either RAM body, 17 of 17 formal tasks pass, elaboration passes for the hard core alone, both soft cores alone and both builds around the cores, each run on its own (the five together in one `make elab` not yet); `make elab-plants` reports all three planted bugs; the tests pass only in part so far (see Known issues) | `make lint coverage formal elab` |
+| lint, tests, formal, elaboration | pass | on this release: lint 0 findings in both builds with either RAM body, 17 of 17 formal tasks pass, elaboration passes for the hard core alone, both soft cores alone and both builds around the cores, each run on its own (the five together in one `make elab` not yet); `make elab-plants` reports all three planted bugs; 94 of the 99 tests pass in the one coverage run (the five failures are under Known issues) | `make lint coverage formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | one run of this release: 99.3% (2,344 of 2,360 points, 31 excluded), every unit 98.3% or more (chk 99.2, comb 100, common 100, ct 98.8, disp 100, enc 98.9, hdec 99.4, hif 99.6, sdec 98.3, seq 100, stats 100); bound checkers apart, 94.7% or more; 45 of 45 cover points hit; five of the 99 tests failed in that run (see Known issues), so their points are missing | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 5 proved equivalent (four loop bounds past an array, and M46, whose LLR table reset value is never used), 2 waived (their faults reach no port); on this release the rows whose test or proof changed were run again (M06, M08 to M10, M37, M39 and M42 killed by the smoke tests, M46 proved), the full run not yet | `make mutants` |
