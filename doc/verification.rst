@@ -110,7 +110,7 @@ NAND channel time-out
 
 The NAND die model takes a fault per stream from the scenario: it never raises request ready, takes requests and never answers, stops after k beats of the page that follows a given number of whole pages, sends ``last`` on beat k and stops, or stops after k beats and sends the rest of what it holds after a delay. A channel reset drops every request the die holds and ends its fault. The firmware model sets a limit of 2,000 cycles, waits for the stream's fault, resets the channel and clears the fault, and checks that a clear is refused only while ``NAND_FAULT`` showed a caught job.
 
-Each die model counts the stream's stalled cycles by the rule of the interface specification from the port signals alone, with the block's outstanding requests taken from the request and data transfers. The specification does not say whether an offered request counts in a cycle where the block holds ``nand_data_ready`` low, so the model counts both ways. The stream may enter fault once the count that includes such cycles reaches the limit, and must be in fault four cycles after the count that excludes them reaches it. A request withdrawn before the first point, or a ``NAND_FAULT`` read that shows the fault before it, fails the test. From the fifth cycle after the second point until the clear, ``nand_req_valid`` must be low and ``nand_data_ready`` high, and the interrupt must have been high within eight cycles when ``INT_ENABLE.NAND_FAULT`` is set. The eight cycles are the testbench's allowance for the interrupt path, which the specification does not fix. The die model's request checks replace the handshake checker on the NAND request port, because the time-out may withdraw a request.
+Each die model counts the stream's stalled cycles by the rule of the interface specification from the port signals alone, with the block's outstanding requests taken from the request and data transfers. A request withdrawn before the count reaches the limit, or a ``NAND_FAULT`` read that shows the fault before it, fails the test. From the fifth cycle after the limit until the clear, ``nand_req_valid`` must be low and ``nand_data_ready`` high, and the interrupt must have been high within eight cycles of the limit when ``INT_ENABLE.NAND_FAULT`` is set. The eight cycles are the testbench's allowance for the interrupt path, which the specification does not fix. The die model's request checks replace the handshake checker on the NAND request port, because the time-out may withdraw a request.
 
 The sequence model gives the completion of a caught job from its flow: NAND_ERROR with the step of the caught sense and, for a hard read, exactly the senses up to that one. A soft group's senses reach the combiner one at a time, so a job caught in a group may report any count from the caught sense to the group's end, and the test checks that range and that the count is never below the requests the die took. A job that needs a stream in fault reports the senses before it and the step of its last read. Where the state of a job at the fault depends on timing, the test allows every outcome the model lists for it, and checks the tag, the status and that the job completed once. Every job of these tests must complete within (senses + 1) (L + 4,000) + 40,000 cycles of its submission, with L the limit, except jobs whose completions the clear test holds back in a full completion ring.
 

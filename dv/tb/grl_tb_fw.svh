@@ -557,12 +557,8 @@ task automatic wait_fault(input int s, input int limit);
     waited += 25;
     if (waited > limit) begin
       fail($sformatf(
-           "stream %0d not in fault after %0d cycles, %0d stalled cycles counted (%0d with data ready low)",
-           s,
-           waited,
-           tmo_stall[s],
-           tmo_stall_any[s]
-           ));
+           "stream %0d not in fault after %0d cycles, %0d stalled cycles counted", s, waited,
+           tmo_stall[s]));
       return;
     end
   end
@@ -627,7 +623,7 @@ task automatic abort_near(input int s, input int tag, input bit after, input int
   apb_lock();
   waited = 0;
   while (after ? !(tmo_may[s] && cycle >= tmo_may_cycle[s] + longint'(cycles)) :
-         tmo_stall_any[s] < int'(nand_limit) - cycles) begin
+         tmo_stall[s] < int'(nand_limit) - cycles) begin
     @(posedge clk);
     waited++;
     if (waited > 4 * int'(nand_limit) + 100000) begin
@@ -639,7 +635,7 @@ task automatic abort_near(input int s, input int tag, input bit after, input int
   apb_unlock();
   if (err) fail("abort write got pslverr");
   jobs[j].abort_cycle = cycle;
-  note($sformatf("abort of tag %0d done at stalled cycle %0d, limit %s", tag, tmo_stall_any[s],
+  note($sformatf("abort of tag %0d done at stalled cycle %0d, limit %s", tag, tmo_stall[s],
                  tmo_may[s] ? $sformatf("reached %0d cycles before", cycle - tmo_may_cycle[s]) :
                  "still to come"));
 endtask

@@ -233,20 +233,16 @@ module grl_tb_nand
     die_held[STREAM] = sense_q.size();
   end
 
-  // time-out reference: the block's outstanding requests and its stalled cycles, counted twice
-  // because the limit may or may not count an offered request while data ready is low
+  // time-out reference: the block's outstanding requests and its stalled cycles
   int outstanding[$];
-  int stall_any = 0;
   bit offered = 1'b0;
   nand_req_t offered_req;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding.delete();
-      stall_any = 0;
       offered = 1'b0;
       tmo_stall[STREAM] = 0;
-      tmo_stall_any[STREAM] = 0;
       tmo_may[STREAM] = 1'b0;
       tmo_must[STREAM] = 1'b0;
       tmo_clear[STREAM] = 1'b0;
@@ -262,7 +258,7 @@ module grl_tb_nand
              "stream %0d request of tag %0d withdrawn after %0d stalled cycles, limit %0d",
              STREAM,
              offered_req.tag,
-             stall_any,
+             tmo_stall[STREAM],
              nand_limit
              ));
       if (offered && req_valid && req !== offered_req)
@@ -276,17 +272,15 @@ module grl_tb_nand
         tmo_may[STREAM] = 1'b0;
         tmo_must[STREAM] = 1'b0;
         outstanding.delete();
-        stall_any = 0;
         tmo_stall[STREAM] = 0;
       end else if (!tmo_must[STREAM]) begin
         moved = (req_valid && req_ready) || (data_valid && data_ready);
         req_stall = req_valid && !req_ready;
         data_stall = outstanding.size() != 0 && !data_valid && data_ready;
-        stall_any = moved || !(req_stall || data_stall) ? 0 : stall_any + 1;
+        // a cycle with data ready low never counts, not even with a request on offer
         tmo_stall[STREAM] = moved || !((req_stall || data_stall) && data_ready) ? 0 :
             tmo_stall[STREAM] + 1;
-        tmo_stall_any[STREAM] = stall_any;
-        if (!tmo_may[STREAM] && stall_any >= int'(nand_limit)) begin
+        if (!tmo_may[STREAM] && tmo_stall[STREAM] >= int'(nand_limit)) begin
           tmo_may[STREAM] = 1'b1;
           tmo_may_cycle[STREAM] = cycle;
           tmo_since_w1c = 1'b1;

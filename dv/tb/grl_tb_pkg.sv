@@ -175,11 +175,10 @@ package grl_tb_pkg;
   int die_held[STREAMS_MAX] = '{0, 0};
 
   // time-out reference per stream: the stream may be in fault once its stalled cycles reach the
-  // limit, and must be in fault four cycles after the limit counted with data ready high only
+  // limit, and must be in fault four cycles after it
   localparam int unsigned NAND_TIMEOUT_RESET = 32'h0010_0000;
   int unsigned nand_limit = NAND_TIMEOUT_RESET;
   int tmo_stall[STREAMS_MAX] = '{0, 0};
-  int tmo_stall_any[STREAMS_MAX] = '{0, 0};
   bit tmo_may[STREAMS_MAX] = '{0, 0};
   bit tmo_must[STREAMS_MAX] = '{0, 0};
   longint unsigned tmo_may_cycle[STREAMS_MAX] = '{0, 0};
