@@ -777,7 +777,7 @@ task automatic do_reset(input int cycles, input int first_access);
   rst_n = 1'b0;
   rings_ok = 1'b0;
   resets++;
-  nand_limit = NAND_TIMEOUT_RESET;
+  nand_limit = NAND_LIMIT_RESET;
   int_enable_shadow = '0;
   tmo_since_w1c = 1'b0;
   for (int j = 0; j < JOBS_MAX; j++) begin

@@ -176,8 +176,8 @@ package grl_tb_pkg;
 
   // time-out reference per stream: the stream may be in fault once its stalled cycles reach the
   // limit, and must be in fault four cycles after it
-  localparam int unsigned NAND_TIMEOUT_RESET = 32'h0010_0000;
-  int unsigned nand_limit = NAND_TIMEOUT_RESET;
+  localparam int unsigned NAND_LIMIT_RESET = 32'h0010_0000;
+  int unsigned nand_limit = NAND_LIMIT_RESET;
   int tmo_stall[STREAMS_MAX] = '{0, 0};
   bit tmo_may[STREAMS_MAX] = '{0, 0};
   bit tmo_must[STREAMS_MAX] = '{0, 0};
