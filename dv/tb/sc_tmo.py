@@ -287,8 +287,11 @@ def sc_tmo_abort(sc):
     ignored and counted, exactly one of the two; long after, it is ignored."""
     tmo_setup(sc)
     stream = sc.streams - 1
+    # a caught job takes some tens of cycles to complete, so the later aborts step across the
+    # cycle its completion is queued
     cases = [(DIE_STOP, 0, 8), (DIE_STOP, 0, 3), (DIE_STOP, 1, 1), (DIE_STOP, 1, 4),
              (DIE_NO_READY, 0, 8), (DIE_NO_READY, 1, 2)]
+    cases += [(DIE_STOP, 1, after) for after in (30, 40, 45, 48, 51, 60, 120)]
     for mode, after, cycles in cases:
         sc.note(f"abort {'after' if after else 'before'} the time-out by {cycles} cycles")
         sc.cmd("ignored_mark")
