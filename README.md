@@ -135,7 +135,9 @@ Weaknesses found:
 - Coverage exclusions name lines by number, so an edit above an excluded line makes `make coverage` fail until the list is updated.
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
-- A NAND die that stops sending after an early last flag stalls its stream, because the block counts beats and has no time-out.
+- The time-out tests see a stream enter fault at the ports only through a withdrawn request, the data channel held ready from the fifth cycle after the limit, `NAND_FAULT` reads and the interrupt. When the stall is an outstanding request with data ready already high, the bound of four cycles after the limit is checked through the interrupt, which the testbench allows eight cycles because the specification does not fix its path.
+- A hard bank lost to a time-out shows in the time-out tests only as a hard decode rate above 600 cycles per default codeword after the faults; the loss of one soft core bank or one output buffer is not measured, only the loss of all of them, which hangs the jobs that follow.
+- The clear test keeps a caught job from completing by a full completion ring. A clear refused while a caught job still holds a decoder bank is reached only when the firmware model's first clear happens to come early enough, and no test requires it.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
 - Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so testbenches fill a multi-dimensional packed value through a flat vector.
