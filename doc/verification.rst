@@ -99,7 +99,7 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-top-uc3-stress-*``
      - 38 pages of the harder recovery set, pages of every kind, every outcome equal to the model's
    * - ``test-top-tmo-*``
-     - the NAND channel time-out in both builds: a die that never takes a request, takes requests and never answers, stops in the middle of a page (three times in a row), sends an early last flag and stops, stops inside a soft group, or resumes after the time-out; a clear refused while a caught job has not completed; an abort a few cycles before and after the time-out; reset during a fault; a fault on one stream while the other carries traffic (``test-top-tmo-other-stream``, enterprise build only). Each test reuses the caught jobs' tags and then runs jobs that need both hard banks, both output buffers and every soft core
+     - the NAND channel time-out in both builds: a die that never takes a request, takes requests and never answers, stops in the middle of a page (three times in a row), sends an early last flag and stops, stops inside a soft group, or resumes after the time-out; a clear refused while a caught job has not completed; an abort a few cycles before and after the time-out, and later ones across the cycle the caught job's completion is queued; reset during a fault; a fault on one stream while the other carries traffic (``test-top-tmo-other-stream``, enterprise build only). Each test reuses the caught jobs' tags and then runs jobs that need both hard banks, both output buffers and every soft core
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
