@@ -190,11 +190,11 @@ In one run of `make formal-planted` each failed with the assertion listed, F01 t
 | lint, tests, formal, elaboration | pass | on this release: lint 0 findings in both builds with either RAM body, 43 of 43 formal tasks pass, elaboration passes for the hard core alone, both soft cores alone and both builds around the cores, each run on its own (the five together in one `make elab` not yet); `make elab-plants` reports all three planted bugs; 94 of the 99 tests pass in the one coverage run (the five failures are under Known issues) | `make lint coverage formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | one run of this release: 99.3% (2,344 of 2,360 points, 31 excluded), every unit 98.3% or more (chk 99.2, comb 100, common 100, ct 98.8, disp 100, enc 98.9, hdec 99.4, hif 99.6, sdec 98.3, seq 100, stats 100); bound checkers apart, 94.7% or more; 45 of 45 cover points hit; five of the 99 tests failed in that run (see Known issues), so their points are missing | `make coverage` |
-| deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 5 proved equivalent (four loop bounds past an array, and M46, whose LLR table reset value is never used), 2 waived (their faults reach no port); on this release the rows whose test or proof changed were run again (M06, M08 to M10, M37, M39 and M42 killed by the smoke tests, M46 proved), the full run not yet | `make mutants` |
+| deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 5 proved equivalent (four loop bounds past an array, and M46, whose LLR table reset value is never used), 2 waived (their faults reach no port); on this release the rows whose test or proof changed were run again (M06, M08 to M10, M37, M39 and M42 killed by the smoke tests, M46 proved), the full run not yet made. Rows M49 to M60 on the time-out's lines: 12 of 12 killed by `test-comb`, `test-seq` and `test-hif`. | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
-| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
+| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +601.9 ps (with the time-out; +587.0 ps before it), enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +218.0 ps (with the time-out, on its new path from `comb_seq_cutting` to `seq_hif_caught` through the unit, whose register-to-register paths keep +1,202.2 ps; +388.5 ps before it), code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
 The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included. Layout (`make pnr`) and gate-level simulation have not been run.
 
@@ -221,6 +221,10 @@ Weaknesses found:
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters. The soft decoder's bank state machine is not proved.
 - A soft core's sign-change count D_i saturates at 65,535, which the specification does not mention.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
+- The sequencer unit test accepts, for a job that was in flight while its stream was in fault and had no sense cut, either its normal completion or the NAND_ERROR completion of a job stopped before its next sense, because the test does not follow the sequencer's picks. Jobs with a cut sense are checked exactly, and the top-level time-out tests check every job against the time-out rules of the reference model.
+- The time-out tests see a stream enter fault at the ports only through a withdrawn request, the data channel held ready from the fifth cycle after the limit, `NAND_FAULT` reads and the interrupt. When the stall is an outstanding request with data ready already high, the bound of four cycles after the limit is checked through the interrupt, which the testbench allows eight cycles because the specification does not fix its path.
+- A hard bank lost to a time-out shows in the time-out tests only as a hard decode rate above 600 cycles per default codeword after the faults; the loss of one soft core bank or one output buffer is not measured, only the loss of all of them, which hangs the jobs that follow.
+- The clear test keeps a caught job from completing by a full completion ring. A clear refused while a caught job still holds a decoder bank is reached only when the firmware model's first clear happens to come early enough, and no test requires it.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
 - Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so testbenches fill a multi-dimensional packed value through a flat vector.
