@@ -113,3 +113,5 @@ synth-sdec:
 # any other unit alone, for example make synth-unit-grl_comb
 synth-unit-%:
 	scripts/synth.sh client $*
+
+include syn/pnr.mk

@@ -1,5 +1,6 @@
 export GRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export GRL_BUILD ?= client
+export GRL_FILES ?= rtl/$(GRL_BUILD).f
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= grl_top
@@ -11,7 +12,8 @@ export VERILOG_FILES = $(GRL_ROOT)/rtl/common/grl_ram_macro_1r1w.sv \
 export SYNTH_HDL_FRONTEND = slang
 # the ram wrappers take every array past 4,096 bits to macros, and the other arrays
 # (the 170x32 descriptor fifo among them) are built as flops rather than inferred memories
-export SYNTH_SLANG_ARGS = -D GRL_RAM_MACROS -f rtl/$(GRL_BUILD).f --unroll-limit 100000 --no-implicit-memories
+export SYNTH_SLANG_ARGS = -D GRL_RAM_MACROS -f $(GRL_FILES) --unroll-limit 100000 --no-implicit-memories \
+	$(if $(GRL_LAYOUT),$(GRL_LAYOUT_$(DESIGN_NAME)))
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export SDC_FILE = $(GRL_ROOT)/syn/constraints.sdc
@@ -37,3 +39,10 @@ export PLACE_DENSITY = 0.5
 # cores as black boxes, then the netlists joined (scripts/synth.sh)
 export SYNTH_BLACKBOXES ?=
 export SYNTH_NETLIST_FILES ?=
+
+# layout runs one unit at a time (make pnr), each with the parameters below; units past
+# about 40,000 cells are built at a reduced size, and a unit whose enterprise setting
+# changes its logic is built at that setting
+GRL_LAYOUT_grl_stats = -G STREAMS=2
+GRL_LAYOUT_grl_seq = -G STREAMS=2
+GRL_LAYOUT_grl_disp = -G STREAMS=2 -G CORES=2

@@ -10,5 +10,9 @@ set_input_delay -min [expr {$clk_period * 0.05}] -clock clk $non_clock_inputs
 set_output_delay -max [expr {$clk_period * 0.4}] -clock clk [all_outputs]
 set_output_delay -min [expr {$clk_period * 0.05}] -clock clk [all_outputs]
 
-# rst_n is asynchronous, its release reaches the flops only through grl_reset_sync
-set_false_path -from [get_ports rst_n]
+# rst_n of the top is asynchronous, and its release reaches the flops only through
+# grl_reset_sync. A unit laid out alone takes rst_n from that synchronizer, so there
+# its recovery and removal are timed against the input delays like any other input.
+if {$::env(DESIGN_NAME) eq "grl_top"} {
+  set_false_path -from [get_ports rst_n]
+}

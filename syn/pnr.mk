@@ -1,0 +1,24 @@
+# stock openroad flow layout, one unit at a time, outside ci; for example make pnr PNR_UNIT=grl_stats
+PNR_UNITS ?= grl_stats grl_chk grl_code_table grl_enc grl_seq grl_comb grl_disp grl_hif \
+	grl_hdec grl_sdec
+PNR_UNIT ?= $(PNR_UNITS)
+
+.PHONY: pnr pnr-report gl-reset
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNIT); do scripts/pnr.sh $$unit || status=1; done; \
+	$(PYTHON) scripts/pnr_report.py $(PNR_UNIT) || status=1; \
+	exit $$status
+
+# figures of the finished runs, into the layout table of the readme
+pnr-report:
+	$(PYTHON) scripts/pnr_report.py --readme README.md $(PNR_UNIT)
+
+# the routed netlist of one unit from unknown values through reset
+gl-reset:
+	@status=0; for unit in $(PNR_UNIT); do $(PYTHON) scripts/gl_reset.py $$unit || status=1; done; exit $$status
+
+# the unit's own test at its layout sizes
+.PHONY: pnr-test
+pnr-test:
+	@status=0; for unit in $(PNR_UNIT); do scripts/pnr_test.sh $$unit || status=1; done; exit $$status
