@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# stock openroad flow layout of one unit, from synthesis to the finished design, at the size
-# syn/config.mk gives it: unit parameters in GRL_LAYOUT_<module>, package size constants in
-# GRL_LAYOUT_PKG_<module>, which go into a copy of grl_pkg in the run's folder
+# stock openroad flow layout of one unit, from synthesis to the finished design, at the setting
+# syn/config.mk gives it: the build's file list in GRL_LAYOUT_BUILD_<module>, unit parameters in
+# GRL_LAYOUT_<module>, package size constants in GRL_LAYOUT_PKG_<module>, which go into a copy
+# of grl_pkg in the run's folder
 set -euo pipefail
 cd "$(dirname "$0")/.."
 unit=$1
@@ -10,19 +11,26 @@ work=build/pnr/$unit
 setting() {
   make --no-print-directory -s -f syn/config.mk -f <(printf 'show:\n\t@echo $(%s)\n' "$1") show
 }
+build=$(setting "GRL_LAYOUT_BUILD_$unit")
+build=${build:-client}
 params=$(setting "GRL_LAYOUT_$unit")
 sizes=$(setting "GRL_LAYOUT_PKG_$unit")
 
 # the flow tracks only its own files, not the file list, so every run starts clean
 rm -rf "$work"
 mkdir -p "$work"
-echo "${params:+$params }${sizes:+$sizes}" | sed 's/ *$//' >"$work/size.txt"
+# the setting as the readme's table gives it
+setting_text=${params//-G /}
+if [ "$build" = enterprise ]; then
+  setting_text="ENTERPRISE=1 $setting_text"
+fi
+echo $setting_text $sizes >"$work/size.txt"
 
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
-  WORK_HOME="$PWD/$work" DESIGN_NAME="$unit" GRL_LAYOUT=1 NUM_CORES="${NUM_CORES:-3}")
+  WORK_HOME="$PWD/$work" DESIGN_NAME="$unit" GRL_BUILD="$build" GRL_LAYOUT=1 NUM_CORES="${NUM_CORES:-3}")
 if [ -n "$sizes" ]; then
-  scripts/sized_files.py "$work/sized" rtl/client.f $sizes
-  flow+=(GRL_FILES="$PWD/$work/sized/client.f")
+  scripts/sized_files.py "$work/sized" "rtl/$build.f" $sizes
+  flow+=(GRL_FILES="$PWD/$work/sized/$build.f")
 fi
 
 if ! "${flow[@]}" finish >"$work/flow.log" 2>&1; then

@@ -82,7 +82,7 @@ def table(rows):
     for unit, figures in rows:
         slacks = " | ".join(f"{figures[check]:+,.1f} ps" for check in ("wc_setup", "wc_hold", "bc_setup", "bc_hold"))
         lines.append(
-            f"| `{unit}` | {figures['size'] or 'as built'} | {int(figures['cells']):,} | {int(figures['macros'])} "
+            f"| `{unit}` | {figures['size'] or 'whole'} | {int(figures['cells']):,} | {int(figures['macros'])} "
             f"| {figures['area']:,.0f} | {slacks} | {int(figures['unrouted'])} | {figures['drc']} |"
         )
     return lines

@@ -40,9 +40,18 @@ export PLACE_DENSITY = 0.5
 export SYNTH_BLACKBOXES ?=
 export SYNTH_NETLIST_FILES ?=
 
-# layout runs one unit at a time (make pnr), each with the parameters below; units past
+# layout runs one unit at a time (make pnr), each with the settings below; units past
 # about 40,000 cells are built at a reduced size, and a unit whose enterprise setting
 # changes its logic is built at that setting
-GRL_LAYOUT_grl_stats = -G STREAMS=2
-GRL_LAYOUT_grl_seq = -G STREAMS=2
 GRL_LAYOUT_grl_disp = -G STREAMS=2 -G CORES=2
+
+# the host interface takes the build's own parameter, which only the build's file list sets
+GRL_LAYOUT_BUILD_grl_hif = enterprise
+
+# the sequencer has 108,927 cells with 64 tags, and its test passes at 16 (make pnr-test)
+GRL_LAYOUT_grl_seq = -G STREAMS=2
+GRL_LAYOUT_PKG_grl_seq = TAGS=16 TAG_W=4
+
+# statistics has 41,162 cells at the enterprise setting (two streams), and its counters are
+# fixed in the unit, so it is built at one stream, the client setting
+GRL_LAYOUT_grl_stats = -G STREAMS=1

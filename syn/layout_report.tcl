@@ -10,10 +10,7 @@ set sta_recovery_removal_checks_enabled 1
 set out [open $::env(REPORTS_DIR)/layout.txt w]
 
 # size, without fill, tap and other physical-only cells
-set physical {}
-foreach master [find_physical_only_masters] {
-  lappend physical [$master getName]
-}
+set physical [find_physical_only_masters]
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 set cells 0
@@ -34,15 +31,21 @@ puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out [format "area %.1f" $area]
 
-# worst slack of every check, recovery and removal included
+# worst slack of every check, recovery and removal included, over all path groups
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
-    set worst [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
-    if {[llength $worst] == 0} {
+    set worst ""
+    foreach path_end [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+      if {$worst == "" || [get_property $path_end slack] < [get_property $worst slack]} {
+        set worst $path_end
+      }
+    }
+    if {$worst == ""} {
       error "no $check path at corner $corner"
     }
-    puts $out [format "%s_%s %.1f" [string tolower $corner] $check [get_property $worst slack]]
-    puts $out "[string tolower $corner]_${check}_path [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]"
+    set name [string tolower $corner]_$check
+    puts $out [format "%s %.3f" $name [get_property $worst slack]]
+    puts $out "${name}_path [get_full_name [get_property $worst startpoint]] to [get_full_name [get_property $worst endpoint]]"
   }
 }
 

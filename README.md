@@ -77,6 +77,10 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
 | `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
 | `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
+| `make pnr`, `make pnr PNR_UNIT=grl_code_table` | the layout of every unit, or of the units named, each in `build/pnr/<module>`, then the check below (outside CI) |
+| `make pnr-report PNR_UNIT=...` | reads the runs' reports into the table below (`scripts/pnr_report.py`) and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation |
+| `make pnr-test PNR_UNIT=...` | the unit's own test at its layout sizes |
+| `make gl-reset PNR_UNIT=...` | the routed netlist in Icarus Verilog with the platform's cell models, every flop and macro unknown at the start; fails if a control output (valid, ready, error or any other one-bit output) is unknown in the 32 cycles after reset |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
@@ -110,7 +114,18 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +587.0 ps, enc +268.7 ps, stats +686.8 ps, hif +226.6 ps, disp +29.1 ps, seq +388.5 ps, code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
-The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included. Layout (`make pnr`) and gate-level simulation have not been run.
+The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included.
+
+### Unit layout
+
+Layout runs one unit at a time through the stock OpenROAD flow, from synthesis to the finished design, with the configuration and constraints of synthesis (`syn/config.mk`, `syn/constraints.sdc`): a 2,500 ps clock, separate minimum and maximum delays on every port, and the slow (WC) and fast (BC) corners. The figures are read from the routed design with extracted parasitics and propagated clocks, and the slacks include the recovery and removal checks of the reset. Only the top's `rst_n` is a false path, because its release reaches the flops through the reset synchronizer. A unit laid out alone takes `rst_n` from that synchronizer, so its reset is timed like any other input.
+
+Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg` in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
+
+The table is written by `make pnr-report`.
+
+| unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 
 ## Known issues
 
@@ -121,6 +136,13 @@ Targets missed or not yet measured:
 - `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
 - CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour.
 - Three deliberate test bugs are waived, one more than the target allows. The third (M46) changes the reset value of the combiner's latched LLR table, which every soft group overwrites at its first beat before it is used, so no test can see it.
+
+- No unit has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The sequencer (at 16 tags), the code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: sequencer setup +291.8 ps and hold +35.3 ps, code table setup -86.8 ps and hold +38.0 ps. On three cores of the shared machine the sequencer took 40 minutes to global routing and more than 90 minutes of detailed routing.
+- The code table fails setup at the slow corner after global routing, by 86.8 ps (total negative slack -9,040 ps), on the record lookup from `hif_ct_rec_ref` to `ct_hif_rec`. The lookup is combinational, so a unit run leaves it the 500 ps between the two port budgets of 40% of the cycle, and most of that goes to buffering across a die that the four RAM macros make 213 microns wide. In the whole build the path starts and ends at host-interface flops, which the unit run cannot see. Registering the lookup in the code table needs a matching cycle in the host interface's admission stage. The run was stopped before detailed routing to keep within the machine's memory, so the code table has no routed figures.
+- The checker (116,833 cells before placement), the hard decoder (229,850) and the soft decoder core (659,184) have no reduced size that their tests take. Their size lies in the 512 lanes, and their tests' vectors are built on 512-lane codes. The checker's test built at 256 lanes (`make pnr-test PNR_UNIT=grl_chk PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8"`) stops on an assertion. The decoders' tests were not built at a reduced size. These units must be laid out whole, on a machine with far more memory than a run gets here (the 29,000-cell sequencer peaked at about 7 GB in detailed routing).
+- The statistics unit is laid out at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
+- The encoder, combiner, dispatcher and host interface have not been synthesized at their layout settings or laid out.
+- The gate-level reset test (`make gl-reset`) has been run on the units in the layout table only. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
 
 Not built:
 
