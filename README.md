@@ -122,7 +122,21 @@ Layout runs one unit at a time through the stock OpenROAD flow, from synthesis t
 
 Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg` in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
 
-The table is written by `make pnr-report`.
+The settings and the sizes after synthesis are:
+
+| unit | layout setting | cells after synthesis |
+|---|---|---:|
+| `grl_stats` | one stream, the client setting | 32,044 (41,162 at two streams) |
+| `grl_seq` | two streams, 16 tags | 29,173 (108,927 at 64 tags) |
+| `grl_code_table` | whole | 34,679, 4 of them RAM macros |
+| `grl_chk` | whole | 116,833 |
+| `grl_hdec` | whole | 229,850 (`make synth-unit-grl_hdec`) |
+| `grl_sdec` | whole, one core | 659,184 (`make synth-sdec`) |
+| `grl_disp` | two streams, two soft cores | not measured |
+| `grl_hif` | the enterprise build | not measured |
+| `grl_enc`, `grl_comb` | whole | not measured |
+
+The table is written by `make pnr-report` from the finished runs. No unit had finished layout in this release (see Known issues).
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
@@ -131,18 +145,17 @@ The table is written by `make pnr-report`.
 
 Targets missed or not yet measured:
 
-- Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run; the flow repairs hold after clock tree synthesis, which has not been run.
+- Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run. The flow repairs hold after clock tree synthesis, which has been run on three units alone (see the layout items below) but not on a whole build.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
 - `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
 - CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour.
 - Three deliberate test bugs are waived, one more than the target allows. The third (M46) changes the reset value of the combiner's latched LLR table, which every soft group overwrites at its first beat before it is used, so no test can see it.
-
-- No unit has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The sequencer (at 16 tags), the code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: sequencer setup +291.8 ps and hold +35.3 ps, code table setup -86.8 ps and hold +38.0 ps. On three cores of the shared machine the sequencer took 40 minutes to global routing and more than 90 minutes of detailed routing.
-- The code table fails setup at the slow corner after global routing, by 86.8 ps (total negative slack -9,040 ps), on the record lookup from `hif_ct_rec_ref` to `ct_hif_rec`. The lookup is combinational, so a unit run leaves it the 500 ps between the two port budgets of 40% of the cycle, and most of that goes to buffering across a die that the four RAM macros make 213 microns wide. In the whole build the path starts and ends at host-interface flops, which the unit run cannot see. Registering the lookup in the code table needs a matching cycle in the host interface's admission stage. The run was stopped before detailed routing to keep within the machine's memory, so the code table has no routed figures.
-- The checker (116,833 cells before placement), the hard decoder (229,850) and the soft decoder core (659,184) have no reduced size that their tests take. Their size lies in the 512 lanes, and their tests' vectors are built on 512-lane codes. The checker's test built at 256 lanes (`make pnr-test PNR_UNIT=grl_chk PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8"`) stops on an assertion. The decoders' tests were not built at a reduced size. These units must be laid out whole, on a machine with far more memory than a run gets here (the 29,000-cell sequencer peaked at about 7 GB in detailed routing).
-- The statistics unit is laid out at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
+- No unit has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The sequencer (at 16 tags), the code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: sequencer setup +291.8 ps and hold +35.3 ps, code table setup -86.8 ps and hold +38.0 ps, statistics setup +368.1 ps and hold +28.9 ps. Detailed routing of the code table and the statistics unit was not run. On three cores of the shared machine the sequencer took 40 minutes to global routing and more than 90 minutes of detailed routing.
+- The code table fails setup at the slow corner after global routing, by 86.8 ps (total negative slack -9,040 ps), on the record lookup from `hif_ct_rec_ref` to `ct_hif_rec`. The lookup is combinational, so a unit run leaves it the 500 ps between the two port budgets of 40% of the cycle, and most of that goes to buffering across a die that the four RAM macros make 213 microns wide. In the whole build the path starts and ends at host-interface flops, which the unit run cannot see. Registering the lookup in the code table needs a matching cycle in the host interface's admission stage. The run was stopped before detailed routing to keep within the machine's memory.
+- The checker (116,833 cells before placement), the hard decoder (229,850) and the soft decoder core (659,184) have no reduced size that their tests take. Their size lies in the 512 lanes, and their tests' vectors are built on 512-lane codes. The checker's test built at 256 lanes (`make pnr-test PNR_UNIT=grl_chk PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8"`) stops on an assertion. The decoders' tests were not built at a reduced size. These units must be laid out whole, on a machine with far more memory than a run gets here (the sequencer, 29,173 cells, took about 10 GB in detailed routing).
+- The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
 - The encoder, combiner, dispatcher and host interface have not been synthesized at their layout settings or laid out.
-- The gate-level reset test (`make gl-reset`) has been run on the units in the layout table only. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
+- The gate-level reset test (`make gl-reset`) needs a routed netlist, so it has not run on any unit. Its testbench and scripts were run by hand on the sequencer's netlist written after global routing: the 5 control outputs were known in every one of the 32 cycles after reset, and with reset held off they stayed unknown. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
 
 Not built:
 
