@@ -8,7 +8,7 @@ import re
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-HEADING = "### Unit layout"
+ANCHOR = "The table is written by `make pnr-report`"
 NUMBERS = ("cells", "macros", "area", "wc_setup", "wc_hold", "bc_setup", "bc_hold", "unrouted")
 
 
@@ -66,7 +66,7 @@ def failures(unit, figures):
     found = []
     for check in ("wc_setup", "wc_hold", "bc_setup", "bc_hold"):
         if figures[check] < 0:
-            found.append(f"{check} {figures[check]:+.1f} ps, {figures[check + '_path']}")
+            found.append(f"{check} {figures[check]:+.3f} ps, {figures[check + '_path']}")
     if figures["unrouted"]:
         found.append(f"{int(figures['unrouted'])} unrouted nets")
     if figures["drc"]:
@@ -90,18 +90,17 @@ def table(rows):
 
 def write_readme(path, rows):
     lines = path.read_text().split("\n")
-    if lines.count(HEADING) != 1:
-        raise ReportError(f"{path} has no single {HEADING!r} heading")
-    start = lines.index(HEADING) + 1
-    while start < len(lines) and not lines[start].startswith("|"):
-        if lines[start].startswith("#"):
-            raise ReportError(f"no table under {HEADING!r} in {path}")
+    anchors = [index for index, line in enumerate(lines) if line.startswith(ANCHOR)]
+    if len(anchors) != 1:
+        raise ReportError(f"{path} has no single line starting {ANCHOR!r}")
+    start = anchors[0] + 1
+    while start < len(lines) and not lines[start].strip():
         start += 1
     end = start
     while end < len(lines) and lines[end].startswith("|"):
         end += 1
     if start == end:
-        raise ReportError(f"no table under {HEADING!r} in {path}")
+        raise ReportError(f"no table after {ANCHOR!r} in {path}")
     lines[start:end] = table(rows)
     path.write_text("\n".join(lines))
 
@@ -124,7 +123,7 @@ def main():
         print(f"FAIL {text}")
     if problems:
         return 1
-    print(f"PASS pnr: {len(rows)} units routed and timed at both corners")
+    print(f"PASS pnr: {', '.join(unit for unit, _ in rows)} routed and timed at both corners")
     return 0
 
 
