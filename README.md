@@ -136,6 +136,8 @@ The settings and the sizes after synthesis are:
 | `grl_hif` | the enterprise build | not measured |
 | `grl_enc`, `grl_comb` | whole | not measured |
 
+The sequencer's own test passes at 16 tags for both stream counts (`make pnr-test PNR_UNIT=grl_seq`).
+
 The table is written by `make pnr-report` from the finished runs. No unit had finished layout in this release (see Known issues).
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
