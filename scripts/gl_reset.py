@@ -1,9 +1,5 @@
 #!/usr/bin/env python3
-"""Gate-level reset test of a routed unit (scripts/pnr.sh) in Icarus Verilog.
-
-Every flop and macro starts unknown. The inputs are held at zero, reset is asserted for
-RESET_CYCLES clocks and released, and every control output (valid, ready, error and every
-other one-bit output) must then be known at each of CHECK_CYCLES falling edges."""
+"""Gate-level reset test of a routed unit in Icarus Verilog, every flop and macro unknown at the start."""
 import os
 import pathlib
 import re
@@ -13,6 +9,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 RESET_CYCLES = 8
 CHECK_CYCLES = 32
+# control outputs are these and every one-bit output
 CONTROL = re.compile(r"_(valid|ready|error|irq)$")
 
 

@@ -77,10 +77,10 @@ The test command is `make lint test formal elab mutants`, which `.ci/run` calls 
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
 | `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
 | `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
-| `make pnr`, `make pnr PNR_UNIT=grl_code_table` | the layout of every unit, or of the units named, each in `build/pnr/<module>`, then the check below (outside CI) |
-| `make pnr-report PNR_UNIT=...` | reads the runs' reports into the table below (`scripts/pnr_report.py`) and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation |
+| `make pnr`, `make pnr PNR_UNIT=grl_code_table` | the layout of every unit, or of the units named, each in `build/pnr/<module>`, then the checks of `make pnr-report` without writing the readme (outside CI) |
+| `make pnr-report PNR_UNIT=...` | reads the runs' reports into the unit layout table of the measured results (`scripts/pnr_report.py`) and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation |
 | `make pnr-test PNR_UNIT=...` | the unit's own test at its layout sizes |
-| `make gl-reset PNR_UNIT=...` | the routed netlist in Icarus Verilog with the platform's cell models, every flop and macro unknown at the start; fails if a control output (valid, ready, error or any other one-bit output) is unknown in the 32 cycles after reset |
+| `make gl-reset PNR_UNIT=...` | the routed netlist in Icarus Verilog with the platform's cell models, every flop and macro unknown at the start and every input held at zero; fails if a control output (valid, ready, error or any other one-bit output) is unknown in the 32 cycles after reset |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
