@@ -81,6 +81,10 @@ The test command is `make lint coverage formal elab mutants`, which `.ci/run` ca
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
 | `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
 | `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
+| `make pnr`, `make pnr PNR_UNIT=grl_code_table` | the layout of every unit, or of the units named, each in `build/pnr/<module>`, then the checks of `make pnr-report` without writing the readme (outside CI) |
+| `make pnr-report PNR_UNIT=...` | reads the runs' reports into the unit layout table of the measured results (`scripts/pnr_report.py`) and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation |
+| `make pnr-test PNR_UNIT=...` | the unit's own test at its layout sizes |
+| `make gl-reset PNR_UNIT=...` | the routed netlist in Icarus Verilog with the platform's cell models, every flop and macro unknown at the start and every input held at zero; fails if a control output (valid, ready, error or any other one-bit output) is unknown in the 32 cycles after reset |
 
 ### Test runs
 
@@ -196,17 +200,50 @@ In one run of `make formal-planted` each failed with the assertion listed, F01 t
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +601.9 ps (with the time-out; +587.0 ps before it), enc +268.7 ps, stats +686.8 ps, hif +216.6 ps (with the time-out, same worst path from the encoder's port; +226.6 ps before it), disp +29.1 ps, seq +218.0 ps (with the time-out, on its new path from `comb_seq_cutting` to `seq_hif_caught` through the unit, whose register-to-register paths keep +1,202.2 ps; +388.5 ps before it), code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
-The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included. Layout (`make pnr`) and gate-level simulation have not been run.
+The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included.
+
+### Unit layout
+
+Layout runs one unit at a time through the stock OpenROAD flow, from synthesis to the finished design, with the configuration and constraints of synthesis (`syn/config.mk`, `syn/constraints.sdc`): a 2,500 ps clock, separate minimum and maximum delays on every port, and the slow (WC) and fast (BC) corners. The figures are read from the routed design with extracted parasitics and propagated clocks, and the slacks include the recovery and removal checks of the reset. Only the top's `rst_n` is a false path, because its release reaches the flops through the reset synchronizer. A unit laid out alone takes `rst_n` from that synchronizer, so its reset is timed like any other input.
+
+Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg` in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
+
+The settings and the sizes after synthesis are:
+
+| unit | layout setting | cells after synthesis |
+|---|---|---:|
+| `grl_stats` | one stream, the client setting | 32,044 (41,162 at two streams) |
+| `grl_seq` | two streams, 16 tags | 29,173 (108,927 at 64 tags) |
+| `grl_code_table` | whole | 34,679, 4 of them RAM macros |
+| `grl_chk` | whole | 116,833 |
+| `grl_hdec` | whole | 229,850 (`make synth-unit-grl_hdec`) |
+| `grl_sdec` | whole, one core | 659,184 (`make synth-sdec`) |
+| `grl_disp` | two streams, two soft cores | not measured |
+| `grl_hif` | the enterprise build | not measured |
+| `grl_enc`, `grl_comb` | whole | not measured |
+
+The sequencer's own test passes at 16 tags for both stream counts (`make pnr-test PNR_UNIT=grl_seq`).
+
+The table is written by `make pnr-report` from the finished runs. No unit had finished layout in this release (see Known issues).
+
+| unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 
 ## Known issues
 
 Targets missed or not yet measured:
 
-- Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run; the flow repairs hold after clock tree synthesis, which has not been run.
+- Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run. The flow repairs hold after clock tree synthesis, which has been run on three units alone (see the layout items below) but not on a whole build.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
 - The one run of `make coverage` on this release failed five of its 99 tests, so its figure lacks their points. It shared the machine with six other jobs (load average 15 to 36 on 8 cores, `TEST_PARALLEL=3`, `JOBS=3`) and took 109 minutes. Its instrumented simulators took 17 minutes (client) and 27 minutes (enterprise) to build. The four recovery tests (`test-top-uc3-*`) ran out of their wall-clock limits (1,200 seconds of simulation, 2,400 seconds a test) before finishing; these limits are failures, as they must be, and are sized for CI's own machine. `test-chk` failed because its testbench read its vectors from the default build folder; it now takes the folder as a plusarg and passes with coverage in its own folder.
 - The whole `.ci/run` has not been timed on a quiet clean clone, so whether it meets the aim of 30 minutes is not known. The phase table under CI time gives the figures measured so far.
 - The proof that M46 (the reset value of the combiner's latched LLR table) changes nothing runs with the combiner's sense queue cut from 16 entries to 4, because at 16 entries it had not finished after 13 minutes. Two deliberate test bugs are waived, as the target allows.
+- No unit has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The sequencer (at 16 tags), the code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: sequencer setup +291.8 ps and hold +35.3 ps, code table setup -86.8 ps and hold +38.0 ps, statistics setup +368.1 ps and hold +28.9 ps. Detailed routing of the code table and the statistics unit was not run. On three cores of the shared machine the sequencer took 40 minutes to global routing, and its detailed routing had not converged after two hours (363 violations left in the fourth pass), so its run was stopped.
+- The code table fails setup at the slow corner after global routing, by 86.8 ps (total negative slack -9,040 ps), on the record lookup from `hif_ct_rec_ref` to `ct_hif_rec`. The lookup is combinational, so a unit run leaves it the 500 ps between the two port budgets of 40% of the cycle, and most of that goes to buffering across a die that the four RAM macros make 213 microns wide. In the whole build the path starts and ends at host-interface flops, which the unit run cannot see. Registering the lookup in the code table needs a matching cycle in the host interface's admission stage. The run was stopped before detailed routing to keep within the machine's memory.
+- The checker (116,833 cells before placement), the hard decoder (229,850) and the soft decoder core (659,184) have no reduced size that their tests take. Their size lies in the 512 lanes, and their tests' vectors are built on 512-lane codes. The checker's test built at 256 lanes (`make pnr-test PNR_UNIT=grl_chk PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8"`) stops on an assertion. The decoders' tests were not built at a reduced size. These units must be laid out whole, on a machine with far more memory than a run gets here (the sequencer, 29,173 cells, took about 10 GB in detailed routing).
+- The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
+- The encoder, combiner, dispatcher and host interface have not been synthesized at their layout settings or laid out.
+- The gate-level reset test (`make gl-reset`) needs a routed netlist, so it has not run on any unit. Its testbench and scripts were run by hand on the sequencer's netlist written after global routing: the 5 control outputs were known in every one of the 32 cycles after reset, and with reset held off they stayed unknown. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
 
 Not built:
 
