@@ -138,10 +138,11 @@ The settings and the sizes after synthesis are:
 
 The sequencer's own test passes at 16 tags for both stream counts (`make pnr-test PNR_UNIT=grl_seq`).
 
-The table is written by `make pnr-report` from the finished runs. No unit had finished layout in this release (see Known issues).
+The table is written by `make pnr-report` from the finished runs. `make gl-reset PNR_UNIT=grl_seq` passes on the routed sequencer, whose 5 control outputs are known in every one of the 32 cycles after reset.
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
+| `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 32,190 | 0 | 3,946 | +297.6 ps | +41.7 ps | +969.4 ps | +36.7 ps | 0 | 0 |
 
 ## Known issues
 
@@ -152,12 +153,12 @@ Targets missed or not yet measured:
 - `make coverage` takes about two hours on this machine, so it is not in CI. Its figure (99.1% of lines and branches, 45 of 45 cover points) was measured in parts, the unit tests and the top-level tests a few minutes apart while the RTL was being edited, and before the RAM read-hold change; a single run on this release has not been made.
 - CI (`bash .ci/run`) takes well over the aim of half an hour. On a clean clone of this release the phases took: lint 3.5 minutes, the 99 tests 23 minutes and the mutants 23 minutes (these two side by side), the formal proofs half a minute, and the elaboration 8 minutes for the client build and 15 for the enterprise build (the flattened enterprise check needs about 12 GB). In sequence that is about an hour.
 - Three deliberate test bugs are waived, one more than the target allows. The third (M46) changes the reset value of the combiner's latched LLR table, which every soft group overwrites at its first beat before it is used, so no test can see it.
-- No unit has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The sequencer (at 16 tags), the code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: sequencer setup +291.8 ps and hold +35.3 ps, code table setup -86.8 ps and hold +38.0 ps, statistics setup +368.1 ps and hold +28.9 ps. Detailed routing of the code table and the statistics unit was not run. On three cores of the shared machine the sequencer took 40 minutes to global routing, and its detailed routing had not converged after two hours (363 violations left in the fourth pass), so its run was stopped.
+- Only the sequencer (at 16 tags) has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: code table setup -86.8 ps and hold +38.0 ps, statistics setup +368.1 ps and hold +28.9 ps. Detailed routing of the code table and the statistics unit was not run. On three cores of the shared machine the sequencer took 40 minutes to global routing and about two hours of detailed routing (five passes, the last with no violation), about 2 hours 50 minutes in all.
 - The code table fails setup at the slow corner after global routing, by 86.8 ps (total negative slack -9,040 ps), on the record lookup from `hif_ct_rec_ref` to `ct_hif_rec`. The lookup is combinational, so a unit run leaves it the 500 ps between the two port budgets of 40% of the cycle, and most of that goes to buffering across a die that the four RAM macros make 213 microns wide. In the whole build the path starts and ends at host-interface flops, which the unit run cannot see. Registering the lookup in the code table needs a matching cycle in the host interface's admission stage. The run was stopped before detailed routing to keep within the machine's memory.
 - The checker (116,833 cells before placement), the hard decoder (229,850) and the soft decoder core (659,184) have no reduced size that their tests take. Their size lies in the 512 lanes, and their tests' vectors are built on 512-lane codes. The checker's test built at 256 lanes (`make pnr-test PNR_UNIT=grl_chk PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8"`) stops on an assertion. The decoders' tests were not built at a reduced size. These units must be laid out whole, on a machine with far more memory than a run gets here (the sequencer, 29,173 cells, took about 10 GB in detailed routing).
 - The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
 - The encoder, combiner, dispatcher and host interface have not been synthesized at their layout settings or laid out.
-- The gate-level reset test (`make gl-reset`) needs a routed netlist, so it has not run on any unit. Its testbench and scripts were run by hand on the sequencer's netlist written after global routing: the 5 control outputs were known in every one of the 32 cycles after reset, and with reset held off they stayed unknown. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
+- The gate-level reset test (`make gl-reset`) has run on the sequencer only, the one routed unit. With reset held off, a hand-edited copy of its testbench left the control outputs unknown. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
 
 Not built:
 
