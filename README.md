@@ -108,18 +108,16 @@ Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, e
 
 ### CI time
 
-CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB, and must finish within 120 minutes; the aim is 30 minutes and the limit 60. The phases below were timed on this release on a machine shared with six other jobs (load average 15 to 36 on 8 cores), so the wall-clock figures are inflated. The processor time is the sum of user and system time of the phase and its children. The whole `.ci/run` on a quiet clean clone has not been timed yet.
+CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. One run of `.ci/run` on a clean clone of this release, with an empty HOME, took 66.7 minutes. A layout run (three threads) shared the machine for most of it, so the figures are somewhat above those of an idle machine.
 
-| phase | make target | wall clock, shared machine | processor time | last release, clean clone |
-|---|---|---|---|---|
-| lint | `make lint` | 23.6 min | 3.2 min | 3.5 min |
-| tests with coverage | `make coverage` | 109 min with `TEST_PARALLEL=3`, `JOBS=3` | not measured | 23 min without counters, about two hours with them |
-| formal | `make formal` | 2.9 min | 0.5 min | 0.5 min |
-| elaboration, soft core alone (each of two) | `make elab` | 25.5 and 43.8 min | 6.6 and 7.1 min, 5.5 GB each | |
-| elaboration, client build around the cores | `make elab` | 9.2 min | 1.4 min, 0.9 GB | 8 min flattened whole |
-| elaboration, enterprise build around the cores | `make elab` | 9.1 min | 1.5 min, 1.1 GB | 15 min flattened whole, 12 GB |
-| elaboration, hard core alone | `make elab` | 3.6 min | 0.6 min, 0.3 GB | |
-| mutants | `make mutants` | not run in full | not measured | 23 min |
+| phase | make target | minutes |
+|---|---|---|
+| set-up (Python environment) | | 1 |
+| lint | `make lint` | 3 |
+| tests with coverage, 118 tests, `TEST_PARALLEL=6` | `make coverage` | 28 |
+| formal, 43 tasks | `make formal` | 5 |
+| elaboration, the three cores alone and both builds around them | `make elab` | 9 |
+| mutants, 57 rows, four at a time | `make mutants` | 23 |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
@@ -191,10 +189,10 @@ In one run of `make formal-planted` each failed with the assertion listed, F01 t
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | on this release: lint 0 findings in both builds with either RAM body, 43 of 43 formal tasks pass, elaboration passes for the hard core alone, both soft cores alone and both builds around the cores, each run on its own (the five together in one `make elab` not yet); `make elab-plants` reports all three planted bugs; 94 of the 99 tests pass in the one coverage run (the five failures are under Known issues) | `make lint coverage formal elab` |
+| lint, tests, formal, elaboration | pass | one clean-clone CI run of this release: lint 0 findings in both builds with either RAM body, 118 of 118 tests pass, 43 of 43 formal tasks pass, elaboration passes for the three cores alone and both builds around them; `make elab-plants` reports all three planted bugs (run once, outside CI) | `make lint coverage formal elab` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | one run of this release: 99.3% (2,344 of 2,360 points, 31 excluded), every unit 98.3% or more (chk 99.2, comb 100, common 100, ct 98.8, disp 100, enc 98.9, hdec 99.4, hif 99.6, sdec 98.3, seq 100, stats 100); bound checkers apart, 94.7% or more; 45 of 45 cover points hit; five of the 99 tests failed in that run (see Known issues), so their points are missing | `make coverage` |
-| deliberate test bugs killed | 30, at most two waived | 45 rows: 38 killed, 5 proved equivalent (four loop bounds past an array, and M46, whose LLR table reset value is never used), 2 waived (their faults reach no port); on this release the rows whose test or proof changed were run again (M06, M08 to M10, M37, M39 and M42 killed by the smoke tests, M46 proved), the full run not yet made. Rows M49 to M60 on the time-out's lines: 12 of 12 killed by `test-comb`, `test-seq` and `test-hif`. | `make mutants` |
+| line and branch coverage of the RTL | 90% | one clean-clone CI run of this release: 99.3% (2,382 of 2,398 points, 31 excluded), every unit 98.3% or more (chk 99.2, comb 100, common 100, ct 98.8, disp 100, enc 98.9, hdec 99.4, hif 99.6, sdec 98.3, seq 100, stats 100); bound checkers apart, 96.3% or more; 45 of 45 cover points hit | `make coverage` |
+| deliberate test bugs killed | 30, at most two waived | one clean-clone CI run of this release, 57 rows: 49 killed, 4 proved equivalent (loop bounds past an array), M13 survived and M46 not proved (see Known issues), M07 and M27 waived. M13 is now listed as a loop bound past an array, proved equivalent by `scripts/mutants.py run seq --ids M13`, and M46 is waived again, so three rows are waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
@@ -236,9 +234,9 @@ Targets missed or not yet measured:
 
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run. The flow repairs hold after clock tree synthesis, which has been run on three units alone (see the layout items below) but not on a whole build.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
-- The one run of `make coverage` on this release failed five of its 99 tests, so its figure lacks their points. It shared the machine with six other jobs (load average 15 to 36 on 8 cores, `TEST_PARALLEL=3`, `JOBS=3`) and took 109 minutes. Its instrumented simulators took 17 minutes (client) and 27 minutes (enterprise) to build. The four recovery tests (`test-top-uc3-*`) ran out of their wall-clock limits (1,200 seconds of simulation, 2,400 seconds a test) before finishing; these limits are failures, as they must be, and are sized for CI's own machine. `test-chk` failed because its testbench read its vectors from the default build folder; it now takes the folder as a plusarg and passes with coverage in its own folder.
-- The whole `.ci/run` has not been timed on a quiet clean clone, so whether it meets the aim of 30 minutes is not known. The phase table under CI time gives the figures measured so far.
-- The proof that M46 (the reset value of the combiner's latched LLR table) changes nothing runs with the combiner's sense queue cut from 16 entries to 4, because at 16 entries it had not finished after 13 minutes. Two deliberate test bugs are waived, as the target allows.
+- CI takes 66.7 minutes on a clean clone (CI time above), against an aim of 30 minutes and a ceiling of 60 set for this release. The tests with coverage (28 minutes) and the mutants (23 minutes) take most of it.
+- Three deliberate test bugs are waived, one more than the target allows. M46 changes the reset value of the combiner's latched LLR table, which every soft group overwrites at its first beat before it is used. Its sequential proof (`dv/mutants/comb_table.sby`, with the sense queue cut to four entries) passed on the RTL before the NAND time-out and fails on this release with a counterexample seven cycles after reset that has not been analysed, so M46 is waived again. The harness gives the new time-out ports free values, which may reach a state the sequencer never drives.
+- M13 (a loop over the job table's tags run one past the end) was killed in earlier releases only through the simulator wrapping a write past the end of an array. With the loop no longer unrolled it survives, and it is now proved equivalent in the mutant run.
 - Only the sequencer (at 16 tags) has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: code table setup -86.8 ps and hold +38.0 ps, statistics setup +368.1 ps and hold +28.9 ps. Detailed routing of the code table and the statistics unit was not run. On three cores of the shared machine the sequencer took 40 minutes to global routing and about two hours of detailed routing (five passes, the last with no violation), about 2 hours 50 minutes in all.
 - The code table fails setup at the slow corner after global routing, by 86.8 ps (total negative slack -9,040 ps), on the record lookup from `hif_ct_rec_ref` to `ct_hif_rec`. The lookup is combinational, so a unit run leaves it the 500 ps between the two port budgets of 40% of the cycle, and most of that goes to buffering across a die that the four RAM macros make 213 microns wide. In the whole build the path starts and ends at host-interface flops, which the unit run cannot see. Registering the lookup in the code table needs a matching cycle in the host interface's admission stage. The run was stopped before detailed routing to keep within the machine's memory.
 - The checker (116,833 cells before placement), the hard decoder (229,850) and the soft decoder core (659,184) have no reduced size that their tests take. Their size lies in the 512 lanes, and their tests' vectors are built on 512-lane codes. The checker's test built at 256 lanes (`make pnr-test PNR_UNIT=grl_chk PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8"`) stops on an assertion. The decoders' tests were not built at a reduced size. These units must be laid out whole, on a machine with far more memory than a run gets here (the sequencer, 29,173 cells, took about 10 GB in detailed routing).
