@@ -411,6 +411,7 @@ function automatic void consume(input logic [255:0] e);
   j = cookie_job[cookie];
   jobs[j].consumed++;
   jobs[j].status_seen = status;
+  cpl_status_seen[status] = 1'b1;
   if (jobs[j].consumed > 1) fail($sformatf("job %0d completed %0d times", j, jobs[j].consumed));
   if (jobs[j].lost) fail($sformatf("job %0d from before reset completed", j));
   if (32'(w[0][13:8]) != job_tag(j))

@@ -275,6 +275,24 @@ module grl_tb_top
       fail("apb read data unknown");
   end
 
+  // cover points of the test plan that only the testbench sees
+  bit [255:0] cpl_status_seen = '0;
+
+  cover_tb_nand_timeout :
+  cover property (@(posedge clk) tmo_must[0] || tmo_must[1]);
+
+  cover_tb_cpl_invalid_desc :
+  cover property (@(posedge clk) cpl_status_seen[ST_INVALID_DESC]);
+
+  cover_tb_cpl_bad_code :
+  cover property (@(posedge clk) cpl_status_seen[ST_BAD_CODE]);
+
+  cover_tb_cpl_tag_in_use :
+  cover property (@(posedge clk) cpl_status_seen[ST_TAG_IN_USE]);
+
+  cover_tb_cpl_host_read_error :
+  cover property (@(posedge clk) cpl_status_seen[ST_HOST_READ_ERR]);
+
   `include "grl_tb_fw.svh"
 
 endmodule
