@@ -1264,13 +1264,15 @@ from sc_soft import SOFT_SCENARIOS  # noqa: E402
 from sc_stats import STATS_SCENARIOS  # noqa: E402
 from sc_tmo import TMO_SCENARIOS  # noqa: E402
 from uc3_stress import STRESS_SCENARIOS  # noqa: E402
+from sc_corner import CORNER_SCENARIOS  # noqa: E402
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("scenario", choices=sorted(SCENARIOS) + sorted(ENCODE_SCENARIOS)
                         + sorted(SOFT_SCENARIOS) + sorted(STATS_SCENARIOS)
-                        + sorted(STRESS_SCENARIOS) + sorted(TMO_SCENARIOS))
+                        + sorted(STRESS_SCENARIOS) + sorted(TMO_SCENARIOS)
+                        + sorted(CORNER_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1287,13 +1289,15 @@ def main():
         seed = args.seed * 1000 + 800 + sorted(STRESS_SCENARIOS).index(args.scenario)
     elif args.scenario in TMO_SCENARIOS:
         seed = args.seed * 1000 + 900 + sorted(TMO_SCENARIOS).index(args.scenario)
+    elif args.scenario in CORNER_SCENARIOS:
+        seed = args.seed * 1000 + 600 + sorted(CORNER_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
     sc = Scenario(args.scenario, args.build, args.out, seed)
     sc.args = args
     {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
-     **STRESS_SCENARIOS, **TMO_SCENARIOS}[args.scenario](sc)
+     **STRESS_SCENARIOS, **TMO_SCENARIOS, **CORNER_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 

@@ -79,6 +79,14 @@ $(eval $(call TOP_TEST,test-top-nand-fault-enterprise,enterprise,nand_fault))
 $(eval $(call TOP_TEST,sdec-top-cycles,client,sdec_cycles))
 $(eval $(call TOP_TEST,sdec-top-cycles-enterprise,enterprise,sdec_cycles_enterprise))
 
+# soft read corner cases on hand-made sense pages
+$(eval $(call TOP_TEST,test-top-soft-erasure-client,client,soft_erasure))
+$(eval $(call TOP_TEST,test-top-soft-erasure-enterprise,enterprise,soft_erasure))
+$(eval $(call TOP_TEST,test-top-soft-saturated-client,client,soft_saturated))
+$(eval $(call TOP_TEST,test-top-soft-saturated-enterprise,enterprise,soft_saturated))
+$(eval $(call TOP_TEST,test-top-soft-conflict-client,client,soft_conflict))
+$(eval $(call TOP_TEST,test-top-soft-conflict-enterprise,enterprise,soft_conflict))
+
 # recovery of aged pages, the first 100 in CI and the whole set of 1,000 outside it
 $(eval $(call TOP_TEST,test-top-uc3-client,client,uc3))
 $(eval $(call TOP_TEST,test-top-uc3-enterprise,enterprise,uc3))
