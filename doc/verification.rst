@@ -100,6 +100,12 @@ A unit test is run on another seed with two make variables, for example ``make t
      - 38 pages of the harder recovery set, pages of every kind, every outcome equal to the model's
    * - ``test-top-tmo-*``
      - the NAND channel time-out in both builds: a die that never takes a request, takes requests and never answers, stops in the middle of a page (three times in a row), sends an early last flag and stops, stops inside a soft group, or resumes after the time-out; a clear refused while a caught job has not completed; an abort a few cycles before and after the time-out, and later ones across the cycle the caught job's completion is queued; reset during a fault; a fault on one stream while the other carries traffic (``test-top-tmo-other-stream``, enterprise build only). Each test reuses the caught jobs' tags and then runs jobs that need both hard banks, both output buffers and every soft core
+   * - ``test-top-soft-erasure-*``
+     - soft reads of hand-made sense pages whose weak regions map to 0, from a few erased bits to a page of erasures only, in both builds
+   * - ``test-top-soft-saturated-*``
+     - soft reads of hand-made sense pages on which every sense agrees, with up to 200 bits at the largest channel value of the wrong sign
+   * - ``test-top-soft-conflict-*``
+     - soft reads and hard reads of the column-conflict code, whose columns sit in two and three consecutive layers, beside the default code
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
@@ -147,6 +153,164 @@ The client build passed these runs of ``make regress``, with every bound checker
      - 4
 
 Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
+
+Test plan
+---------
+
+Every feature and corner case of the requirements is listed below with the top-level tests that reach it and the cover points that show it was reached. A test is named only where its scenario generator builds the case and its checks would fail without it. Where the case is decided by timing, the generator or the testbench requires that it happened, and the test fails otherwise. A cover point name starting with ``cover_tb_`` belongs to the testbench (``dv/tb/grl_tb_top.sv``), every other name to a bound checker of the design. Unit tests are named where they add what the top level cannot see.
+
+Correctness
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - item
+     - top-level tests and how they reach it
+     - cover points
+   * - success only with a zero syndrome, recomputed apart from the decoder, and a matching CRC
+     - ``test-top-miscorrect`` (hard decodes converging to another codeword, one job with two such steps before its success), ``test-top-soft-miscorrect-*`` (soft decodes to another codeword after every sense agreed), ``test-top-soft-erasure-*`` (a page of erasures only, which decodes to the all-zero codeword), ``test-top-uc3-stress-*`` (foreign pages). Every completion is compared field by field with the model, and a CHECK_MISMATCH job must leave the model's wrong decisions in its buffer
+     - ``cover_chk_miscorrection``, ``cover_chk_nonzero_syndrome``, ``cover_seq_status_check_mismatch``
+   * - RTL equal to the model at every iteration
+     - at the top level the iteration count, the corrected count, the initial and final syndrome weights and the payload of every read job are compared (every ``test-top-*`` read test). Every iteration's summary is compared only in ``test-hdec`` and ``test-sdec``, ``test-sdec-b``
+     - ``cover_hdec_converged``, ``cover_hdec_iteration_limit``, ``cover_sdec_converged``, ``cover_sdec_iteration_limit``
+   * - no job lost or duplicated
+     - every top-level test. The firmware model fails a second completion of a job, a completion of a job submitted before a reset and a completion with an unknown cookie, and a wait for completions fails when a submitted job has not completed within its limit
+     - none, a check of every test
+   * - every job completes within the bound set by its budgets
+     - ``test-top-tmo-*`` check every job against (senses + 1) (L + 4,000) + 40,000 cycles from its submission. The other tests bound only each wait for completions (``wait_all``, 400,000 cycles by default)
+     - none
+
+Corner cases
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - item
+     - top-level tests and how they reach it
+     - cover points
+   * - zero-LLR erasures
+     - ``test-top-soft-erasure-client``, ``-enterprise``. The weak regions of page type 0 map to 0, and hand-made sense pages put 3% to 100% of the bits of the three standard codes in them with random hard values, with and without errors in strong regions, in 3-sense and (enterprise) 7-sense reads. The generator requires that every erased bit maps to 0 and that some pages are corrected, some are not, and the fully erased page ends CHECK_MISMATCH
+     - none, the channel values are not seen at the ports
+   * - saturated LLRs with wrong signs
+     - ``test-top-soft-saturated-client``, ``-enterprise``. Every sense agrees, so every bit sits at 15 or -15, and 1 to 200 bits carry the wrong sign, once beside 5% erased bits. The generator requires that every flipped bit maps to the largest value of the wrong sign, that 20 or more such bits are corrected and that some page is beyond reach. ``test-top-soft-miscorrect-*`` reaches the same values on pages that converge to another codeword
+     - none, the channel values are not seen at the ports
+   * - shortened codes
+     - the shortened code (S = 3,328) runs in ``test-top-traffic-*``, ``test-top-retry-*``, ``test-top-soft-*``, ``test-top-soft-start-*``, ``test-top-soft-erasure-*``, ``test-top-soft-saturated-*``, ``test-top-flip-*`` and every encode test (``test-top-enc-codes-*`` takes every code of the family)
+     - none, the code index is not a cover point
+   * - consecutive layers sharing a column
+     - every soft read of the default code (67 columns shared by two consecutive layers) and of the shortened code (33 columns in three consecutive layers). ``test-top-soft-conflict-client``, ``-enterprise`` load the column-conflict code (136 and 64) beside the default code, and the generator requires that it has more shared columns than the default code and that one of its soft decodes passes after more than one iteration
+     - none at the top level, the stall is not seen at the ports (the formal hazard task of ``grl_sdec_issue`` covers it)
+   * - abort during a soft read
+     - ``test-top-soft-abort-*``: waiting for the stream, senses outstanding, merging, loading, decoding, draining or checked with writes held (six delays), writing, and a soft group after hard steps, each tag reused at once. ``test-top-tmo-abort-*`` meets an abort with a time-out
+     - ``cover_seq_abort_soft_sense``, ``cover_seq_abort_decode``, ``cover_seq_abort_drain``, ``cover_disp_sdec_stop``, ``cover_sdec_stopped``
+   * - a wrong codeword caught only by the CRC
+     - ``test-top-miscorrect``, ``test-top-soft-miscorrect-*``, ``test-top-uc3-stress-*`` (pages 25, 52 and 59), ``test-top-soft-erasure-*``
+     - ``cover_chk_miscorrection``, ``cover_seq_status_check_mismatch``
+
+Host interface and errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - item
+     - top-level tests and how they reach it
+     - cover points
+   * - APB registers
+     - ``test-top-regs-*``: reset values, unmapped, read-only and partial-strobe accesses, every refusal, table and window access
+     - none
+   * - submission and completion ring wrap
+     - ``test-top-rings`` (rings of 4 entries, 29 jobs, the tail's index and phase after each wrap and after a size write), ``test-top-traffic-*`` (rings of 128 entries, 96 jobs)
+     - ``cover_hif_sq_wrap``, ``cover_hif_cq_wrap``
+   * - completion queue full
+     - ``test-top-rings`` (consumer stopped with 8 jobs), ``test-top-tmo-clear-*``
+     - ``cover_hif_cq_full``, ``cover_seq_cpl_stall``
+   * - 64 tags in flight
+     - ``test-top-tags`` (enterprise build only, 64 jobs held on the NAND, ``STATUS`` read at 64, a 65th descriptor waiting, tags reused). The client build has the same host interface and reaches it in ``test-hif``
+     - ``cover_hif_all_tags_busy``
+   * - out-of-order completion
+     - ``test-top-traffic-*``, ``test-top-soft-mixed`` (mixed hard, retry and soft jobs on every stream)
+     - none
+   * - tag in use
+     - ``test-top-desc-*`` (read and encode descriptors on a tag held by a waiting job), ``test-top-tags`` (allowed where timing decides)
+     - ``cover_hif_desc_refused``, ``cover_tb_cpl_tag_in_use``
+   * - invalid descriptor
+     - ``test-top-desc-*``: opcodes 0 and 3, a misaligned read and encode buffer, 9 retries, a budget of 0, stream 1 in the client build, and a bad code with 12 retries (invalid wins)
+     - ``cover_hif_desc_refused``, ``cover_tb_cpl_invalid_desc``
+   * - bad code
+     - ``test-top-desc-*``: code records 5 and 7 left invalid, and an encode of code 6
+     - ``cover_hif_desc_refused``, ``cover_tb_cpl_bad_code``
+   * - abort by tag
+     - ``test-top-abort-*`` (idle tag, waiting, sensing, filling, decoding, checked with writes held, writing, after completion), ``test-top-enc-abort-*``
+     - ``cover_hif_abort``, ``cover_seq_abort_sense``, ``cover_seq_abort_decode``, ``cover_seq_abort_check``, ``cover_seq_abort_drain``, ``cover_seq_status_aborted``
+   * - AXI errors
+     - ``test-top-axi-errors`` (SLVERR and DECERR on payload writes, under backpressure), ``test-top-enc-errors-*`` (errors on an encode's payload reads and on its CRC and parity writes), ``test-top-fatal`` (a submission fetch error and a completion write error, each fatal, then reset)
+     - ``cover_seq_status_host_write_error``, ``cover_tb_cpl_host_read_error``
+   * - NAND errors and data-channel faults
+     - ``test-top-nand-error-*``, ``test-top-soft-nand-error-*``, ``test-top-nand-fault-*``
+     - ``cover_comb_nand_error``, ``cover_comb_sense_error``, ``cover_seq_status_nand_error``, ``cover_disp_hdec_stop``
+   * - NAND channel time-out
+     - ``test-top-tmo-*`` (19 targets, described above)
+     - ``cover_tb_nand_timeout``, ``cover_seq_status_nand_error``
+   * - reset in mid-traffic, and an access in the first cycle after it
+     - ``test-top-reset-*``, ``test-top-soft-reset-*``, ``test-top-stats-reset-*``, ``test-top-tmo-reset-*``, ``test-top-fatal``. The block has one clock and one reset, so every reset is the whole block's
+     - none
+
+Read flow and decoders
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - item
+     - top-level tests and how they reach it
+     - cover points
+   * - default read, up to 8 retries, budget rule, stop after default
+     - ``test-top-retry-*`` (success at the default read and at each retry from 1 to 8, budgets of 7, 4 and 1), ``test-top-plant-*``, ``test-top-soft-*`` (budgets that leave no room, room for 3 and for 7 senses)
+     - ``cover_seq_retry_ok``, ``cover_seq_stop_default``, ``cover_seq_status_uncorrectable``
+   * - soft reads of 3 and 7 senses, chosen by syndrome weight and budget
+     - ``test-top-soft-*``, ``test-top-soft-start-*``, ``test-top-soft-mixed``, ``test-top-uc3-stress-enterprise``
+     - ``cover_seq_soft_group_3``, ``cover_seq_soft_group_7``, ``cover_seq_soft_ok``, ``cover_seq_start_soft``
+   * - LLR tables by page type, sense count and (enterprise) wordline group, written during a group
+     - ``test-top-soft-tables-*``. Each page is chosen so that the tables a wrong choice would use decode it otherwise
+     - none
+   * - hard decoder, model-exact, and its 600 cycles per default codeword at three iterations
+     - every hard read test. ``hdec-top-cycles`` fails above 600 cycles per codeword, and measured 504
+     - ``cover_hdec_converged``, ``cover_hdec_iteration_limit``, ``cover_hdec_stopped``
+   * - soft decoder, model-exact, and its 1,700 cycles per default codeword at five iterations
+     - every soft read test. ``sdec-top-cycles`` and ``sdec-top-cycles-enterprise`` fail above 1,700 cycles per codeword and core, and measured 1,147 and 1,109.8. The 2,000 codewords of the first acceptance part run in ``test-sdec``, ``test-sdec-b`` (2,041)
+     - ``cover_sdec_converged``, ``cover_sdec_iteration_limit``, ``cover_sdec_stopped``
+   * - fixed point within 0.3 dB of the floating-point model
+     - model only, ``make sdec-sweep`` outside CI
+     - none
+   * - recovery of retention-aged pages, at least 99% at 1.0%
+     - ``test-top-uc3-client``, ``-enterprise`` run the first 100 pages of the set and compare every page with the model. The rate is checked over all 1,000 pages by ``make uc3-enterprise`` and ``make uc3-model`` outside CI, in the enterprise build only, because the 3-bit soft input needs the 7-sense read
+     - ``cover_seq_soft_ok``
+   * - bank flips between jobs, queued jobs keeping their code
+     - ``test-top-flip-*`` (flip with jobs running and queued behind a disabled fetch, refused writes, a rewritten code with no stale copy), ``test-top-soft-flip-*``, ``test-top-enc-flip-*``
+     - ``cover_ct_flip``, ``cover_ct_write_refused``, ``cover_ct_invalidate``
+   * - encode on write, H c = 0 and parity equal to the model, line rate
+     - ``test-top-enc-*`` (every code, H c = 0 checked in NumPy by ``sc_encode.py``), ``enc-top-cycles``, ``rank-check`` (galois)
+     - ``cover_enc_output_stall``, ``cover_enc_input_gap``, ``cover_disp_write_stall``
+   * - statistics
+     - ``test-top-stats-*``, ``test-top-stats-live-*``, ``test-top-stats-reset-*``
+     - ``cover_stats_snapshot_only``, ``cover_stats_clear``
+
+Gaps
+~~~~
+
+These items have no cover point or a weaker check than the others, and are listed here rather than hidden.
+
+* Erasures, saturated wrong signs, shortening and shared columns are not visible at the block's ports, so their cover points would have to sit in the soft decoder's bound checker. The scenario generators require that each case is built, which the tests above show by failing otherwise.
+* The interface specification gives no completion bound for a job outside the time-out, so the tests outside ``test-top-tmo-*`` check only that every job completes within the limit of the wait that follows its submission.
+* The 64-tag case runs at the top level only in the enterprise build.
+* The recovery rate is checked only outside CI, on the whole set.
 
 Recovery sets
 -------------
@@ -291,12 +455,12 @@ Lines that cannot run by design are listed in ``dv/coverage/exclusions.txt``, on
 Cover points
 ~~~~~~~~~~~~
 
-The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. ``dv/coverage/points.txt`` lists them with the plan item each stands for. The hits of a point are summed over its instances, both builds and every test. They are read from the merged data, because Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``.
+The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. Those that only the testbench sees (a completion status of the host interface, a stream reaching its time-out) are ``cover property`` statements in ``grl_tb_top``, named ``cover_tb_<scenario>``. Verilator keeps user cover points of the testbench files although their line coverage is off. ``dv/coverage/points.txt`` lists them with the plan item each stands for. The hits of a point are summed over its instances, both builds and every test. They are read from the merged data, because Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``.
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. The run was made before the RAM wrappers' read-hold change and the host interface's write skid entry. Every one of the 45 cover points was hit.
+The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. The run was made before the RAM wrappers' read-hold change and the host interface's write skid entry. Every one of the 45 cover points of that run was hit. The five ``cover_tb_`` points and the soft read corner tests were added after it, so they have no coverage figure yet.
 
 .. list-table::
    :header-rows: 1
