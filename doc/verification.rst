@@ -460,7 +460,7 @@ The scenarios of the test plan that can be seen at a unit's ports are ``cover pr
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. The run was made before the RAM wrappers' read-hold change and the host interface's write skid entry. Every one of the 45 cover points of that run was hit. The five ``cover_tb_`` points and the soft read corner tests were added after it, so they have no coverage figure yet.
+The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. The run was made before the RAM wrappers' read-hold change and the host interface's write skid entry. Every one of the 45 cover points of that run was hit. The five ``cover_tb_`` points and the soft read corner tests were added after it. The five points were each hit in an instrumented run (``COVERAGE=1``) of ``test-top-desc-client``, ``test-top-tmo-accept-client`` and ``test-top-enc-errors-client``, and none of them in the two tests that do not reach its case. They have not been through a whole ``make coverage`` run.
 
 .. list-table::
    :header-rows: 1
