@@ -246,14 +246,21 @@ def prove_unused(row, entry, limit):
         if len(modules) != 1 or modules[0].read_text().count(old) != 1:
             return "not proven"
         modules[0].write_text(modules[0].read_text().replace(old, new))
+    # every task of the file must pass, its cover tasks included, one task at a time
+    config = proof / "repo" / entry["proof"]
+    tasks = subprocess.run(["sby", "--dumptasks", str(config)], cwd=proof, capture_output=True,
+                           text=True).stdout.split() or [""]
     log = proof / "sby.log"
     with log.open("w") as handle:
         try:
-            subprocess.run(["sby", "-f", "-d", "run", str(proof / "repo" / entry["proof"])], cwd=proof,
+            subprocess.run(["sby", "-f", "--sequential", "--prefix", "run", str(config)], cwd=proof,
                            stdout=handle, stderr=subprocess.STDOUT, timeout=limit)
         except subprocess.TimeoutExpired:
             return "not proven"
-    return "equivalent" if re.search(r"DONE \(PASS", log.read_text()) else "not proven"
+    text = log.read_text()
+    passed = [task for task in tasks
+              if re.search(rf"\[run{'_' + task if task else ''}\] DONE \(PASS", text)]
+    return "equivalent" if len(passed) == len(tasks) else "not proven"
 
 
 def prove_equivalent(row, module):

@@ -1,8 +1,15 @@
+[tasks]
+prove
+cover
+
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 40
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc yices
 
 [script]
 read_slang grl_pkg.sv grl_fifo.sv grl_ram_1r1w.sv grl_popcount.sv grl_comb.sv grl_comb_table_check.sv grl_comb_table_formal.sv --top grl_comb_table_formal

@@ -8,6 +8,9 @@ module grl_comb_table_formal
 
     input llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
 
+    input logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
+    input logic                      hif_comb_fault_clear,
+
     input logic       nand_req_ready,
     input logic       nand_data_valid,
     input nand_data_t nand_data,
@@ -27,6 +30,8 @@ module grl_comb_table_formal
   logic        comb_seq_sense_ready;
   logic        comb_seq_done_valid;
   sense_done_t comb_seq_done;
+  logic        comb_seq_fault;
+  logic        comb_seq_cutting;
   logic        nand_req_valid;
   nand_req_t   nand_req;
   logic        nand_data_ready;
@@ -42,6 +47,10 @@ module grl_comb_table_formal
       .comb_seq_done_valid (comb_seq_done_valid),
       .comb_seq_done       (comb_seq_done),
       .hif_comb_llr        (hif_comb_llr),
+      .hif_comb_timeout    (hif_comb_timeout),
+      .hif_comb_fault_clear(hif_comb_fault_clear),
+      .comb_seq_fault      (comb_seq_fault),
+      .comb_seq_cutting    (comb_seq_cutting),
       .nand_req_valid      (nand_req_valid),
       .nand_req_ready      (nand_req_ready),
       .nand_req            (nand_req),
@@ -53,23 +62,76 @@ module grl_comb_table_formal
       .disp_comb_col_ready (disp_comb_col_ready)
   );
 
-  // the sequencer issues every soft group from its center sense
+  // fault as the sequencer and the registers see it, one cycle late
+  logic fault_seen_q;
+  logic clear_allowed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_seen_q <= 1'b0;
+      clear_allowed_q <= 1'b0;
+    end else begin
+      fault_seen_q <= comb_seq_fault;
+      clear_allowed_q <= fault_seen_q && !comb_seq_cutting;
+    end
+  end
+
+  // limit register
+  // A write of zero is refused, so the limit is never zero. Any other value can be written at
+  // any time.
+  always_comb begin
+    if (rst_n) begin
+      assume (hif_comb_timeout != '0);
+    end
+  end
+
+  // fault clear
+  // The register passes a clear one cycle after the write, and refuses the write while the
+  // stream is not seen in fault or a caught job remains, which includes every sense the
+  // combiner still cuts.
+  always_comb begin
+    if (rst_n && hif_comb_fault_clear) begin
+      assume (clear_allowed_q);
+    end
+  end
+
+  // sense order
+  // As the sequencer's bound checker asserts, a group's senses leave back to back in position
+  // order from the center sense, and the fault ends a group under way. The sequencer's request
+  // stage drops its sense while it sees the fault, so nothing is taken in that time.
   logic sense_take;
-  logic center_taken_q;
+  logic open_q;
+  logic [TAG_W-1:0] open_tag_q;
+  logic [SENSE_POS_W-1:0] open_next_q;
 
   assign sense_take = seq_comb_sense_valid && comb_seq_sense_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      center_taken_q <= 1'b0;
-    end else if (sense_take && seq_comb_sense.is_soft && (seq_comb_sense.req.position == '0)) begin
-      center_taken_q <= 1'b1;
+      open_q <= 1'b0;
+      open_tag_q <= '0;
+      open_next_q <= '0;
+    end else if (fault_seen_q) begin
+      open_q <= 1'b0;
+    end else if (sense_take) begin
+      open_q <= (seq_comb_sense.req.position + 1'b1) != seq_comb_sense.req.group_size;
+      open_tag_q <= seq_comb_sense.req.tag;
+      open_next_q <= seq_comb_sense.req.position + 1'b1;
     end
   end
 
   always_comb begin
-    if (rst_n && sense_take && seq_comb_sense.is_soft) begin
-      assume (seq_comb_sense.req.position == '0 || center_taken_q);
+    if (rst_n && sense_take) begin
+      assume (!fault_seen_q);
+      assume (seq_comb_sense.is_soft ? (seq_comb_sense.req.group_size inside {3'd3, 3'd7})
+          : (seq_comb_sense.req.group_size == 3'd1));
+      assume (seq_comb_sense.req.position < seq_comb_sense.req.group_size);
+      if (open_q) begin
+        assume (seq_comb_sense.req.tag == open_tag_q);
+        assume (seq_comb_sense.req.position == open_next_q);
+      end else begin
+        assume (seq_comb_sense.req.position == '0);
+      end
     end
   end
 
