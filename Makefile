@@ -116,6 +116,11 @@ coverage:
 		--points dv/coverage/points.txt --out $(COVERAGE_BUILD)/report || { echo "FAIL coverage: report"; exit 1; }; \
 	[ $$status -eq 0 ] || { echo "FAIL coverage: a test failed, see $(COVERAGE_BUILD)/logs"; exit 1; }
 
+# the ci phases side by side, each with its own log and verdict (scripts/ci.sh)
+.PHONY: ci
+ci:
+	scripts/ci.sh
+
 # deliberate test bugs, each applied to a copy of the repository
 MUTANT_UNITS := hif hdec seq disp ct comb chk cshift fifo sdec enc stats
 

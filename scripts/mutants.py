@@ -12,6 +12,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -21,9 +22,13 @@ WAIVED = ROOT / "dv" / "mutants" / "waived.tsv"
 EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
-# rough cost of each test in a mutant copy, build included, so the longest rows start first
-TEST_COST = {"test-top-rings": 50, "test-sdec": 40, "test-hdec": 30, "test-sdec-smoke": 20,
-             "test-hdec-smoke": 20, "test-enc": 10, "test-hif": 10, "test-disp": 10}
+# processor seconds of a row in a mutant copy at one compile job, build included, so the
+# longest rows start first; a killed row's test stops early, so its build takes most of it
+TEST_COST = {"test-top-rings": 220, "test-sdec": 140, "test-sdec-smoke": 125, "test-hdec": 105,
+             "test-disp": 70, "test-hif": 65, "test-hdec-smoke": 65, "test-comb": 60, "test-seq": 55,
+             "test-chk": 45, "test-enc": 40, "test-ct": 35, "test-stats": 30, "test-cshift": 15}
+PROOF_COST = {"equiv": 380}
+SBY_PROOF_COST = 60
 
 # fixed operator list, tried in this order on a drawn line; " <= " is left out because it is
 # mostly the nonblocking assignment
@@ -195,10 +200,8 @@ def apply_in_copy(row, workdir):
     return True
 
 
-def run_one(row, test, limit):
+def run_test(row, test, limit):
     workdir = ROOT / "build" / "mutants" / row["id"]
-    if not apply_in_copy(row, workdir):
-        return row["id"], "line gone"
     log = workdir / "mutant.log"
     # the copies share the checkout's compiler cache, so unchanged simulator files are not compiled again
     env = dict(os.environ, CCACHE_DIR=os.environ.get("CCACHE_DIR", str(ROOT / "build" / "ccache")))
@@ -207,16 +210,16 @@ def run_one(row, test, limit):
             result = subprocess.run(["make", "--no-print-directory", test], cwd=workdir, env=env,
                                     stdout=handle, stderr=subprocess.STDOUT, timeout=limit)
         except subprocess.TimeoutExpired:
-            return row["id"], "timed out"
+            return "timed out"
     text = log.read_text()
     if result.returncode == 0 and text.rstrip().endswith(f"PASS {test}"):
-        return row["id"], "survived"
+        return "survived"
     if re.search(r"%Error: Exiting due to \d+ error", text):
-        return row["id"], "build error"
+        return "build error"
     # a test that could not start is no kill
     if re.search(r"command not found|No rule to make target", text):
-        return row["id"], "did not run"
-    return row["id"], "killed"
+        return "did not run"
+    return "killed"
 
 
 def file_list(root, listing):
@@ -285,6 +288,26 @@ def prove_equivalent(row, module):
     return "equivalent" if proven else "not proven"
 
 
+def run_row(row, test, limit, entry):
+    """Outcome and wall time of one row; a row with a proof runs its test only if the proof fails."""
+    start = time.monotonic()
+    workdir = ROOT / "build" / "mutants" / row["id"]
+    if not apply_in_copy(row, workdir):
+        return row["id"], "line gone", time.monotonic() - start
+    # a mutant proved equivalent can't fail any test, so its test is left out
+    if entry is not None:
+        if entry["proof"] == "equiv":
+            outcome = prove_equivalent(row, entry["module"])
+        else:
+            outcome = prove_unused(row, entry, limit)
+        if outcome == "equivalent":
+            return row["id"], outcome, time.monotonic() - start
+    outcome = run_test(row, test, limit)
+    if outcome == "survived" and entry is not None:
+        outcome = "not proven"
+    return row["id"], outcome, time.monotonic() - start
+
+
 def run(args):
     missing = [tool for tool in ("make", "verilator", "yosys", "sby") if shutil.which(tool) is None]
     if missing:
@@ -293,31 +316,31 @@ def run(args):
             if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
     if not rows:
         sys.exit("no mutant rows for the requested units")
-    # the longest tests start first
-    order = sorted(rows, key=lambda row: TEST_COST.get(args.test or row["test"], 0), reverse=True)
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(pool.map(lambda row: run_one(row, args.test or row["test"], args.timeout), order))
-    # a survivor listed as equivalent counts only when the proof succeeds on this run
+    # rows listed as equivalent count only when their proof succeeds on this run; a row run
+    # against another test to check a kill runs that test alone
     equivalent = {}
-    if EQUIVALENT.exists():
+    if EQUIVALENT.exists() and not args.test:
         with EQUIVALENT.open() as handle:
             equivalent = {row["id"]: row for row in csv.DictReader(handle, delimiter="\t")}
 
-    def prove(row):
-        entry = equivalent[row["id"]]
-        if entry["proof"] == "equiv":
-            return row["id"], prove_equivalent(row, entry["module"])
-        return row["id"], prove_unused(row, entry, args.timeout)
+    def cost(row):
+        if row["id"] in equivalent:
+            return PROOF_COST.get(equivalent[row["id"]]["proof"], SBY_PROOF_COST)
+        return TEST_COST.get(args.test or row["test"], 0)
 
-    proofs = [row for row in rows if results[row["id"]] == "survived" and row["id"] in equivalent]
+    # the longest rows start first
+    order = sorted(rows, key=cost, reverse=True)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, outcome in pool.map(prove, proofs):
-            results[name] = outcome
+        done = list(pool.map(lambda row: run_row(row, args.test or row["test"], args.timeout,
+                                                 equivalent.get(row["id"])), order))
+    results = {name: outcome for name, outcome, _ in done}
+    seconds = {name: elapsed for name, _, elapsed in done}
     killed = 0
     for row in rows:
         outcome = results[row["id"]]
         killed += outcome == "killed"
-        print(f"{row['id']} {row['unit']:6} {row['kind']:7} {outcome:11} {row['file']}:{row['line']}")
+        print(f"{row['id']} {row['unit']:6} {row['kind']:7} {outcome:11} {seconds[row['id']]:5.0f} s "
+              f"{args.test or row['test']:16} {row['file']}:{row['line']}")
     with WAIVED.open() as handle:
         waived = {row["id"] for row in csv.DictReader(handle, delimiter="\t")}
     proved = sum(results[row["id"]] == "equivalent" for row in rows)
