@@ -280,11 +280,17 @@ module grl_comb_sva
   // the sequencer may drop an offered sense only while the stream is in fault.
   nand_req_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    nand_req_valid && !nand_req_ready |=> nand_req_valid || $rose(comb_seq_fault));
+    nand_req_valid && !nand_req_ready |=> nand_req_valid || $rose(
+      comb_seq_fault
+  ));
 
   nand_req_stable_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    nand_req_valid && !nand_req_ready |=> $stable(nand_req) || $rose(comb_seq_fault));
+    nand_req_valid && !nand_req_ready |=> $stable(
+      nand_req
+  ) || $rose(
+      comb_seq_fault
+  ));
 
   nand_req_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(nand_req_valid));
@@ -298,14 +304,17 @@ module grl_comb_sva
 
   sense_stable_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_comb_sense_valid && !comb_seq_sense_ready && !comb_seq_fault |=> $stable(seq_comb_sense));
+    seq_comb_sense_valid && !comb_seq_sense_ready && !comb_seq_fault |=> $stable(
+      seq_comb_sense
+  ));
 
   sense_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(seq_comb_sense_valid));
 
   sense_known_when_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    seq_comb_sense_valid |-> !$isunknown(seq_comb_sense));
+  assert property (@(posedge clk) disable iff (!rst_n) seq_comb_sense_valid |-> !$isunknown(
+      seq_comb_sense
+  ));
 
   // time-out, counted again from the ports
   logic stall_shadow_counted;
@@ -332,17 +341,21 @@ module grl_comb_sva
   assert property (@(posedge clk) disable iff (!rst_n) hif_comb_timeout != '0);
 
   fault_not_before_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(comb_seq_fault) |-> $past(shadow_at_limit, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      comb_seq_fault
+  ) |-> $past(
+      shadow_at_limit, 2
+  ));
 
   fault_soon_after_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(shadow_at_limit, 2) |-> comb_seq_fault);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      shadow_at_limit, 2
+  ) |-> comb_seq_fault);
 
   counter_within_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !comb_seq_fault && !limit_reached && $stable(hif_comb_timeout)
-    |-> stall_count <= hif_comb_timeout);
+  assert property (@(posedge clk) disable iff (!rst_n) !comb_seq_fault && !limit_reached && $stable(
+      hif_comb_timeout
+  ) |-> stall_count <= hif_comb_timeout);
 
   counter_idle_in_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -371,8 +384,11 @@ module grl_comb_sva
     comb_seq_fault && !comb_seq_cutting |-> queue_count == '0 && beat_count == '0);
 
   cover_comb_fault_offered :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    $rose(comb_seq_fault) && $past(nand_req_valid));
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(
+      comb_seq_fault
+  ) && $past(
+      nand_req_valid
+  ));
 
   cover_comb_fault_fill :
   cover property (@(posedge clk) disable iff (!rst_n) cut_fill_take);

@@ -1,16 +1,16 @@
 module grl_cshift
   import grl_pkg::*;
 #(
-  parameter int unsigned LANE_W = 1
+    parameter int unsigned LANE_W = 1
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          in_valid,
-  input  logic                          in_z512,
-  input  logic [         SHIFT_W-1:0]   in_amount,
-  input  logic [Z_MAX-1:0][LANE_W-1:0]  in_data,
-  output logic                          out_valid,
-  output logic [Z_MAX-1:0][LANE_W-1:0]  out_data
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           in_valid,
+    input  logic                           in_z512,
+    input  logic [SHIFT_W-1:0]             in_amount,
+    input  logic [  Z_MAX-1:0][LANE_W-1:0] in_data,
+    output logic                           out_valid,
+    output logic [  Z_MAX-1:0][LANE_W-1:0] out_data
 );
 
   localparam int unsigned LOW_LEVELS = 4;
@@ -83,6 +83,6 @@ module grl_cshift
   end
 
   assign out_valid = valid_s2;
-  assign out_data = data_s2;
+  assign out_data  = data_s2;
 
 endmodule

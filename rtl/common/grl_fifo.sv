@@ -1,18 +1,18 @@
 module grl_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               push_valid,
-  output logic               push_ready,
-  input  logic [  WIDTH-1:0] push_data,
-  output logic               pop_valid,
-  input  logic               pop_ready,
-  output logic [  WIDTH-1:0] pop_data,
-  output logic [COUNT_W-1:0] count
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push_valid,
+    output logic               push_ready,
+    input  logic [  WIDTH-1:0] push_data,
+    output logic               pop_valid,
+    input  logic               pop_ready,
+    output logic [  WIDTH-1:0] pop_data,
+    output logic [COUNT_W-1:0] count
 );
 
   logic [WIDTH-1:0] entry_q[DEPTH];

@@ -1,11 +1,11 @@
 module grl_hs_sva #(
-  parameter int unsigned WIDTH = 1
+    parameter int unsigned WIDTH = 1
 ) (
-  input logic             clk,
-  input logic             rst_n,
-  input logic             valid,
-  input logic             ready,
-  input logic [WIDTH-1:0] payload
+    input logic             clk,
+    input logic             rst_n,
+    input logic             valid,
+    input logic             ready,
+    input logic [WIDTH-1:0] payload
 );
 
   valid_held_until_ready :

@@ -515,9 +515,9 @@ package grl_pkg;
 
   // axi channel payloads
   typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
+    logic [AXI_ID_W-1:0]   id;
     logic [AXI_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0] len;
+    logic [AXI_LEN_W-1:0]  len;
   } axi_ax_t;
 
   typedef struct packed {

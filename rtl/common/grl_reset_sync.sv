@@ -1,9 +1,9 @@
 module grl_reset_sync #(
-  parameter int unsigned STAGES = 3
+    parameter int unsigned STAGES = 3
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
   logic [STAGES-1:0] sync_q;

@@ -2,77 +2,77 @@ module grl_disp
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1,
-  parameter int unsigned CORES = 1,
-  localparam int unsigned DECODERS = 1 + CORES,
-  localparam int unsigned DEC_W = $clog2(DECODERS)
+    parameter int unsigned STREAMS = 1,
+    parameter int unsigned CORES = 1,
+    localparam int unsigned DECODERS = 1 + CORES,
+    localparam int unsigned DEC_W = $clog2(DECODERS)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // column streams
-  input  logic      [STREAMS-1:0] comb_disp_col_valid,
-  input  comb_col_t [STREAMS-1:0] comb_disp_col,
-  output logic      [STREAMS-1:0] disp_comb_col_ready,
+    // column streams
+    input  logic      [STREAMS-1:0] comb_disp_col_valid,
+    input  comb_col_t [STREAMS-1:0] comb_disp_col,
+    output logic      [STREAMS-1:0] disp_comb_col_ready,
 
-  // hard decoder
-  output logic                        disp_hdec_load_valid,
-  output hdec_load_t                  disp_hdec_load,
-  input  logic                        hdec_disp_load_ready,
-  input  logic       [HDEC_BANKS-1:0] hdec_disp_bank_free,
-  input  logic                        hdec_disp_done_valid,
-  input  hdec_done_t                  hdec_disp_done,
-  output logic                        disp_hdec_done_ready,
-  output logic                        disp_hdec_cmd_valid,
-  output hdec_cmd_t                   disp_hdec_cmd,
-  input  logic                        hdec_disp_cmd_ready,
-  input  logic                        hdec_disp_drain_valid,
-  input  drain_col_t                  hdec_disp_drain,
-  output logic                        disp_hdec_drain_ready,
+    // hard decoder
+    output logic                        disp_hdec_load_valid,
+    output hdec_load_t                  disp_hdec_load,
+    input  logic                        hdec_disp_load_ready,
+    input  logic       [HDEC_BANKS-1:0] hdec_disp_bank_free,
+    input  logic                        hdec_disp_done_valid,
+    input  hdec_done_t                  hdec_disp_done,
+    output logic                        disp_hdec_done_ready,
+    output logic                        disp_hdec_cmd_valid,
+    output hdec_cmd_t                   disp_hdec_cmd,
+    input  logic                        hdec_disp_cmd_ready,
+    input  logic                        hdec_disp_drain_valid,
+    input  drain_col_t                  hdec_disp_drain,
+    output logic                        disp_hdec_drain_ready,
 
-  // soft decoder cores
-  output logic       [CORES-1:0]                 disp_sdec_load_valid,
-  output sdec_load_t [CORES-1:0]                 disp_sdec_load,
-  input  logic       [CORES-1:0]                 sdec_disp_load_ready,
-  input  logic       [CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free,
-  input  logic       [CORES-1:0]                 sdec_disp_done_valid,
-  input  sdec_done_t [CORES-1:0]                 sdec_disp_done,
-  output logic       [CORES-1:0]                 disp_sdec_done_ready,
-  output logic       [CORES-1:0]                 disp_sdec_cmd_valid,
-  output sdec_cmd_t  [CORES-1:0]                 disp_sdec_cmd,
-  input  logic       [CORES-1:0]                 sdec_disp_cmd_ready,
-  input  logic       [CORES-1:0]                 sdec_disp_drain_valid,
-  input  drain_col_t [CORES-1:0]                 sdec_disp_drain,
-  output logic       [CORES-1:0]                 disp_sdec_drain_ready,
+    // soft decoder cores
+    output logic       [CORES-1:0]                 disp_sdec_load_valid,
+    output sdec_load_t [CORES-1:0]                 disp_sdec_load,
+    input  logic       [CORES-1:0]                 sdec_disp_load_ready,
+    input  logic       [CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free,
+    input  logic       [CORES-1:0]                 sdec_disp_done_valid,
+    input  sdec_done_t [CORES-1:0]                 sdec_disp_done,
+    output logic       [CORES-1:0]                 disp_sdec_done_ready,
+    output logic       [CORES-1:0]                 disp_sdec_cmd_valid,
+    output sdec_cmd_t  [CORES-1:0]                 disp_sdec_cmd,
+    input  logic       [CORES-1:0]                 sdec_disp_cmd_ready,
+    input  logic       [CORES-1:0]                 sdec_disp_drain_valid,
+    input  drain_col_t [CORES-1:0]                 sdec_disp_drain,
+    output logic       [CORES-1:0]                 disp_sdec_drain_ready,
 
-  // checker
-  output logic         disp_chk_col_valid,
-  output drain_col_t   disp_chk_col,
-  input  logic         chk_disp_col_ready,
-  input  logic         chk_disp_verdict_valid,
-  input  chk_verdict_t chk_disp_verdict,
+    // checker
+    output logic         disp_chk_col_valid,
+    output drain_col_t   disp_chk_col,
+    input  logic         chk_disp_col_ready,
+    input  logic         chk_disp_verdict_valid,
+    input  chk_verdict_t chk_disp_verdict,
 
-  // sequencer
-  output logic                    disp_seq_decode_valid,
-  output decode_res_t             disp_seq_decode,
-  output logic                    disp_seq_check_valid,
-  output check_res_t              disp_seq_check,
-  input  logic                    seq_disp_outbuf_valid,
-  input  outbuf_cmd_t             seq_disp_outbuf,
-  output logic                    disp_seq_outbuf_ready,
-  input  logic                    seq_disp_abort_valid,
-  input  logic        [TAG_W-1:0] seq_disp_abort_tag,
-  output logic        [ TAGS-1:0] disp_seq_tag_busy,
+    // sequencer
+    output logic                    disp_seq_decode_valid,
+    output decode_res_t             disp_seq_decode,
+    output logic                    disp_seq_check_valid,
+    output check_res_t              disp_seq_check,
+    input  logic                    seq_disp_outbuf_valid,
+    input  outbuf_cmd_t             seq_disp_outbuf,
+    output logic                    disp_seq_outbuf_ready,
+    input  logic                    seq_disp_abort_valid,
+    input  logic        [TAG_W-1:0] seq_disp_abort_tag,
+    output logic        [ TAGS-1:0] disp_seq_tag_busy,
 
-  // payload writes
-  output logic     disp_hif_wr_cmd_valid,
-  output wr_cmd_t  disp_hif_wr_cmd,
-  input  logic     hif_disp_wr_cmd_ready,
-  output logic     disp_hif_wr_beat_valid,
-  output wr_beat_t disp_hif_wr_beat,
-  input  logic     hif_disp_wr_beat_ready,
-  input  logic     hif_wr_done_valid,
-  input  wr_done_t hif_wr_done
+    // payload writes
+    output logic     disp_hif_wr_cmd_valid,
+    output wr_cmd_t  disp_hif_wr_cmd,
+    input  logic     hif_disp_wr_cmd_ready,
+    output logic     disp_hif_wr_beat_valid,
+    output wr_beat_t disp_hif_wr_beat,
+    input  logic     hif_disp_wr_beat_ready,
+    input  logic     hif_wr_done_valid,
+    input  wr_done_t hif_wr_done
 );
 
   logic port_enable_q;

@@ -2,44 +2,44 @@ module grl_disp_bank
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter bit SOFT = 1'b0
+    parameter bit SOFT = 1'b0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic [DEC_BANKS-1:0] dec_bank_free,
-  output logic [DEC_BANKS-1:0] bank_grantable,
+    input  logic [DEC_BANKS-1:0] dec_bank_free,
+    output logic [DEC_BANKS-1:0] bank_grantable,
 
-  input logic                  load_grant_valid,
-  input logic [DEC_BANK_W-1:0] load_grant_bank,
-  input logic [     TAG_W-1:0] load_grant_tag,
-  input logic                  load_grant_abort,
+    input logic                  load_grant_valid,
+    input logic [DEC_BANK_W-1:0] load_grant_bank,
+    input logic [     TAG_W-1:0] load_grant_tag,
+    input logic                  load_grant_abort,
 
-  input logic                  load_sent_valid,
-  input logic [DEC_BANK_W-1:0] load_sent_bank,
-  input logic                  load_sent_last,
-  input logic                  load_sent_error,
+    input logic                  load_sent_valid,
+    input logic [DEC_BANK_W-1:0] load_sent_bank,
+    input logic                  load_sent_last,
+    input logic                  load_sent_error,
 
-  input logic             seq_disp_abort_valid,
-  input logic [TAG_W-1:0] seq_disp_abort_tag,
+    input logic             seq_disp_abort_valid,
+    input logic [TAG_W-1:0] seq_disp_abort_tag,
 
-  // the echoed tag is compared with the bank's own record by assertion only
-  input  logic        dec_done_valid,
-  // verilator lint_off UNUSEDSIGNAL
-  input  dec_done_t   dec_done,
-  // verilator lint_on UNUSEDSIGNAL
-  output logic        done_drain,
-  input  logic        done_take,
-  output decode_res_t done_report,
+    // the echoed tag is compared with the bank's own record by assertion only
+    input  logic        dec_done_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  dec_done_t   dec_done,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        done_drain,
+    input  logic        done_take,
+    output decode_res_t done_report,
 
-  output logic     dec_cmd_valid,
-  output dec_cmd_t dec_cmd,
-  input  logic     dec_cmd_ready,
+    output logic     dec_cmd_valid,
+    output dec_cmd_t dec_cmd,
+    input  logic     dec_cmd_ready,
 
-  input logic drain_end_valid,
+    input logic drain_end_valid,
 
-  output bank_state_e [DEC_BANKS-1:0]            bank_state,
-  output logic        [DEC_BANKS-1:0][TAG_W-1:0] bank_tag
+    output bank_state_e [DEC_BANKS-1:0]            bank_state,
+    output logic        [DEC_BANKS-1:0][TAG_W-1:0] bank_tag
 );
 
   bank_state_e [DEC_BANKS-1:0] state_q;

@@ -2,43 +2,43 @@ module grl_disp_drain
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  localparam int unsigned CHK_COUNT_W = $clog2(CHK_FIFO_DEPTH + 1)
+    localparam int unsigned CHK_COUNT_W = $clog2(CHK_FIFO_DEPTH + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic port_enable,
+    input logic clk,
+    input logic rst_n,
+    input logic port_enable,
 
-  input logic                 drain_start_valid,
-  input logic [OUT_BUF_W-1:0] drain_start_buf,
+    input logic                 drain_start_valid,
+    input logic [OUT_BUF_W-1:0] drain_start_buf,
 
-  input  logic       dec_drain_valid,
-  input  drain_col_t dec_drain,
-  output logic       dec_drain_ready,
+    input  logic       dec_drain_valid,
+    input  drain_col_t dec_drain,
+    output logic       dec_drain_ready,
 
-  output logic       disp_chk_col_valid,
-  output drain_col_t disp_chk_col,
-  input  logic       chk_disp_col_ready,
+    output logic       disp_chk_col_valid,
+    output drain_col_t disp_chk_col,
+    input  logic       chk_disp_col_ready,
 
-  input logic         chk_disp_verdict_valid,
-  input chk_verdict_t chk_disp_verdict,
+    input logic         chk_disp_verdict_valid,
+    input chk_verdict_t chk_disp_verdict,
 
-  output logic       disp_seq_check_valid,
-  output check_res_t disp_seq_check,
+    output logic       disp_seq_check_valid,
+    output check_res_t disp_seq_check,
 
-  output logic drain_busy,
-  output logic drain_end_valid,
+    output logic drain_busy,
+    output logic drain_end_valid,
 
-  output logic                   obuf_write_valid,
-  output logic [  OUT_BUF_W-1:0] obuf_write_buf,
-  output logic [OBUF_ADDR_W-1:0] obuf_write_addr,
-  output logic [OBUF_WORD_W-1:0] obuf_write_data,
+    output logic                   obuf_write_valid,
+    output logic [  OUT_BUF_W-1:0] obuf_write_buf,
+    output logic [OBUF_ADDR_W-1:0] obuf_write_addr,
+    output logic [OBUF_WORD_W-1:0] obuf_write_data,
 
-  output logic                  obuf_beats_valid,
-  output logic [ OUT_BUF_W-1:0] obuf_beats_buf,
-  output logic [OUT_BEAT_W-1:0] obuf_beats,
+    output logic                  obuf_beats_valid,
+    output logic [ OUT_BUF_W-1:0] obuf_beats_buf,
+    output logic [OUT_BEAT_W-1:0] obuf_beats,
 
-  output logic                 obuf_checked_valid,
-  output logic [OUT_BUF_W-1:0] obuf_checked_buf
+    output logic                 obuf_checked_valid,
+    output logic [OUT_BUF_W-1:0] obuf_checked_buf
 );
 
   localparam int unsigned RAW_W = COL_W + 1;

@@ -2,51 +2,51 @@ module grl_disp_load
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1,
-  parameter int unsigned CORES = 1,
-  localparam int unsigned DECODERS = 1 + CORES,
-  localparam int unsigned DEC_W = $clog2(DECODERS),
-  localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1,
-  localparam int unsigned STREAM_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1,
-  localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_FIFO_DEPTH + 1),
-  localparam int unsigned LOAD_COUNT_W = $clog2(LOAD_FIFO_DEPTH + 1)
+    parameter int unsigned STREAMS = 1,
+    parameter int unsigned CORES = 1,
+    localparam int unsigned DECODERS = 1 + CORES,
+    localparam int unsigned DEC_W = $clog2(DECODERS),
+    localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1,
+    localparam int unsigned STREAM_IDX_W = (STREAMS > 1) ? $clog2(STREAMS) : 1,
+    localparam int unsigned STREAM_COUNT_W = $clog2(STREAM_FIFO_DEPTH + 1),
+    localparam int unsigned LOAD_COUNT_W = $clog2(LOAD_FIFO_DEPTH + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic port_enable,
+    input logic clk,
+    input logic rst_n,
+    input logic port_enable,
 
-  input  logic      [STREAMS-1:0] comb_disp_col_valid,
-  input  comb_col_t [STREAMS-1:0] comb_disp_col,
-  output logic      [STREAMS-1:0] disp_comb_col_ready,
+    input  logic      [STREAMS-1:0] comb_disp_col_valid,
+    input  comb_col_t [STREAMS-1:0] comb_disp_col,
+    output logic      [STREAMS-1:0] disp_comb_col_ready,
 
-  output logic       disp_hdec_load_valid,
-  output hdec_load_t disp_hdec_load,
-  input  logic       hdec_disp_load_ready,
+    output logic       disp_hdec_load_valid,
+    output hdec_load_t disp_hdec_load,
+    input  logic       hdec_disp_load_ready,
 
-  output logic       [CORES-1:0] disp_sdec_load_valid,
-  output sdec_load_t [CORES-1:0] disp_sdec_load,
-  input  logic       [CORES-1:0] sdec_disp_load_ready,
+    output logic       [CORES-1:0] disp_sdec_load_valid,
+    output sdec_load_t [CORES-1:0] disp_sdec_load,
+    input  logic       [CORES-1:0] sdec_disp_load_ready,
 
-  input logic             seq_disp_abort_valid,
-  input logic [TAG_W-1:0] seq_disp_abort_tag,
+    input logic             seq_disp_abort_valid,
+    input logic [TAG_W-1:0] seq_disp_abort_tag,
 
-  input logic [DECODERS-1:0][DEC_BANKS-1:0] bank_grantable,
+    input logic [DECODERS-1:0][DEC_BANKS-1:0] bank_grantable,
 
-  output logic                  load_grant_valid,
-  output logic [     DEC_W-1:0] load_grant_dec,
-  output logic [DEC_BANK_W-1:0] load_grant_bank,
-  output logic [     TAG_W-1:0] load_grant_tag,
-  output logic                  load_grant_abort,
+    output logic                  load_grant_valid,
+    output logic [     DEC_W-1:0] load_grant_dec,
+    output logic [DEC_BANK_W-1:0] load_grant_bank,
+    output logic [     TAG_W-1:0] load_grant_tag,
+    output logic                  load_grant_abort,
 
-  output logic [DECODERS-1:0]                 load_sent_valid,
-  output logic [DECODERS-1:0][DEC_BANK_W-1:0] load_sent_bank,
-  output logic [DECODERS-1:0]                 load_sent_last,
-  output logic [DECODERS-1:0]                 load_sent_error,
+    output logic [DECODERS-1:0]                 load_sent_valid,
+    output logic [DECODERS-1:0][DEC_BANK_W-1:0] load_sent_bank,
+    output logic [DECODERS-1:0]                 load_sent_last,
+    output logic [DECODERS-1:0]                 load_sent_error,
 
-  output logic [STREAMS-1:0]            stream_head_valid,
-  output logic [STREAMS-1:0][TAG_W-1:0] stream_head_tag,
-  output logic [STREAMS-1:0]            stream_tail_valid,
-  output logic [STREAMS-1:0][TAG_W-1:0] stream_tail_tag
+    output logic [STREAMS-1:0]            stream_head_valid,
+    output logic [STREAMS-1:0][TAG_W-1:0] stream_head_tag,
+    output logic [STREAMS-1:0]            stream_tail_valid,
+    output logic [STREAMS-1:0][TAG_W-1:0] stream_tail_tag
 );
 
   stream_col_t [STREAMS-1:0] in_push_data;

@@ -2,22 +2,22 @@ module grl_disp_load_sva
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1,
-  parameter int unsigned DEC_W   = 1
+    parameter int unsigned STREAMS = 1,
+    parameter int unsigned DEC_W   = 1
 ) (
-  input logic                                       clk,
-  input logic                                       rst_n,
-  input logic        [STREAMS-1:0]                  active,
-  // a single stream has no bank to share
-  // verilator lint_off UNUSEDSIGNAL
-  input logic        [STREAMS-1:0][      DEC_W-1:0] dec,
-  input logic        [STREAMS-1:0][HDEC_BANK_W-1:0] bank,
-  // verilator lint_on UNUSEDSIGNAL
-  input logic        [STREAMS-1:0]                  head_valid,
-  // only the first flag of the head is checked
-  // verilator lint_off UNUSEDSIGNAL
-  input stream_col_t [STREAMS-1:0]                  head
-  // verilator lint_on UNUSEDSIGNAL
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic        [STREAMS-1:0]                  active,
+    // a single stream has no bank to share
+    // verilator lint_off UNUSEDSIGNAL
+    input logic        [STREAMS-1:0][      DEC_W-1:0] dec,
+    input logic        [STREAMS-1:0][HDEC_BANK_W-1:0] bank,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        [STREAMS-1:0]                  head_valid,
+    // only the first flag of the head is checked
+    // verilator lint_off UNUSEDSIGNAL
+    input stream_col_t [STREAMS-1:0]                  head
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream

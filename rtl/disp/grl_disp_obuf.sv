@@ -2,49 +2,49 @@ module grl_disp_obuf
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_FIFO_DEPTH + 1)
+    localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_FIFO_DEPTH + 1)
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic port_enable,
+    input logic clk,
+    input logic rst_n,
+    input logic port_enable,
 
-  input logic                 alloc_valid,
-  input logic [OUT_BUF_W-1:0] alloc_buf,
-  input logic [    TAG_W-1:0] alloc_tag,
+    input logic                 alloc_valid,
+    input logic [OUT_BUF_W-1:0] alloc_buf,
+    input logic [    TAG_W-1:0] alloc_tag,
 
-  input logic                   obuf_write_valid,
-  input logic [  OUT_BUF_W-1:0] obuf_write_buf,
-  input logic [OBUF_ADDR_W-1:0] obuf_write_addr,
-  input logic [OBUF_WORD_W-1:0] obuf_write_data,
+    input logic                   obuf_write_valid,
+    input logic [  OUT_BUF_W-1:0] obuf_write_buf,
+    input logic [OBUF_ADDR_W-1:0] obuf_write_addr,
+    input logic [OBUF_WORD_W-1:0] obuf_write_data,
 
-  input logic                  obuf_beats_valid,
-  input logic [ OUT_BUF_W-1:0] obuf_beats_buf,
-  input logic [OUT_BEAT_W-1:0] obuf_beats,
+    input logic                  obuf_beats_valid,
+    input logic [ OUT_BUF_W-1:0] obuf_beats_buf,
+    input logic [OUT_BEAT_W-1:0] obuf_beats,
 
-  input logic                 obuf_checked_valid,
-  input logic [OUT_BUF_W-1:0] obuf_checked_buf,
+    input logic                 obuf_checked_valid,
+    input logic [OUT_BUF_W-1:0] obuf_checked_buf,
 
-  input  logic        seq_disp_outbuf_valid,
-  // the command's tag and the done's error flag are for the checker and the sequencer
-  // verilator lint_off UNUSEDSIGNAL
-  input  outbuf_cmd_t seq_disp_outbuf,
-  output logic        disp_seq_outbuf_ready,
+    input  logic        seq_disp_outbuf_valid,
+    // the command's tag and the done's error flag are for the checker and the sequencer
+    // verilator lint_off UNUSEDSIGNAL
+    input  outbuf_cmd_t seq_disp_outbuf,
+    output logic        disp_seq_outbuf_ready,
 
-  output logic    disp_hif_wr_cmd_valid,
-  output wr_cmd_t disp_hif_wr_cmd,
-  input  logic    hif_disp_wr_cmd_ready,
+    output logic    disp_hif_wr_cmd_valid,
+    output wr_cmd_t disp_hif_wr_cmd,
+    input  logic    hif_disp_wr_cmd_ready,
 
-  output logic     disp_hif_wr_beat_valid,
-  output wr_beat_t disp_hif_wr_beat,
-  input  logic     hif_disp_wr_beat_ready,
+    output logic     disp_hif_wr_beat_valid,
+    output wr_beat_t disp_hif_wr_beat,
+    input  logic     hif_disp_wr_beat_ready,
 
-  input logic     hif_wr_done_valid,
-  input wr_done_t hif_wr_done,
-  // verilator lint_on UNUSEDSIGNAL
+    input logic     hif_wr_done_valid,
+    input wr_done_t hif_wr_done,
+    // verilator lint_on UNUSEDSIGNAL
 
-  output obuf_state_e [OUT_BUFS-1:0]            obuf_state,
-  output logic        [OUT_BUFS-1:0][TAG_W-1:0] obuf_tag,
-  output logic        [OUT_BUFS-1:0]            obuf_free
+    output obuf_state_e [OUT_BUFS-1:0]            obuf_state,
+    output logic        [OUT_BUFS-1:0][TAG_W-1:0] obuf_tag,
+    output logic        [OUT_BUFS-1:0]            obuf_free
 );
 
   typedef enum logic [1:0] {

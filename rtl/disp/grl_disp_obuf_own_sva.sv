@@ -2,22 +2,22 @@ module grl_disp_obuf_own_sva
   import grl_pkg::*;
   import grl_disp_pkg::*;
 (
-  input logic                                     clk,
-  input logic                                     rst_n,
-  input obuf_state_e [ OUT_BUFS-1:0]              state,
-  input logic        [ OUT_BUFS-1:0][TAG_W-1:0]   owner,
-  input logic                                     alloc_valid,
-  input logic        [OUT_BUF_W-1:0]              alloc_buf,
-  input logic        [    TAG_W-1:0]              alloc_tag,
-  input logic        [          1:0]              engine_state,
-  input logic        [OUT_BUF_W-1:0]              engine_buf,
-  input logic                                     read_issue,
-  input logic                                     wr_cmd_valid,
-  input logic        [    TAG_W-1:0]              wr_cmd_tag,
-  input logic                                     write_valid,
-  input logic        [OUT_BUF_W-1:0]              write_buf,
-  input logic                                     wr_done_valid,
-  input logic        [    TAG_W-1:0]              wr_done_tag
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input obuf_state_e [ OUT_BUFS-1:0]            state,
+    input logic        [ OUT_BUFS-1:0][TAG_W-1:0] owner,
+    input logic                                   alloc_valid,
+    input logic        [OUT_BUF_W-1:0]            alloc_buf,
+    input logic        [    TAG_W-1:0]            alloc_tag,
+    input logic        [          1:0]            engine_state,
+    input logic        [OUT_BUF_W-1:0]            engine_buf,
+    input logic                                   read_issue,
+    input logic                                   wr_cmd_valid,
+    input logic        [    TAG_W-1:0]            wr_cmd_tag,
+    input logic                                   write_valid,
+    input logic        [OUT_BUF_W-1:0]            write_buf,
+    input logic                                   wr_done_valid,
+    input logic        [    TAG_W-1:0]            wr_done_tag
 );
 
   obuf_state_e [OUT_BUFS-1:0] last_state_q;

@@ -1,8 +1,8 @@
 module grl_disp_obuf_sva (
-  input logic clk,
-  input logic rst_n,
-  input logic read_valid,
-  input logic beat_push_ready
+    input logic clk,
+    input logic rst_n,
+    input logic read_valid,
+    input logic beat_push_ready
 );
 
   read_data_has_slot :

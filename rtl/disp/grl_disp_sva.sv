@@ -2,88 +2,88 @@ module grl_disp_sva
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1,
-  parameter int unsigned CORES = 1,
-  localparam int unsigned DECODERS = 1 + CORES,
-  localparam int unsigned DEC_W = $clog2(DECODERS)
+    parameter int unsigned STREAMS = 1,
+    parameter int unsigned CORES = 1,
+    localparam int unsigned DECODERS = 1 + CORES,
+    localparam int unsigned DEC_W = $clog2(DECODERS)
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic      [STREAMS-1:0] comb_disp_col_valid,
-  input comb_col_t [STREAMS-1:0] comb_disp_col,
-  input logic      [STREAMS-1:0] disp_comb_col_ready,
+    input logic      [STREAMS-1:0] comb_disp_col_valid,
+    input comb_col_t [STREAMS-1:0] comb_disp_col,
+    input logic      [STREAMS-1:0] disp_comb_col_ready,
 
-  input logic                        disp_hdec_load_valid,
-  input hdec_load_t                  disp_hdec_load,
-  input logic                        hdec_disp_load_ready,
-  input logic       [HDEC_BANKS-1:0] hdec_disp_bank_free,
-  input logic                        hdec_disp_done_valid,
-  input hdec_done_t                  hdec_disp_done,
-  input logic                        disp_hdec_done_ready,
-  input logic                        disp_hdec_cmd_valid,
-  input hdec_cmd_t                   disp_hdec_cmd,
-  input logic                        hdec_disp_cmd_ready,
-  input logic                        hdec_disp_drain_valid,
-  input drain_col_t                  hdec_disp_drain,
-  input logic                        disp_hdec_drain_ready,
+    input logic                        disp_hdec_load_valid,
+    input hdec_load_t                  disp_hdec_load,
+    input logic                        hdec_disp_load_ready,
+    input logic       [HDEC_BANKS-1:0] hdec_disp_bank_free,
+    input logic                        hdec_disp_done_valid,
+    input hdec_done_t                  hdec_disp_done,
+    input logic                        disp_hdec_done_ready,
+    input logic                        disp_hdec_cmd_valid,
+    input hdec_cmd_t                   disp_hdec_cmd,
+    input logic                        hdec_disp_cmd_ready,
+    input logic                        hdec_disp_drain_valid,
+    input drain_col_t                  hdec_disp_drain,
+    input logic                        disp_hdec_drain_ready,
 
-  input logic       [CORES-1:0]                 disp_sdec_load_valid,
-  input sdec_load_t [CORES-1:0]                 disp_sdec_load,
-  input logic       [CORES-1:0]                 sdec_disp_load_ready,
-  input logic       [CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free,
-  input logic       [CORES-1:0]                 sdec_disp_done_valid,
-  input sdec_done_t [CORES-1:0]                 sdec_disp_done,
-  input logic       [CORES-1:0]                 disp_sdec_done_ready,
-  input logic       [CORES-1:0]                 disp_sdec_cmd_valid,
-  input sdec_cmd_t  [CORES-1:0]                 disp_sdec_cmd,
-  input logic       [CORES-1:0]                 sdec_disp_cmd_ready,
-  input logic       [CORES-1:0]                 sdec_disp_drain_valid,
-  input drain_col_t [CORES-1:0]                 sdec_disp_drain,
-  input logic       [CORES-1:0]                 disp_sdec_drain_ready,
+    input logic       [CORES-1:0]                 disp_sdec_load_valid,
+    input sdec_load_t [CORES-1:0]                 disp_sdec_load,
+    input logic       [CORES-1:0]                 sdec_disp_load_ready,
+    input logic       [CORES-1:0][SDEC_BANKS-1:0] sdec_disp_bank_free,
+    input logic       [CORES-1:0]                 sdec_disp_done_valid,
+    input sdec_done_t [CORES-1:0]                 sdec_disp_done,
+    input logic       [CORES-1:0]                 disp_sdec_done_ready,
+    input logic       [CORES-1:0]                 disp_sdec_cmd_valid,
+    input sdec_cmd_t  [CORES-1:0]                 disp_sdec_cmd,
+    input logic       [CORES-1:0]                 sdec_disp_cmd_ready,
+    input logic       [CORES-1:0]                 sdec_disp_drain_valid,
+    input drain_col_t [CORES-1:0]                 sdec_disp_drain,
+    input logic       [CORES-1:0]                 disp_sdec_drain_ready,
 
-  input logic         disp_chk_col_valid,
-  input drain_col_t   disp_chk_col,
-  input logic         chk_disp_col_ready,
-  input logic         chk_disp_verdict_valid,
-  // only the tags of the verdict and of the write done are checked here
-  // verilator lint_off UNUSEDSIGNAL
-  input chk_verdict_t chk_disp_verdict,
+    input logic         disp_chk_col_valid,
+    input drain_col_t   disp_chk_col,
+    input logic         chk_disp_col_ready,
+    input logic         chk_disp_verdict_valid,
+    // only the tags of the verdict and of the write done are checked here
+    // verilator lint_off UNUSEDSIGNAL
+    input chk_verdict_t chk_disp_verdict,
 
-  input logic                   seq_disp_outbuf_valid,
-  input outbuf_cmd_t            seq_disp_outbuf,
-  input logic                   disp_seq_outbuf_ready,
-  input logic        [TAGS-1:0] disp_seq_tag_busy,
+    input logic                   seq_disp_outbuf_valid,
+    input outbuf_cmd_t            seq_disp_outbuf,
+    input logic                   disp_seq_outbuf_ready,
+    input logic        [TAGS-1:0] disp_seq_tag_busy,
 
-  input logic     disp_hif_wr_cmd_valid,
-  input wr_cmd_t  disp_hif_wr_cmd,
-  input logic     hif_disp_wr_cmd_ready,
-  input logic     disp_hif_wr_beat_valid,
-  input wr_beat_t disp_hif_wr_beat,
-  input logic     hif_disp_wr_beat_ready,
-  input logic     hif_wr_done_valid,
-  input wr_done_t hif_wr_done,
-  // verilator lint_on UNUSEDSIGNAL
+    input logic     disp_hif_wr_cmd_valid,
+    input wr_cmd_t  disp_hif_wr_cmd,
+    input logic     hif_disp_wr_cmd_ready,
+    input logic     disp_hif_wr_beat_valid,
+    input wr_beat_t disp_hif_wr_beat,
+    input logic     hif_disp_wr_beat_ready,
+    input logic     hif_wr_done_valid,
+    input wr_done_t hif_wr_done,
+    // verilator lint_on UNUSEDSIGNAL
 
-  input logic                                                    load_grant_valid,
-  input logic        [      DEC_W-1:0]                           load_grant_dec,
-  input logic        [ DEC_BANK_W-1:0]                           load_grant_bank,
-  input logic        [      TAG_W-1:0]                           load_grant_tag,
-  input bank_state_e [   DECODERS-1:0][DEC_BANKS-1:0]            bank_state,
-  input logic        [   DECODERS-1:0][DEC_BANKS-1:0][TAG_W-1:0] bank_tag,
-  input logic        [   DECODERS-1:0][DEC_BANKS-1:0]            dec_bank_free,
-  input logic        [      DEC_W-1:0]                           drain_src,
-  input obuf_state_e [   OUT_BUFS-1:0]                           obuf_state,
-  input logic        [   OUT_BUFS-1:0][    TAG_W-1:0]            obuf_tag,
-  input logic                                                    drain_busy,
-  input logic                                                    drain_start_valid,
-  input logic                                                    obuf_write_valid,
-  input logic        [  OUT_BUF_W-1:0]                           obuf_write_buf,
-  input logic        [OBUF_ADDR_W-1:0]                           obuf_write_addr,
-  input logic                                                    obuf_beats_valid,
-  input logic        [ OUT_BEAT_W-1:0]                           obuf_beats,
-  input logic                                                    obuf_checked_valid,
-  input logic        [  OUT_BUF_W-1:0]                           obuf_checked_buf
+    input logic                                                    load_grant_valid,
+    input logic        [      DEC_W-1:0]                           load_grant_dec,
+    input logic        [ DEC_BANK_W-1:0]                           load_grant_bank,
+    input logic        [      TAG_W-1:0]                           load_grant_tag,
+    input bank_state_e [   DECODERS-1:0][DEC_BANKS-1:0]            bank_state,
+    input logic        [   DECODERS-1:0][DEC_BANKS-1:0][TAG_W-1:0] bank_tag,
+    input logic        [   DECODERS-1:0][DEC_BANKS-1:0]            dec_bank_free,
+    input logic        [      DEC_W-1:0]                           drain_src,
+    input obuf_state_e [   OUT_BUFS-1:0]                           obuf_state,
+    input logic        [   OUT_BUFS-1:0][    TAG_W-1:0]            obuf_tag,
+    input logic                                                    drain_busy,
+    input logic                                                    drain_start_valid,
+    input logic                                                    obuf_write_valid,
+    input logic        [  OUT_BUF_W-1:0]                           obuf_write_buf,
+    input logic        [OBUF_ADDR_W-1:0]                           obuf_write_addr,
+    input logic                                                    obuf_beats_valid,
+    input logic        [ OUT_BEAT_W-1:0]                           obuf_beats,
+    input logic                                                    obuf_checked_valid,
+    input logic        [  OUT_BUF_W-1:0]                           obuf_checked_buf
 );
 
   // handshakes
@@ -364,7 +364,9 @@ module grl_disp_sva
       owner_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
         bank_state[d][b] != BANK_FREE |=>
-          bank_state[d][b] == BANK_FREE || $stable(bank_tag[d][b]));
+          bank_state[d][b] == BANK_FREE || $stable(
+          bank_tag[d][b]
+      ));
 
       owned_only_by_grant :
       assert property (@(posedge clk) disable iff (!rst_n)

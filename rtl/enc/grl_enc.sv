@@ -2,33 +2,33 @@ module grl_enc
   import grl_pkg::*;
   import grl_enc_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // jobs, each taking an accumulator set
-  input  logic     hif_enc_job_valid,
-  input  enc_job_t hif_enc_job,
-  output logic     enc_hif_job_ready,
+    // jobs, each taking an accumulator set
+    input  logic     hif_enc_job_valid,
+    input  enc_job_t hif_enc_job,
+    output logic     enc_hif_job_ready,
 
-  // information columns of the jobs in order
-  input  logic     hif_enc_col_valid,
-  input  enc_col_t hif_enc_col,
-  output logic     enc_hif_col_ready,
+    // information columns of the jobs in order
+    input  logic     hif_enc_col_valid,
+    input  enc_col_t hif_enc_col,
+    output logic     enc_hif_col_ready,
 
-  // crc and parity columns
-  output logic     enc_hif_out_valid,
-  output enc_out_t enc_hif_out,
-  input  logic     hif_enc_out_ready,
+    // crc and parity columns
+    output logic     enc_hif_out_valid,
+    output enc_out_t enc_hif_out,
+    input  logic     hif_enc_out_ready,
 
-  // code table client
-  output logic          enc_ct_load_valid,
-  output ct_load_req_t  enc_ct_load_req,
-  input  logic          ct_enc_load_ready,
-  input  logic          ct_enc_beat_valid,
-  input  ct_load_beat_t ct_enc_beat,
-  input  code_rec_t     ct_enc_rec,
-  input  logic          ct_enc_inval_valid,
-  input  logic          ct_enc_inval_bank
+    // code table client
+    output logic          enc_ct_load_valid,
+    output ct_load_req_t  enc_ct_load_req,
+    input  logic          ct_enc_load_ready,
+    input  logic          ct_enc_beat_valid,
+    input  ct_load_beat_t ct_enc_beat,
+    input  code_rec_t     ct_enc_rec,
+    input  logic          ct_enc_inval_valid,
+    input  logic          ct_enc_inval_bank
 );
 
   localparam logic [CRC_BITS-1:0] CRC_POLY = 32'h82F63B78;
@@ -133,29 +133,29 @@ module grl_enc
   assign load_start = hif_enc_job_valid && !set_busy_q[reserve_ptr_q] && !lookup_hit && !load_busy;
 
   grl_enc_copies u_copies (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .lookup_code       (hif_enc_job.code),
-    .lookup_hit        (lookup_hit),
-    .lookup_copy       (lookup_copy),
-    .load_start        (load_start),
-    .load_busy         (load_busy),
-    .use_valid         (job_accept),
-    .use_copy          (lookup_copy),
-    .copy_in_use       (copy_in_use),
-    .copy_code         (copy_code),
-    .read_enable       (col_accept),
-    .read_copy         (set_copy_q[fill_ptr_q]),
-    .read_col          (hif_enc_col.col),
-    .read_edges        (read_edges),
-    .enc_ct_load_valid (enc_ct_load_valid),
-    .enc_ct_load_req   (enc_ct_load_req),
-    .ct_enc_load_ready (ct_enc_load_ready),
-    .ct_enc_beat_valid (ct_enc_beat_valid),
-    .ct_enc_beat       (ct_enc_beat),
-    .ct_enc_rec        (ct_enc_rec),
-    .ct_enc_inval_valid(ct_enc_inval_valid),
-    .ct_enc_inval_bank (ct_enc_inval_bank)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .lookup_code       (hif_enc_job.code),
+      .lookup_hit        (lookup_hit),
+      .lookup_copy       (lookup_copy),
+      .load_start        (load_start),
+      .load_busy         (load_busy),
+      .use_valid         (job_accept),
+      .use_copy          (lookup_copy),
+      .copy_in_use       (copy_in_use),
+      .copy_code         (copy_code),
+      .read_enable       (col_accept),
+      .read_copy         (set_copy_q[fill_ptr_q]),
+      .read_col          (hif_enc_col.col),
+      .read_edges        (read_edges),
+      .enc_ct_load_valid (enc_ct_load_valid),
+      .enc_ct_load_req   (enc_ct_load_req),
+      .ct_enc_load_ready (ct_enc_load_ready),
+      .ct_enc_beat_valid (ct_enc_beat_valid),
+      .ct_enc_beat       (ct_enc_beat),
+      .ct_enc_rec        (ct_enc_rec),
+      .ct_enc_inval_valid(ct_enc_inval_valid),
+      .ct_enc_inval_bank (ct_enc_inval_bank)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,33 +276,33 @@ module grl_enc
   assign crc_tail_in = (mode_s1 == CRC_TAIL_FULL) ? crc_half : crc_base;
 
   grl_chk_crc_net #(
-    .DATA_W(Z_HALF),
-    .CRC_W (CRC_BITS),
-    .POLY  (CRC_POLY)
+      .DATA_W(Z_HALF),
+      .CRC_W (CRC_BITS),
+      .POLY  (CRC_POLY)
   ) u_crc_half (
-    .crc_in (crc_base),
-    .data   (half_bits),
-    .crc_out(crc_half)
+      .crc_in (crc_base),
+      .data   (half_bits),
+      .crc_out(crc_half)
   );
 
   grl_chk_crc_net #(
-    .DATA_W(Z_MAX),
-    .CRC_W (CRC_BITS),
-    .POLY  (CRC_POLY)
+      .DATA_W(Z_MAX),
+      .CRC_W (CRC_BITS),
+      .POLY  (CRC_POLY)
   ) u_crc_full (
-    .crc_in (crc_base),
-    .data   (bits_s1),
-    .crc_out(crc_full)
+      .crc_in (crc_base),
+      .data   (bits_s1),
+      .crc_out(crc_full)
   );
 
   grl_chk_crc_net #(
-    .DATA_W(TAIL_W),
-    .CRC_W (CRC_BITS),
-    .POLY  (CRC_POLY)
+      .DATA_W(TAIL_W),
+      .CRC_W (CRC_BITS),
+      .POLY  (CRC_POLY)
   ) u_crc_tail (
-    .crc_in (crc_tail_in),
-    .data   (tail_bits),
-    .crc_out(crc_tail)
+      .crc_in (crc_tail_in),
+      .data   (tail_bits),
+      .crc_out(crc_tail)
   );
 
   assign tail_s1 = (mode_s1 == CRC_TAIL_LOWER) || (mode_s1 == CRC_TAIL_UPPER)
@@ -382,14 +382,14 @@ module grl_enc
   // one shifter per row into column alignment of the row
   for (genvar row = 0; row < M_MAX; row++) begin : g_row
     grl_cshift u_shift (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (valid_s2 && present_s2[row]),
-      .in_z512  (z512_s2),
-      .in_amount(shift_s2[row]),
-      .in_data  (bits_s2),
-      .out_valid(rotated_valid[row]),
-      .out_data (rotated[row])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (valid_s2 && present_s2[row]),
+        .in_z512  (z512_s2),
+        .in_amount(shift_s2[row]),
+        .in_data  (bits_s2),
+        .out_valid(rotated_valid[row]),
+        .out_data (rotated[row])
     );
   end
 
@@ -432,21 +432,21 @@ module grl_enc
   assign parity_start = set_full_q[parity_ptr_q] && parity_idle;
 
   grl_enc_parity u_parity (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .start_valid      (parity_start),
-    .start_set        (parity_ptr_q),
-    .start_drop       (set_drop_q[parity_ptr_q]),
-    .idle             (parity_idle),
-    .set_code         (set_code_q),
-    .set_tag          (set_tag_q),
-    .set_crc          (set_crc_q),
-    .acc_rows         (acc_rows),
-    .done_valid       (parity_done),
-    .done_set         (parity_done_set),
-    .enc_hif_out_valid(enc_hif_out_valid),
-    .enc_hif_out      (enc_hif_out),
-    .hif_enc_out_ready(hif_enc_out_ready)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start_valid      (parity_start),
+      .start_set        (parity_ptr_q),
+      .start_drop       (set_drop_q[parity_ptr_q]),
+      .idle             (parity_idle),
+      .set_code         (set_code_q),
+      .set_tag          (set_tag_q),
+      .set_crc          (set_crc_q),
+      .acc_rows         (acc_rows),
+      .done_valid       (parity_done),
+      .done_set         (parity_done_set),
+      .enc_hif_out_valid(enc_hif_out_valid),
+      .enc_hif_out      (enc_hif_out),
+      .hif_enc_out_ready(hif_enc_out_ready)
   );
 
 endmodule

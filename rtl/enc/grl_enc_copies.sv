@@ -2,38 +2,38 @@ module grl_enc_copies
   import grl_pkg::*;
   import grl_enc_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // lookup, and load of a missing code into a copy that no set uses
-  input  code_ref_t                  lookup_code,
-  output logic                       lookup_hit,
-  output logic                       lookup_copy,
-  input  logic                       load_start,
-  output logic                       load_busy,
-  input  logic                       use_valid,
-  input  logic                       use_copy,
-  input  logic      [ENC_COPIES-1:0] copy_in_use,
-  output enc_code_t [ENC_COPIES-1:0] copy_code,
+    // lookup, and load of a missing code into a copy that no set uses
+    input  code_ref_t                  lookup_code,
+    output logic                       lookup_hit,
+    output logic                       lookup_copy,
+    input  logic                       load_start,
+    output logic                       load_busy,
+    input  logic                       use_valid,
+    input  logic                       use_copy,
+    input  logic      [ENC_COPIES-1:0] copy_in_use,
+    output enc_code_t [ENC_COPIES-1:0] copy_code,
 
-  // column table, data one cycle after the enable
-  input  logic                   read_enable,
-  input  logic                   read_copy,
-  input  logic       [COL_W-1:0] read_col,
-  output col_edges_t             read_edges,
+    // column table, data one cycle after the enable
+    input  logic                   read_enable,
+    input  logic                   read_copy,
+    input  logic       [COL_W-1:0] read_col,
+    output col_edges_t             read_edges,
 
-  // code table client
-  output logic          enc_ct_load_valid,
-  output ct_load_req_t  enc_ct_load_req,
-  input  logic          ct_enc_load_ready,
-  input  logic          ct_enc_beat_valid,
-  // edges are placed by column and row, index and first add nothing
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  ct_load_beat_t ct_enc_beat,
-  input  code_rec_t     ct_enc_rec,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic          ct_enc_inval_valid,
-  input  logic          ct_enc_inval_bank
+    // code table client
+    output logic          enc_ct_load_valid,
+    output ct_load_req_t  enc_ct_load_req,
+    input  logic          ct_enc_load_ready,
+    input  logic          ct_enc_beat_valid,
+    // edges are placed by column and row, index and first add nothing
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ct_load_beat_t ct_enc_beat,
+    input  code_rec_t     ct_enc_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          ct_enc_inval_valid,
+    input  logic          ct_enc_inval_bank
 );
 
   localparam int unsigned RAM_DEPTH = ENC_COPIES * COL_SLOTS;
@@ -199,16 +199,16 @@ module grl_enc_copies
   end
 
   grl_ram_1r1w #(
-    .WIDTH($bits(col_edges_t)),
-    .DEPTH(RAM_DEPTH)
+      .WIDTH($bits(col_edges_t)),
+      .DEPTH(RAM_DEPTH)
   ) u_column_ram (
-    .clk         (clk),
-    .write_enable(beat_take && beat_edge.last),
-    .write_addr  ({load_copy_q, beat_edge.col}),
-    .write_data  (column_next),
-    .read_enable (read_enable),
-    .read_addr   ({read_copy, read_col}),
-    .read_data   (read_edges)
+      .clk         (clk),
+      .write_enable(beat_take && beat_edge.last),
+      .write_addr  ({load_copy_q, beat_edge.col}),
+      .write_data  (column_next),
+      .read_enable (read_enable),
+      .read_addr   ({read_copy, read_col}),
+      .read_data   (read_edges)
   );
 
 endmodule

@@ -2,27 +2,27 @@ module grl_enc_parity
   import grl_pkg::*;
   import grl_enc_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // a full set to emit
-  input  logic start_valid,
-  input  logic start_set,
-  input  logic start_drop,
-  output logic idle,
+    // a full set to emit
+    input  logic start_valid,
+    input  logic start_set,
+    input  logic start_drop,
+    output logic idle,
 
-  input enc_code_t [ENC_SETS-1:0]                          set_code,
-  input logic      [ENC_SETS-1:0][   TAG_W-1:0]            set_tag,
-  input logic      [ENC_SETS-1:0][CRC_BITS-1:0]            set_crc,
-  input logic      [ENC_SETS-1:0][   M_MAX-1:0][Z_MAX-1:0] acc_rows,
+    input enc_code_t [ENC_SETS-1:0]                          set_code,
+    input logic      [ENC_SETS-1:0][   TAG_W-1:0]            set_tag,
+    input logic      [ENC_SETS-1:0][CRC_BITS-1:0]            set_crc,
+    input logic      [ENC_SETS-1:0][   M_MAX-1:0][Z_MAX-1:0] acc_rows,
 
-  // the set is free once its last column is taken
-  output logic done_valid,
-  output logic done_set,
+    // the set is free once its last column is taken
+    output logic done_valid,
+    output logic done_set,
 
-  output logic     enc_hif_out_valid,
-  output enc_out_t enc_hif_out,
-  input  logic     hif_enc_out_ready
+    output logic     enc_hif_out_valid,
+    output enc_out_t enc_hif_out,
+    input  logic     hif_enc_out_ready
 );
 
   logic busy_q;
@@ -72,14 +72,14 @@ module grl_enc_parity
   assign p1_ready = rot_ready_q || rot_valid;
 
   grl_cshift u_rotate (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (rot_start_q),
-    .in_z512  (code_z512),
-    .in_amount(code_shift),
-    .in_data  (p0_q),
-    .out_valid(rot_valid),
-    .out_data (rot_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rot_start_q),
+      .in_z512  (code_z512),
+      .in_amount(code_shift),
+      .in_data  (p0_q),
+      .out_valid(rot_valid),
+      .out_data (rot_data)
   );
 
   assign idle = !busy_q;

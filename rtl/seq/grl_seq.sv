@@ -2,50 +2,50 @@ module grl_seq
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1
+    parameter int unsigned STREAMS = 1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // jobs, aborts and completions
-  input  logic                       hif_seq_job_valid,
-  input  seq_job_t                   hif_seq_job,
-  output logic                       seq_hif_job_ready,
-  input  logic                       hif_seq_abort_valid,
-  input  logic      [     TAG_W-1:0] hif_seq_abort_tag,
-  output logic                       seq_hif_cpl_valid,
-  output cpl_req_t                   seq_hif_cpl,
-  input  logic                       hif_seq_cpl_ready,
-  input  page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
+    // jobs, aborts and completions
+    input  logic                       hif_seq_job_valid,
+    input  seq_job_t                   hif_seq_job,
+    output logic                       seq_hif_job_ready,
+    input  logic                       hif_seq_abort_valid,
+    input  logic      [     TAG_W-1:0] hif_seq_abort_tag,
+    output logic                       seq_hif_cpl_valid,
+    output cpl_req_t                   seq_hif_cpl,
+    input  logic                       hif_seq_cpl_ready,
+    input  page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
 
-  // streams
-  output logic        [STREAMS-1:0] seq_comb_sense_valid,
-  output sense_req_t  [STREAMS-1:0] seq_comb_sense,
-  input  logic        [STREAMS-1:0] comb_seq_sense_ready,
-  input  logic        [STREAMS-1:0] comb_seq_done_valid,
-  input  sense_done_t [STREAMS-1:0] comb_seq_done,
+    // streams
+    output logic        [STREAMS-1:0] seq_comb_sense_valid,
+    output sense_req_t  [STREAMS-1:0] seq_comb_sense,
+    input  logic        [STREAMS-1:0] comb_seq_sense_ready,
+    input  logic        [STREAMS-1:0] comb_seq_done_valid,
+    input  sense_done_t [STREAMS-1:0] comb_seq_done,
 
-  // time-out of each stream
-  input  logic [STREAMS-1:0] comb_seq_fault,
-  input  logic [STREAMS-1:0] comb_seq_cutting,
-  output logic [STREAMS-1:0] seq_hif_fault,
-  output logic [STREAMS-1:0] seq_hif_caught,
+    // time-out of each stream
+    input  logic [STREAMS-1:0] comb_seq_fault,
+    input  logic [STREAMS-1:0] comb_seq_cutting,
+    output logic [STREAMS-1:0] seq_hif_fault,
+    output logic [STREAMS-1:0] seq_hif_caught,
 
-  // dispatcher
-  input  logic                    disp_seq_decode_valid,
-  input  decode_res_t             disp_seq_decode,
-  input  logic                    disp_seq_check_valid,
-  input  check_res_t              disp_seq_check,
-  output logic                    seq_disp_outbuf_valid,
-  output outbuf_cmd_t             seq_disp_outbuf,
-  input  logic                    disp_seq_outbuf_ready,
-  output logic                    seq_disp_abort_valid,
-  output logic        [TAG_W-1:0] seq_disp_abort_tag,
-  input  logic        [ TAGS-1:0] disp_seq_tag_busy,
+    // dispatcher
+    input  logic                    disp_seq_decode_valid,
+    input  decode_res_t             disp_seq_decode,
+    input  logic                    disp_seq_check_valid,
+    input  check_res_t              disp_seq_check,
+    output logic                    seq_disp_outbuf_valid,
+    output outbuf_cmd_t             seq_disp_outbuf,
+    input  logic                    disp_seq_outbuf_ready,
+    output logic                    seq_disp_abort_valid,
+    output logic        [TAG_W-1:0] seq_disp_abort_tag,
+    input  logic        [ TAGS-1:0] disp_seq_tag_busy,
 
-  // payload writes
-  input logic     hif_wr_done_valid,
-  input wr_done_t hif_wr_done
+    // payload writes
+    input logic     hif_wr_done_valid,
+    input wr_done_t hif_wr_done
 );
 
   localparam bit WIDE_SOFT = (STREAMS > 1);
@@ -187,24 +187,24 @@ module grl_seq
   // sense requests, one arbiter per stream
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_sense
     grl_seq_sense u_sense (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .stream_fault        (fault_s1[stream]),
-      .ready_to_sense      (ready_to_sense[stream]),
-      .entry               (entry),
-      .page_cfg            (hif_seq_page_cfg),
-      .abort_valid_s1      (abort_valid_s1),
-      .abort_tag_s1        (abort_tag_s1),
-      .hif_seq_abort_valid (hif_seq_abort_valid),
-      .hif_seq_abort_tag   (hif_seq_abort_tag),
-      .sense_pick          (stream_sense_pick[stream]),
-      .sense_cancel        (stream_sense_cancel[stream]),
-      .sense_issue         (stream_sense_issue[stream]),
-      .offset_value        (stream_offset_value[stream]),
-      .pipe_busy           (sense_pipe_busy[stream]),
-      .seq_comb_sense_valid(seq_comb_sense_valid[stream]),
-      .seq_comb_sense      (seq_comb_sense[stream]),
-      .comb_seq_sense_ready(comb_seq_sense_ready[stream])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .stream_fault        (fault_s1[stream]),
+        .ready_to_sense      (ready_to_sense[stream]),
+        .entry               (entry),
+        .page_cfg            (hif_seq_page_cfg),
+        .abort_valid_s1      (abort_valid_s1),
+        .abort_tag_s1        (abort_tag_s1),
+        .hif_seq_abort_valid (hif_seq_abort_valid),
+        .hif_seq_abort_tag   (hif_seq_abort_tag),
+        .sense_pick          (stream_sense_pick[stream]),
+        .sense_cancel        (stream_sense_cancel[stream]),
+        .sense_issue         (stream_sense_issue[stream]),
+        .offset_value        (stream_offset_value[stream]),
+        .pipe_busy           (sense_pipe_busy[stream]),
+        .seq_comb_sense_valid(seq_comb_sense_valid[stream]),
+        .seq_comb_sense      (seq_comb_sense[stream]),
+        .comb_seq_sense_ready(comb_seq_sense_ready[stream])
     );
   end
 
@@ -241,50 +241,50 @@ module grl_seq
   end
 
   grl_seq_table #(
-    .WIDE_SOFT(WIDE_SOFT)
+      .WIDE_SOFT(WIDE_SOFT)
   ) u_table (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .page_cfg    (hif_seq_page_cfg),
-    .events      (events),
-    .offset_value(offset_value),
-    .job         (job_s1),
-    .decode_res  (decode_s1),
-    .check_res   (check_s1),
-    .wr_error    (wr_done_s1.error),
-    .outbuf_write(outbuf_issue_write),
-    .entry       (entry)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .page_cfg    (hif_seq_page_cfg),
+      .events      (events),
+      .offset_value(offset_value),
+      .job         (job_s1),
+      .decode_res  (decode_s1),
+      .check_res   (check_s1),
+      .wr_error    (wr_done_s1.error),
+      .outbuf_write(outbuf_issue_write),
+      .entry       (entry)
   );
 
   // output buffer commands
   grl_seq_outbuf u_outbuf (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .entry                (entry),
-    .abort_now            (abort_now),
-    .outbuf_issue         (outbuf_issue),
-    .outbuf_issue_write   (outbuf_issue_write),
-    .seq_disp_outbuf_valid(seq_disp_outbuf_valid),
-    .seq_disp_outbuf      (seq_disp_outbuf),
-    .disp_seq_outbuf_ready(disp_seq_outbuf_ready)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .entry                (entry),
+      .abort_now            (abort_now),
+      .outbuf_issue         (outbuf_issue),
+      .outbuf_issue_write   (outbuf_issue_write),
+      .seq_disp_outbuf_valid(seq_disp_outbuf_valid),
+      .seq_disp_outbuf      (seq_disp_outbuf),
+      .disp_seq_outbuf_ready(disp_seq_outbuf_ready)
   );
 
   // completions
   grl_seq_cpl u_cpl (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .ready_to_complete  (ready_to_complete),
-    .entry              (entry),
-    .abort_valid_s1     (abort_valid_s1),
-    .abort_tag_s1       (abort_tag_s1),
-    .hif_seq_abort_valid(hif_seq_abort_valid),
-    .hif_seq_abort_tag  (hif_seq_abort_tag),
-    .cpl_issue          (cpl_issue),
-    .cpl_accept         (cpl_accept),
-    .cpl_waiting        (cpl_waiting),
-    .seq_hif_cpl_valid  (seq_hif_cpl_valid),
-    .seq_hif_cpl        (seq_hif_cpl),
-    .hif_seq_cpl_ready  (hif_seq_cpl_ready)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ready_to_complete  (ready_to_complete),
+      .entry              (entry),
+      .abort_valid_s1     (abort_valid_s1),
+      .abort_tag_s1       (abort_tag_s1),
+      .hif_seq_abort_valid(hif_seq_abort_valid),
+      .hif_seq_abort_tag  (hif_seq_abort_tag),
+      .cpl_issue          (cpl_issue),
+      .cpl_accept         (cpl_accept),
+      .cpl_waiting        (cpl_waiting),
+      .seq_hif_cpl_valid  (seq_hif_cpl_valid),
+      .seq_hif_cpl        (seq_hif_cpl),
+      .hif_seq_cpl_ready  (hif_seq_cpl_ready)
   );
 
   // jobs caught by a time-out that have not offered their completion

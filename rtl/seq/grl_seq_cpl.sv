@@ -2,25 +2,25 @@ module grl_seq_cpl
   import grl_pkg::*;
   import grl_seq_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic       [TAGS-1:0] ready_to_complete,
-  input seq_entry_t [TAGS-1:0] entry,
+    input logic       [TAGS-1:0] ready_to_complete,
+    input seq_entry_t [TAGS-1:0] entry,
 
-  // aborts still on their way into the table
-  input logic             abort_valid_s1,
-  input logic [TAG_W-1:0] abort_tag_s1,
-  input logic             hif_seq_abort_valid,
-  input logic [TAG_W-1:0] hif_seq_abort_tag,
+    // aborts still on their way into the table
+    input logic             abort_valid_s1,
+    input logic [TAG_W-1:0] abort_tag_s1,
+    input logic             hif_seq_abort_valid,
+    input logic [TAG_W-1:0] hif_seq_abort_tag,
 
-  output logic [TAGS-1:0] cpl_issue,
-  output logic [TAGS-1:0] cpl_accept,
-  output logic [TAGS-1:0] cpl_waiting,
+    output logic [TAGS-1:0] cpl_issue,
+    output logic [TAGS-1:0] cpl_accept,
+    output logic [TAGS-1:0] cpl_waiting,
 
-  output logic     seq_hif_cpl_valid,
-  output cpl_req_t seq_hif_cpl,
-  input  logic     hif_seq_cpl_ready
+    output logic     seq_hif_cpl_valid,
+    output cpl_req_t seq_hif_cpl,
+    input  logic     hif_seq_cpl_ready
 );
 
   logic [TAGS-1:0] grant;
@@ -47,15 +47,15 @@ module grl_seq_cpl
   assign cpl_issue = grant & {TAGS{s1_load}};
 
   grl_seq_rr #(
-    .WIDTH(TAGS)
+      .WIDTH(TAGS)
   ) u_rr (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (ready_to_complete),
-    .advance    (s1_load),
-    .grant      (grant),
-    .grant_index(grant_index),
-    .grant_valid(grant_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (ready_to_complete),
+      .advance    (s1_load),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

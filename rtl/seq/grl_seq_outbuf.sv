@@ -2,18 +2,18 @@ module grl_seq_outbuf
   import grl_pkg::*;
   import grl_seq_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input seq_entry_t [TAGS-1:0] entry,
-  input logic       [TAGS-1:0] abort_now,
+    input seq_entry_t [TAGS-1:0] entry,
+    input logic       [TAGS-1:0] abort_now,
 
-  output logic [TAGS-1:0] outbuf_issue,
-  output logic            outbuf_issue_write,
+    output logic [TAGS-1:0] outbuf_issue,
+    output logic            outbuf_issue_write,
 
-  output logic        seq_disp_outbuf_valid,
-  output outbuf_cmd_t seq_disp_outbuf,
-  input  logic        disp_seq_outbuf_ready
+    output logic        seq_disp_outbuf_valid,
+    output outbuf_cmd_t seq_disp_outbuf,
+    input  logic        disp_seq_outbuf_ready
 );
 
   logic [TAGS-1:0] pending;
@@ -39,15 +39,15 @@ module grl_seq_outbuf
   assign outbuf_issue = grant & {TAGS{load}};
 
   grl_seq_rr #(
-    .WIDTH(TAGS)
+      .WIDTH(TAGS)
   ) u_rr (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (pending),
-    .advance    (load),
-    .grant      (grant),
-    .grant_index(grant_index),
-    .grant_valid(grant_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (pending),
+      .advance    (load),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
   );
 
   // one-hot select of the two command bits

@@ -1,14 +1,14 @@
 module grl_seq_rr #(
-  parameter  int unsigned WIDTH   = 64,
-  localparam int unsigned INDEX_W = $clog2(WIDTH)
+    parameter  int unsigned WIDTH   = 64,
+    localparam int unsigned INDEX_W = $clog2(WIDTH)
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic [  WIDTH-1:0] request,
-  input  logic               advance,
-  output logic [  WIDTH-1:0] grant,
-  output logic [INDEX_W-1:0] grant_index,
-  output logic               grant_valid
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic [  WIDTH-1:0] request,
+    input  logic               advance,
+    output logic [  WIDTH-1:0] grant,
+    output logic [INDEX_W-1:0] grant_index,
+    output logic               grant_valid
 );
 
   logic [WIDTH-1:0] last_grant_q;

@@ -2,29 +2,29 @@ module grl_seq_sense
   import grl_pkg::*;
   import grl_seq_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                      stream_fault,
-  input logic       [      TAGS-1:0] ready_to_sense,
-  input seq_entry_t [      TAGS-1:0] entry,
-  input page_cfg_t  [PAGE_TYPES-1:0] page_cfg,
+    input logic                        stream_fault,
+    input logic       [      TAGS-1:0] ready_to_sense,
+    input seq_entry_t [      TAGS-1:0] entry,
+    input page_cfg_t  [PAGE_TYPES-1:0] page_cfg,
 
-  // aborts still on their way into the table
-  input logic             abort_valid_s1,
-  input logic [TAG_W-1:0] abort_tag_s1,
-  input logic             hif_seq_abort_valid,
-  input logic [TAG_W-1:0] hif_seq_abort_tag,
+    // aborts still on their way into the table
+    input logic             abort_valid_s1,
+    input logic [TAG_W-1:0] abort_tag_s1,
+    input logic             hif_seq_abort_valid,
+    input logic [TAG_W-1:0] hif_seq_abort_tag,
 
-  output logic [     TAGS-1:0] sense_pick,
-  output logic [     TAGS-1:0] sense_cancel,
-  output logic [     TAGS-1:0] sense_issue,
-  output logic [VOFFSET_W-1:0] offset_value,
-  output logic                 pipe_busy,
+    output logic [     TAGS-1:0] sense_pick,
+    output logic [     TAGS-1:0] sense_cancel,
+    output logic [     TAGS-1:0] sense_issue,
+    output logic [VOFFSET_W-1:0] offset_value,
+    output logic                 pipe_busy,
 
-  output logic       seq_comb_sense_valid,
-  output sense_req_t seq_comb_sense,
-  input  logic       comb_seq_sense_ready
+    output logic       seq_comb_sense_valid,
+    output sense_req_t seq_comb_sense,
+    input  logic       comb_seq_sense_ready
 );
 
   logic [TAGS-1:0] grant;
@@ -80,15 +80,15 @@ module grl_seq_sense
                           : ready_to_sense;
 
   grl_seq_rr #(
-    .WIDTH(TAGS)
+      .WIDTH(TAGS)
   ) u_rr (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (request),
-    .advance    (s1_load),
-    .grant      (grant),
-    .grant_index(grant_index),
-    .grant_valid(grant_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (s1_load),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

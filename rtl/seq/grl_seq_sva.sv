@@ -2,82 +2,82 @@ module grl_seq_sva
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1
+    parameter int unsigned STREAMS = 1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                 hif_seq_job_valid,
-  input seq_job_t             hif_seq_job,
-  input logic                 seq_hif_job_ready,
-  input logic                 hif_seq_abort_valid,
-  input logic     [TAG_W-1:0] hif_seq_abort_tag,
-  input logic                 seq_hif_cpl_valid,
-  input cpl_req_t             seq_hif_cpl,
-  input logic                 hif_seq_cpl_ready,
+    input logic                 hif_seq_job_valid,
+    input seq_job_t             hif_seq_job,
+    input logic                 seq_hif_job_ready,
+    input logic                 hif_seq_abort_valid,
+    input logic     [TAG_W-1:0] hif_seq_abort_tag,
+    input logic                 seq_hif_cpl_valid,
+    input cpl_req_t             seq_hif_cpl,
+    input logic                 hif_seq_cpl_ready,
 
-  input logic        [STREAMS-1:0] seq_comb_sense_valid,
-  input sense_req_t  [STREAMS-1:0] seq_comb_sense,
-  input logic        [STREAMS-1:0] comb_seq_sense_ready,
-  input logic        [STREAMS-1:0] comb_seq_done_valid,
-  input sense_done_t [STREAMS-1:0] comb_seq_done,
+    input logic        [STREAMS-1:0] seq_comb_sense_valid,
+    input sense_req_t  [STREAMS-1:0] seq_comb_sense,
+    input logic        [STREAMS-1:0] comb_seq_sense_ready,
+    input logic        [STREAMS-1:0] comb_seq_done_valid,
+    input sense_done_t [STREAMS-1:0] comb_seq_done,
 
-  input logic                   seq_disp_outbuf_valid,
-  input outbuf_cmd_t            seq_disp_outbuf,
-  input logic                   disp_seq_outbuf_ready,
-  input logic        [TAGS-1:0] disp_seq_tag_busy,
+    input logic                   seq_disp_outbuf_valid,
+    input outbuf_cmd_t            seq_disp_outbuf,
+    input logic                   disp_seq_outbuf_ready,
+    input logic        [TAGS-1:0] disp_seq_tag_busy,
 
-  input logic [STREAMS-1:0] comb_seq_fault,
-  input logic [STREAMS-1:0] seq_hif_fault,
-  input logic [STREAMS-1:0] seq_hif_caught,
+    input logic [STREAMS-1:0] comb_seq_fault,
+    input logic [STREAMS-1:0] seq_hif_fault,
+    input logic [STREAMS-1:0] seq_hif_caught,
 
-  // internal events and table, read only for their tags and marks
-  /* verilator lint_off UNUSEDSIGNAL */
-  input seq_entry_t  [   TAGS-1:0] entry,
-  input logic                      job_valid_s1,
-  input seq_job_t                  job_s1,
-  input logic                      abort_valid_s1,
-  input logic        [  TAG_W-1:0] abort_tag_s1,
-  input logic        [STREAMS-1:0] done_valid_s1,
-  input sense_done_t [STREAMS-1:0] done_s1,
-  input logic                      decode_valid_s1,
-  input decode_res_t               decode_s1,
-  input logic                      check_valid_s1,
-  input check_res_t                check_s1,
-  input logic                      wr_done_valid_s1,
-  input wr_done_t                  wr_done_s1
-  /* verilator lint_on UNUSEDSIGNAL */
+    // internal events and table, read only for their tags and marks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_entry_t  [   TAGS-1:0] entry,
+    input logic                      job_valid_s1,
+    input seq_job_t                  job_s1,
+    input logic                      abort_valid_s1,
+    input logic        [  TAG_W-1:0] abort_tag_s1,
+    input logic        [STREAMS-1:0] done_valid_s1,
+    input sense_done_t [STREAMS-1:0] done_s1,
+    input logic                      decode_valid_s1,
+    input decode_res_t               decode_s1,
+    input logic                      check_valid_s1,
+    input check_res_t                check_s1,
+    input logic                      wr_done_valid_s1,
+    input wr_done_t                  wr_done_s1
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // handshakes
   grl_hs_sva #(
-    .WIDTH($bits(seq_job_t))
+      .WIDTH($bits(seq_job_t))
   ) u_job_hs (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .valid  (hif_seq_job_valid),
-    .ready  (seq_hif_job_ready),
-    .payload(hif_seq_job)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (hif_seq_job_valid),
+      .ready  (seq_hif_job_ready),
+      .payload(hif_seq_job)
   );
 
   grl_hs_sva #(
-    .WIDTH($bits(cpl_req_t))
+      .WIDTH($bits(cpl_req_t))
   ) u_cpl_hs (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .valid  (seq_hif_cpl_valid),
-    .ready  (hif_seq_cpl_ready),
-    .payload(seq_hif_cpl)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (seq_hif_cpl_valid),
+      .ready  (hif_seq_cpl_ready),
+      .payload(seq_hif_cpl)
   );
 
   grl_hs_sva #(
-    .WIDTH($bits(outbuf_cmd_t))
+      .WIDTH($bits(outbuf_cmd_t))
   ) u_outbuf_hs (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .valid  (seq_disp_outbuf_valid),
-    .ready  (disp_seq_outbuf_ready),
-    .payload(seq_disp_outbuf)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (seq_disp_outbuf_valid),
+      .ready  (disp_seq_outbuf_ready),
+      .payload(seq_disp_outbuf)
   );
 
 
@@ -241,9 +241,9 @@ module grl_seq_sva
     free_entry_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       entry[tag].phase == PHASE_FREE |-> !in_flight_q[tag] || ($past(
-      job_fire
+        job_fire
     ) && $past(
-      hif_seq_job.tag
+        hif_seq_job.tag
     ) == TAG_W'(tag)));
   end
 
@@ -294,19 +294,23 @@ module grl_seq_sva
     sense_stable_until_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_comb_sense_valid[stream] && !comb_seq_sense_ready[stream] && !seq_hif_fault[stream]
-      |=> $stable(seq_comb_sense[stream]));
+      |=> $stable(
+        seq_comb_sense[stream]
+    ));
 
     sense_valid_known :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(seq_comb_sense_valid[stream]));
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(seq_comb_sense_valid[stream]));
 
     sense_known_when_valid :
     assert property (@(posedge clk) disable iff (!rst_n)
-      seq_comb_sense_valid[stream] |-> !$isunknown(seq_comb_sense[stream]));
+      seq_comb_sense_valid[stream] |-> !$isunknown(
+        seq_comb_sense[stream]
+    ));
 
     fault_seen_after_combiner :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      seq_hif_fault[stream] == $past(comb_seq_fault[stream]));
+    assert property (@(posedge clk) disable iff (!rst_n) seq_hif_fault[stream] == $past(
+        comb_seq_fault[stream]
+    ));
 
     caught_only_in_fault :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -317,8 +321,11 @@ module grl_seq_sva
       seq_hif_fault[stream] |-> !(seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream]));
 
     fault_left_with_nothing_caught :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      $fell(comb_seq_fault[stream]) |-> !$past(seq_hif_caught[stream]));
+    assert property (@(posedge clk) disable iff (!rst_n) $fell(
+        comb_seq_fault[stream]
+    ) |-> !$past(
+        seq_hif_caught[stream]
+    ));
 
     cover_seq_fault_caught :
     cover property (@(posedge clk) disable iff (!rst_n)

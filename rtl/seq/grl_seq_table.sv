@@ -2,26 +2,26 @@ module grl_seq_table
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  parameter bit WIDE_SOFT = 1'b0
+    parameter bit WIDE_SOFT = 1'b0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input page_cfg_t [PAGE_TYPES-1:0] page_cfg,
+    input page_cfg_t [PAGE_TYPES-1:0] page_cfg,
 
-  input entry_events_t [TAGS-1:0]                events,
-  input logic          [TAGS-1:0][VOFFSET_W-1:0] offset_value,
-  // tags are decoded outside, the entry knows whether its read is soft and
-  // pass already sums up the check flags
-  /* verilator lint_off UNUSEDSIGNAL */
-  input seq_job_t                                job,
-  input decode_res_t                             decode_res,
-  input check_res_t                              check_res,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic                                    wr_error,
-  input logic                                    outbuf_write,
+    input entry_events_t [TAGS-1:0]                events,
+    input logic          [TAGS-1:0][VOFFSET_W-1:0] offset_value,
+    // tags are decoded outside, the entry knows whether its read is soft and
+    // pass already sums up the check flags
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_job_t                                job,
+    input decode_res_t                             decode_res,
+    input check_res_t                              check_res,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                    wr_error,
+    input logic                                    outbuf_write,
 
-  output seq_entry_t [TAGS-1:0] entry
+    output seq_entry_t [TAGS-1:0] entry
 );
 
   seq_entry_t state_q[TAGS];
