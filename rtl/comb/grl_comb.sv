@@ -250,9 +250,10 @@ module grl_comb
   assign nand_req = req_q;
 
   // stall counter
-  // The queue holds the offered request as its youngest entry, so a request is outstanding when
-  // the queue holds more than that one. A cycle with the data channel held not ready is the
-  // block's own stall and never counts, even with a request on offer.
+  // the offered request is the youngest queue entry, so a request is outstanding only when the
+  // queue holds more than that one
+  // a cycle with the data channel held not ready is this block's stall and does not count, even
+  // with a request on offer
   assign req_outstanding = (queue_count > QUEUE_COUNT_W'(req_valid_q));
   assign stream_transfer = (nand_req_valid && nand_req_ready)
       || (nand_data_valid && nand_data_ready);
@@ -333,9 +334,10 @@ module grl_comb
       || (nand_data.last != beat_last);
 
   // cut of the page in fault
-  // A page that has started into a decoder bank is filled to its end with error beats, so the
-  // dispatcher frees the bank undecoded. Every other queued sense is dropped one a cycle, and
-  // each leaves a done event with its error set. Beats on the port are taken and discarded.
+  // a page that has started into a decoder bank is filled to its end with error beats, so the
+  // dispatcher frees the bank undecoded
+  // every other queued sense is dropped one a cycle with a done event in error, and beats on the
+  // port are taken and discarded
   assign cut_fill = fault_q && queue_head_valid && (beat_q != '0) && head_final;
   assign cut_fill_take = cut_fill && col_room;
   assign cut_drop = fault_q && queue_head_valid && !cut_fill;

@@ -264,7 +264,7 @@ module grl_comb_sva
   column_llr_symmetric :
   assert property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid |-> !llr_refused_seen);
 
-  // cover points of the test plan
+  // cover points
   cover_comb_nand_error :
   cover property (@(posedge clk) disable iff (!rst_n)
     nand_data_valid && nand_data_ready && nand_data.error);
@@ -276,8 +276,8 @@ module grl_comb_sva
   cover property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid && !disp_comb_col_ready);
 
   // request handshakes with the one withdrawal
-  // The request port may drop an offered request only in the cycle its stream enters fault, and
-  // the sequencer may drop an offered sense only while the stream is in fault.
+  // the request port may drop an offered request only in the cycle its stream enters fault, and
+  // the sequencer may drop an offered sense only while the stream is in fault
   nand_req_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     nand_req_valid && !nand_req_ready |=> nand_req_valid || $rose(

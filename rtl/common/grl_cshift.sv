@@ -65,7 +65,7 @@ module grl_cshift
     end
   end
 
-  // second stage: rotate by amount[8:4]; bit 8 only counts at z = 512
+  // second stage: rotate by amount[8:4], bit 8 only at z = 512
 
   always_comb begin
     high_rotated = low_data_s1;

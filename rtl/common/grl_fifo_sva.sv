@@ -32,7 +32,7 @@ module grl_fifo_sva #(
   no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) count == COUNT_W'(DEPTH) |-> !push_ready);
 
-  // model queue, oldest word first; also proved by make formal
+  // model queue, oldest word first, also proved by make formal
   logic               push;
   logic               pop;
   logic [COUNT_W-1:0] held_q;

@@ -14,6 +14,7 @@ package grl_pkg;
   localparam int unsigned Z_HALF = 256;
   localparam int unsigned SHIFT_W = 9;
   localparam int unsigned M_MAX = 8;
+  localparam int unsigned M_ROWS_W = 4;
   localparam int unsigned ROW_W = 3;
   localparam int unsigned NB_MAX = 80;
   localparam int unsigned COL_W = 7;
@@ -66,6 +67,8 @@ package grl_pkg;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned PAGE_ADDR_W = 32;
   localparam int unsigned COOKIE_W = 32;
+  localparam int unsigned CPL_SENSES_W = 8;
+  localparam int unsigned CPL_WEIGHT_W = 16;
 
   // axi
   localparam int unsigned AXI_ADDR_W = 64;
@@ -153,7 +156,7 @@ package grl_pkg;
   typedef struct packed {
     logic valid;
     logic z512;
-    logic [3:0] m_rows;
+    logic [M_ROWS_W-1:0] m_rows;
     logic [COL_W-1:0] n_cols;
     logic [SHORTEN_W-1:0] shorten;
     logic [ROW_W-1:0] parity_mid;
@@ -175,7 +178,7 @@ package grl_pkg;
   typedef struct packed {
     logic z512;
     logic [COL_W-1:0] n_cols;
-    logic [3:0] m_rows;
+    logic [M_ROWS_W-1:0] m_rows;
     logic [SHORTEN_W-1:0] shorten;
   } geom_t;
 
@@ -237,10 +240,10 @@ package grl_pkg;
     logic [31:0] cookie;
     logic [31:8] reserved3;
     logic [VOFFSET_W-1:0] best_offset;
-    logic [15:0] final_weight;
-    logic [15:0] initial_weight;
+    logic [CPL_WEIGHT_W-1:0] final_weight;
+    logic [CPL_WEIGHT_W-1:0] initial_weight;
     logic [CORRECTED_W-1:0] corrected;
-    logic [7:0] senses;
+    logic [CPL_SENSES_W-1:0] senses;
     logic [ITER_W-1:0] iterations;
     logic [31:28] reserved0a;
     logic [STEP_W-1:0] step;
@@ -277,10 +280,10 @@ package grl_pkg;
     status_e status;
     logic [STEP_W-1:0] step;
     logic [ITER_W-1:0] iterations;
-    logic [7:0] senses;
+    logic [CPL_SENSES_W-1:0] senses;
     logic [CORRECTED_W-1:0] corrected;
-    logic [15:0] initial_weight;
-    logic [15:0] final_weight;
+    logic [CPL_WEIGHT_W-1:0] initial_weight;
+    logic [CPL_WEIGHT_W-1:0] final_weight;
     logic [VOFFSET_W-1:0] best_offset;
   } cpl_req_t;
 

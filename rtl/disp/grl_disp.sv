@@ -285,8 +285,8 @@ module grl_disp
   end
 
   // one result taken per cycle, decoders in turn
-  // A converged result stays in its decoder until a drain can start, so the
-  // decode report and the drain start together.
+  // a converged result stays in its decoder until a drain can start, so the
+  // decode report and the drain start together
   always_comb begin
     logic [DEC_W-1:0] index;
     done_any = 1'b0;

@@ -72,7 +72,7 @@ module grl_disp_bank
   assign bank_tag = tag_q;
 
   // done decision
-  // A soft decode is drained whether it converged or reached its limit.
+  // a soft decode is drained whether it converged or reached its limit
   assign done_bank = dec_done.bank;
   assign done_abort_now = seq_disp_abort_valid && tag_q[done_bank] == seq_disp_abort_tag;
   assign done_discard = dec_done.stopped || abort_q[done_bank] || error_q[done_bank] ||

@@ -80,8 +80,8 @@ module grl_disp_drain
   logic check_valid_q;
   check_res_t check_q;
 
-  // A column with both halves to keep holds the upper one back a cycle,
-  // because the output buffer takes one 256-bit word per cycle.
+  // a column with both halves to keep holds the upper one back a cycle,
+  // because the output buffer takes one 256-bit word per cycle
   assign dec_drain_ready = port_enable && busy_q && !cols_done_q && chk_push_ready && !pend_valid_q;
   assign take = dec_drain_valid && dec_drain_ready;
 

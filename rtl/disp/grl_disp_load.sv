@@ -168,9 +168,9 @@ module grl_disp_load
       end
     end
 
-    // An abort can meet a group that waits here for a bank. It is kept for
-    // that group only and handed to its bank at the grant, so it cannot
-    // reach a later job that reuses the tag.
+    // an abort that meets a group waiting here for a bank is kept for that
+    // group only and handed to its bank at the grant, so it cannot reach a
+    // later job that reuses the tag
     assign abort_ungranted[s] = seq_disp_abort_valid &&
         ((ungranted_q[s] && !grant_hit[s] && tail_tag_q[s] == seq_disp_abort_tag) ||
          (in_push[s] && in_push_data[s].first && in_push_data[s].tag == seq_disp_abort_tag));

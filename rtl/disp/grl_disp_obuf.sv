@@ -181,8 +181,8 @@ module grl_disp_obuf
   end
 
   // write engine
-  // Reads are issued against free beat FIFO slots, counting the one in the
-  // RAM, so host backpressure never reaches the RAM read enable.
+  // reads are issued against free beat fifo slots, counting the one in the
+  // ram, so host backpressure never reaches the ram read enable
   assign read_issue = eng_state_q == ENG_READ &&
       ((BEAT_COUNT_W + 1)'(beat_count) + (BEAT_COUNT_W + 1)'(read_valid_s1)) <
       (BEAT_COUNT_W + 1)'(BEAT_FIFO_DEPTH);

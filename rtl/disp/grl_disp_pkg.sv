@@ -9,7 +9,7 @@ package grl_disp_pkg;
   localparam int unsigned DEC_BANK_W = HDEC_BANK_W;
 
   // stream column as held inside the dispatcher
-  // A hard column keeps its bits in the low Z_MAX bits of the llr field.
+  // a hard column keeps its bits in the low Z_MAX bits of the llr field
   localparam int unsigned COL_DATA_W = Z_MAX * LLR_W;
 
   typedef struct packed {

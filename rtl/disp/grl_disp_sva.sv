@@ -475,7 +475,7 @@ module grl_disp_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     disp_hif_wr_cmd_valid |-> beats_left_q == '0);
 
-  // cover points of the test plan
+  // cover points
   cover_disp_hdec_stop :
   cover property (@(posedge clk) disable iff (!rst_n)
     disp_hdec_cmd_valid && hdec_disp_cmd_ready && disp_hdec_cmd.cmd == BANK_CMD_STOP);

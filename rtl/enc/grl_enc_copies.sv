@@ -76,7 +76,7 @@ module grl_enc_copies
   assign lookup_copy = hit[1];
   assign load_busy   = (load_state_q != LOAD_IDLE);
 
-  // a copy in use is never the victim; otherwise an empty copy, then the older one
+  // victim: never a copy in use, an empty copy before the older one
   always_comb begin
     if (copy_in_use[0]) begin
       victim = 1'b1;

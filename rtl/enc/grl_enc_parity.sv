@@ -42,7 +42,7 @@ module grl_enc_parity
   enc_out_t out_q;
 
   logic code_z512;
-  logic [3:0] code_m_rows;
+  logic [M_ROWS_W-1:0] code_m_rows;
   logic [ROW_W-1:0] code_mid;
   logic [SHIFT_W-1:0] code_shift;
   logic [Z_MAX-1:0] sum;

@@ -9,7 +9,7 @@ package grl_enc_pkg;
   // code fields an encode needs, kept per copy and per accumulator set
   typedef struct packed {
     logic z512;
-    logic [3:0] m_rows;
+    logic [M_ROWS_W-1:0] m_rows;
     logic [COL_W-1:0] n_cols;
     logic [SHORTEN_W-1:0] shorten;
     logic [ROW_W-1:0] parity_mid;

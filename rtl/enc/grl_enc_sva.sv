@@ -115,7 +115,7 @@ module grl_enc_sva
   assert property (@(posedge clk) disable iff (!rst_n) load_start && !load_busy |->
     !copy_in_use[load_victim]);
 
-  // cover points of the test plan
+  // cover points
   cover_enc_output_stall :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
 

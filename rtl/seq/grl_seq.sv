@@ -288,9 +288,9 @@ module grl_seq
   );
 
   // jobs caught by a time-out that have not offered their completion
-  // The terms cover a caught job from the cycle the fault is seen here to its completion: senses
-  // the combiner still cuts, senses held in the pick stages, done events on their way into the
-  // table, groups under way and the table's own marks.
+  // the terms cover a caught job from the cycle the fault is seen here to its completion, with
+  // senses the combiner still cuts, senses held in the pick stages, done events on their way into
+  // the table, groups under way and the marks in the table
   always_comb begin
     for (int unsigned stream = 0; stream < STREAMS; stream++) begin
       caught_pending[stream] = comb_seq_cutting[stream]

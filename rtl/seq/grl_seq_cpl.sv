@@ -73,8 +73,8 @@ module grl_seq_cpl
   end
 
   // stage 2: completion entry
-  // An abort that arrives before the entry is offered still wins, so both
-  // the registered abort and the one on the port this cycle are looked at.
+  // an abort that arrives before the entry is offered still wins, so both
+  // the registered abort and the one on the port this cycle are looked at
   assign picked = entry[pick_tag_s1];
   assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
                    || (hif_seq_abort_valid && (hif_seq_abort_tag == pick_tag_s1));
@@ -97,10 +97,10 @@ module grl_seq_cpl
     end
     built.step = picked.last_step;
     built.iterations = picked.iterations;
-    built.senses = 8'(picked.used);
+    built.senses = CPL_SENSES_W'(picked.used);
     built.corrected = (built.status == ST_OK) ? picked.corrected : '0;
-    built.initial_weight = 16'(picked.first_weight);
-    built.final_weight = 16'(picked.final_weight);
+    built.initial_weight = CPL_WEIGHT_W'(picked.first_weight);
+    built.final_weight = CPL_WEIGHT_W'(picked.final_weight);
     built.best_offset = picked.best_offset;
   end
 

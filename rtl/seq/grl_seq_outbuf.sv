@@ -51,8 +51,8 @@ module grl_seq_outbuf
   );
 
   // one-hot select of the two command bits
-  // An abort on its way into the table turns a write into a free, so no
-  // payload write starts after the abort.
+  // an abort on its way into the table turns a write into a free, so no
+  // payload write starts after the abort
   always_comb begin
     built = '0;
     built.tag = grant_index;

@@ -59,13 +59,13 @@ module grl_seq_sense
   sense_req_t built;
 
   // stage 1: round-robin pick
-  // A job aborted while its pick waits here is dropped, so no sense is
-  // offered for it after the abort. Only the first sense of a group is
-  // dropped, since the combiner merges whole groups.
+  // a job aborted while its pick waits here is dropped, so no sense is offered for it after
+  // the abort, and only a group's first sense is dropped because the combiner merges whole groups
   assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
                    || (hif_seq_abort_valid && (hif_seq_abort_tag == pick_tag_s1));
-  // In fault the stage holding a sense drops it, the request stage first, one a cycle.
   assign s1_drop = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
+
+  // in fault the stage holding a sense drops it, the request stage first, one a cycle
   assign s1_fault_drop = pick_valid_s1 && stream_fault && !sense_valid_s2;
   assign s2_load = pick_valid_s1 && !s1_drop && !stream_fault
                    && (!sense_valid_s2 || comb_seq_sense_ready);
@@ -106,8 +106,8 @@ module grl_seq_sense
   end
 
   // stage 2: build the request from the job table
-  // A sense counts once the combiner takes it. One waiting here when its stream times out is
-  // dropped, so the job never counts it.
+  // a sense counts once the combiner takes it, and one waiting here when its stream times out
+  // is dropped, so the job never counts it
   assign picked = entry[pick_tag_s1];
   assign sense_take = sense_valid_s2 && comb_seq_sense_ready;
   assign s2_drop = sense_valid_s2 && stream_fault && !comb_seq_sense_ready;
@@ -144,8 +144,8 @@ module grl_seq_sense
     built.req.voffset = built_offset;
     built.req.position = position;
     built.req.group_size = picked.group_size;
-    built.req.beats = (picked.geom.z512 ? {1'b0, picked.geom.n_cols, 1'b0}
-                                        : {2'b00, picked.geom.n_cols})
+    built.req.beats = (picked.geom.z512 ? PAGE_BEAT_W'({picked.geom.n_cols, 1'b0})
+                                        : PAGE_BEAT_W'(picked.geom.n_cols))
                       - PAGE_BEAT_W'(picked.geom.shorten);
     built.code = picked.code;
     built.geom = picked.geom;

@@ -284,7 +284,7 @@ module grl_seq_sva
     seq_disp_outbuf_valid |-> in_flight_q[seq_disp_outbuf.tag]);
 
   // time-out
-  // A sense offered to the combiner is withdrawn only while its stream is in fault.
+  // a sense offered to the combiner is withdrawn only while its stream is in fault
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_fault
     sense_held_until_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -341,7 +341,7 @@ module grl_seq_sva
   cover property (@(posedge clk) disable iff (!rst_n)
     cpl_fire && entry[seq_hif_cpl.tag].caught && seq_hif_cpl.status == ST_ABORTED);
 
-  // cover points of the test plan
+  // cover points
   cover_seq_status_ok :
   cover property (@(posedge clk) disable iff (!rst_n) cpl_fire && seq_hif_cpl.status == ST_OK);
 

@@ -34,8 +34,8 @@ module grl_seq_table
     end
   end
 
-  // The same update runs for every entry, written as a loop so that all
-  // events of a cycle land in one pass.
+  // the same update runs for every entry, written as a loop so that all
+  // events of a cycle land in one pass
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       seq_entry_t state;
@@ -151,7 +151,7 @@ module grl_seq_table
         end
 
         // check result, an aborted or failed job only frees the buffer
-        // A soft read writes its decisions whatever the verdict.
+        // a soft read writes its decisions whatever the verdict
         if (hit.check && ((state.phase == PHASE_CHECK) || (state.phase == PHASE_DRAIN))) begin
           state_next[tag].outbuf_pending = 1'b1;
           state_next[tag].out_buf = check_res.out_buf;
@@ -179,8 +179,8 @@ module grl_seq_table
 
         // step machine
         unique case (state.phase)
-          // A soft group that has begun is issued to its end, because the
-          // combiner merges whole groups, unless the stream timed out.
+          // a soft group that has begun is issued to its end, because the
+          // combiner merges whole groups, unless the stream timed out
           PHASE_SENSE: begin
             if (stopping && ((picked == '0) || fault_stop)) begin
               state_next[tag].phase = PHASE_DRAIN;

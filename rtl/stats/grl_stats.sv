@@ -71,6 +71,11 @@ module grl_stats
   localparam int unsigned CTRL_CLEAR = 1;
   localparam int unsigned W0_BIN_SHIFT = 7;
   localparam int unsigned RECORD_WORDS = 5;
+  localparam int unsigned RECORD_WORD_W = 3;
+  localparam int unsigned RECORD_WORD_LSB = 2;
+  localparam int unsigned RECORD_PAGE_LSB = 5;
+  localparam int unsigned RECORD_STREAM_LSB = 7;
+  localparam int unsigned RECORD_STREAM_BYTES = 128;
 
   // events, registered once
   logic cpl_valid_s1;
@@ -117,7 +122,7 @@ module grl_stats
   logic [APB_ADDR_W-1:0] offset;
   logic [STREAM_W-1:0] record_stream;
   logic [PAGE_TYPE_W-1:0] record_page;
-  logic [2:0] record_word;
+  logic [RECORD_WORD_W-1:0] record_word;
 
   function automatic logic [COUNTER_W-1:0] sat_add(input logic [COUNTER_W-1:0] count,
                                                    input logic [COUNTER_W-1:0] amount);
@@ -170,7 +175,7 @@ module grl_stats
           sat_add(live_next.scalars[SCALAR_SENSES], COUNTER_W'(cpl_s1.senses));
       live_next.scalars[SCALAR_CORRECTED] =
           sat_add(live_next.scalars[SCALAR_CORRECTED], COUNTER_W'(cpl_s1.corrected));
-      if (cpl_s1.status < 8'(STATUS_NUM)) begin
+      if (cpl_s1.status < status_e'(STATUS_NUM)) begin
         live_next.status[cpl_s1.status] = sat_add(live_next.status[cpl_s1.status], COUNTER_W'(1));
       end
     end
@@ -247,10 +252,10 @@ module grl_stats
   // register decode
   assign request = hif_stats_reg_valid && !reg_ready_q && !read_valid_s1;
 
-  // record address fields: stream in bit 7, page type in 6:5, word in 4:2
-  assign record_stream = hif_stats_reg_addr[7];
-  assign record_page = hif_stats_reg_addr[6:5];
-  assign record_word = hif_stats_reg_addr[4:2];
+  // record address fields
+  assign record_stream = hif_stats_reg_addr[RECORD_STREAM_LSB+:STREAM_W];
+  assign record_page = hif_stats_reg_addr[RECORD_PAGE_LSB+:PAGE_TYPE_W];
+  assign record_word = hif_stats_reg_addr[RECORD_WORD_LSB+:RECORD_WORD_W];
   assign offset = hif_stats_reg_addr;
 
   always_comb begin
@@ -275,10 +280,10 @@ module grl_stats
     end else if (offset >= ADDR_SOFT_ITER && offset < ADDR_SOFT_ITER + APB_ADDR_W'(4 * BINS)) begin
       mapped = 1'b1;
       read_value = snap_q.soft_iter[(offset-ADDR_SOFT_ITER)>>2];
-    end else if (offset >= ADDR_REGION && offset < ADDR_REGION + APB_ADDR_W'(128 * STREAMS)) begin
-      if (record_word < 3'(RECORD_WORDS)) begin
+    end else if (offset >= ADDR_REGION && offset < ADDR_REGION + APB_ADDR_W'(RECORD_STREAM_BYTES * STREAMS)) begin
+      if (record_word < RECORD_WORD_W'(RECORD_WORDS)) begin
         mapped = 1'b1;
-        if (record_word == 3'(RECORD_WORDS - 1)) begin
+        if (record_word == RECORD_WORD_W'(RECORD_WORDS - 1)) begin
           read_value = APB_DATA_W'({
             record_snap_q[record_stream][record_page].valid,
             record_snap_q[record_stream][record_page].offset

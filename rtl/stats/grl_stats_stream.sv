@@ -31,6 +31,10 @@ module grl_stats_stream
     logic [VOFFSET_W-1:0] step;
   } group_t;
 
+  // weakest regions of a center one and a center zero
+  localparam int unsigned REGION_WEAK_ONE = REGIONS / 2;
+  localparam int unsigned REGION_WEAK_ZERO = 0;
+
   // group being requested
   logic [VOFFSET_W-1:0] center_q;
   logic [VOFFSET_W-1:0] step_q;
@@ -85,7 +89,7 @@ module grl_stats_stream
       .pop_ready (group_pop),
       .pop_data  (group_head),
       // verilator lint_off PINCONNECTEMPTY
-      // the occupancy is not needed; groups_full reports the only limit that matters
+      // only groups_full is needed, the occupancy is not
       .count     ()
       // verilator lint_on PINCONNECTEMPTY
   );
@@ -117,9 +121,9 @@ module grl_stats_stream
     if (record_take) begin
       record_page_type <= group_head.page_type;
       record_regions   <= done.regions;
-      if (done.regions[4] > done.regions[0]) begin
+      if (done.regions[REGION_WEAK_ONE] > done.regions[REGION_WEAK_ZERO]) begin
         record_offset <= group_head.center + group_head.step;
-      end else if (done.regions[4] < done.regions[0]) begin
+      end else if (done.regions[REGION_WEAK_ONE] < done.regions[REGION_WEAK_ZERO]) begin
         record_offset <= group_head.center - group_head.step;
       end else begin
         record_offset <= group_head.center;

@@ -61,7 +61,7 @@ module grl_stats_sva
   cover_snapshot :
   cover property (@(posedge clk) disable iff (!rst_n) snapshot && clear);
 
-  // cover points of the test plan
+  // cover points
   cover_stats_snapshot_only :
   cover property (@(posedge clk) disable iff (!rst_n) snapshot && !clear);
 
