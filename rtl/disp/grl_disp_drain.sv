@@ -66,9 +66,9 @@ module grl_disp_drain
   logic [RAW_W-1:0] addr_hi;
   logic [OUT_BEAT_W-1:0] beats;
 
-  logic pend_valid_q;
-  logic [OBUF_ADDR_W-1:0] pend_addr_q;
-  logic [OBUF_WORD_W-1:0] pend_data_q;
+  logic pending_valid_q;
+  logic [OBUF_ADDR_W-1:0] pending_addr_q;
+  logic [OBUF_WORD_W-1:0] pending_data_q;
 
   logic write_valid_s1;
   logic [OBUF_ADDR_W-1:0] write_addr_s1;
@@ -82,7 +82,7 @@ module grl_disp_drain
 
   // a column with both halves to keep holds the upper one back a cycle,
   // because the output buffer takes one 256-bit word per cycle
-  assign dec_drain_ready = port_enable && busy_q && !cols_done_q && chk_push_ready && !pend_valid_q;
+  assign dec_drain_ready = port_enable && busy_q && !cols_done_q && chk_push_ready && !pending_valid_q;
   assign take = dec_drain_valid && dec_drain_ready;
 
   grl_fifo #(
@@ -143,22 +143,22 @@ module grl_disp_drain
   // buffer writes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_valid_q   <= 1'b0;
-      write_valid_s1 <= 1'b0;
+      pending_valid_q <= 1'b0;
+      write_valid_s1  <= 1'b0;
     end else begin
-      pend_valid_q   <= take && write_lo && write_hi;
-      write_valid_s1 <= pend_valid_q || (take && (write_lo || write_hi));
+      pending_valid_q <= take && write_lo && write_hi;
+      write_valid_s1  <= pending_valid_q || (take && (write_lo || write_hi));
     end
   end
 
   always_ff @(posedge clk) begin
     if (take && write_lo && write_hi) begin
-      pend_addr_q <= addr_hi[OBUF_ADDR_W-1:0];
-      pend_data_q <= dec_drain.bits[Z_HALF+:Z_HALF];
+      pending_addr_q <= addr_hi[OBUF_ADDR_W-1:0];
+      pending_data_q <= dec_drain.bits[Z_HALF+:Z_HALF];
     end
-    if (pend_valid_q) begin
-      write_addr_s1 <= pend_addr_q;
-      write_data_s1 <= pend_data_q;
+    if (pending_valid_q) begin
+      write_addr_s1 <= pending_addr_q;
+      write_data_s1 <= pending_data_q;
     end else if (take && write_lo) begin
       write_addr_s1 <= addr_lo[OBUF_ADDR_W-1:0];
       write_data_s1 <= dec_drain.bits[0+:Z_HALF];

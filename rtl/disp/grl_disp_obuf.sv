@@ -47,13 +47,6 @@ module grl_disp_obuf
     output logic        [OUT_BUFS-1:0]            obuf_free
 );
 
-  typedef enum logic [1:0] {
-    ENG_IDLE  = 2'd0,
-    ENG_CMD   = 2'd1,
-    ENG_READ  = 2'd2,
-    ENG_FLUSH = 2'd3
-  } eng_state_e;
-
   obuf_state_e [OUT_BUFS-1:0] state_q;
   logic [OUT_BUFS-1:0][TAG_W-1:0] tag_q;
   logic [OUT_BUFS-1:0][OUT_BEAT_W-1:0] beats_q;

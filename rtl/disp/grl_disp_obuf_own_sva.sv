@@ -9,7 +9,7 @@ module grl_disp_obuf_own_sva
     input logic                                   alloc_valid,
     input logic        [OUT_BUF_W-1:0]            alloc_buf,
     input logic        [    TAG_W-1:0]            alloc_tag,
-    input logic        [          1:0]            engine_state,
+    input eng_state_e                             engine_state,
     input logic        [OUT_BUF_W-1:0]            engine_buf,
     input logic                                   read_issue,
     input logic                                   wr_cmd_valid,
@@ -37,7 +37,7 @@ module grl_disp_obuf_own_sva
     alloc_tag_q <= alloc_tag;
   end
 
-  assign engine_busy = engine_state == 2'd1 || engine_state == 2'd2;
+  assign engine_busy = engine_state == ENG_CMD || engine_state == ENG_READ;
 
   for (genvar i = 0; i < OUT_BUFS; i++) begin : g_buf
     assign done_match[i] = state[i] == OBUF_WAIT && owner[i] == wr_done_tag;

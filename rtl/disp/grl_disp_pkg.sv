@@ -66,6 +66,14 @@ package grl_disp_pkg;
     OBUF_WAIT    = 3'd5
   } obuf_state_e;
 
+  // output buffer write engine
+  typedef enum logic [1:0] {
+    ENG_IDLE  = 2'd0,
+    ENG_CMD   = 2'd1,
+    ENG_READ  = 2'd2,
+    ENG_FLUSH = 2'd3
+  } eng_state_e;
+
   // output buffers hold the information beats of the largest legal code
   localparam int unsigned OBUF_DEPTH = OUT_BEATS_MAX;
   localparam int unsigned OBUF_ADDR_W = $clog2(OBUF_DEPTH);
