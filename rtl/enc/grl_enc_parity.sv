@@ -28,9 +28,9 @@ module grl_enc_parity
   logic busy_q;
   logic set_q;
   logic drop_q;
-  logic cur_valid_q;
+  logic current_valid_q;
   logic [ROW_W-1:0] index_q;
-  logic [Z_MAX-1:0] cur_q;
+  logic [Z_MAX-1:0] current_q;
   logic [Z_MAX-1:0] p0_q;
   logic rot_start_q;
   logic rot_ready_q;
@@ -51,7 +51,7 @@ module grl_enc_parity
   logic p1_ready;
   logic out_slot;
   logic advance;
-  logic cur_last;
+  logic current_last;
 
   assign code_z512 = set_code[set_q].z512;
   assign code_m_rows = set_code[set_q].m_rows;
@@ -68,7 +68,7 @@ module grl_enc_parity
 
   // p1 from row 0 and p0 rotated by a, then each column from its neighbour
   assign p1 = acc_rows[set_q][0] ^ rot_data;
-  assign row_next = acc_rows[set_q][index_q] ^ cur_q ^ ((index_q == code_mid) ? p0_q : '0);
+  assign row_next = acc_rows[set_q][index_q] ^ current_q ^ ((index_q == code_mid) ? p0_q : '0);
   assign p1_ready = rot_ready_q || rot_valid;
 
   grl_cshift u_rotate (
@@ -84,13 +84,13 @@ module grl_enc_parity
 
   assign idle = !busy_q;
   assign out_slot = !out_valid_q || hif_enc_out_ready;
-  assign advance = cur_valid_q && out_slot;
-  assign cur_last = drop_q || (index_q == ROW_W'(code_m_rows - 1'b1));
+  assign advance = current_valid_q && out_slot;
+  assign current_last = drop_q || (index_q == ROW_W'(code_m_rows - 1'b1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
-      cur_valid_q <= 1'b0;
+      current_valid_q <= 1'b0;
       index_q <= '0;
       rot_start_q <= 1'b0;
       rot_ready_q <= 1'b0;
@@ -98,7 +98,7 @@ module grl_enc_parity
       rot_start_q <= start_valid && !start_drop;
       if (start_valid) begin
         busy_q <= 1'b1;
-        cur_valid_q <= 1'b1;
+        current_valid_q <= 1'b1;
         index_q <= '0;
         rot_ready_q <= 1'b0;
       end else begin
@@ -106,15 +106,15 @@ module grl_enc_parity
           rot_ready_q <= 1'b1;
         end
         if (advance) begin
-          if (cur_last) begin
+          if (current_last) begin
             busy_q <= 1'b0;
-            cur_valid_q <= 1'b0;
+            current_valid_q <= 1'b0;
           end else begin
             index_q <= index_q + 1'b1;
-            cur_valid_q <= (index_q != '0) || p1_ready;
+            current_valid_q <= (index_q != '0) || p1_ready;
           end
-        end else if (busy_q && !cur_valid_q && p1_ready) begin
-          cur_valid_q <= 1'b1;
+        end else if (busy_q && !current_valid_q && p1_ready) begin
+          current_valid_q <= 1'b1;
         end
       end
     end
@@ -122,14 +122,14 @@ module grl_enc_parity
 
   always_ff @(posedge clk) begin
     if (start_valid) begin
-      set_q  <= start_set;
+      set_q <= start_set;
       drop_q <= start_drop;
-      p0_q   <= sum;
-      cur_q  <= sum;
-    end else if (advance && !cur_last) begin
-      cur_q <= (index_q == '0) ? p1 : row_next;
-    end else if (busy_q && !cur_valid_q) begin
-      cur_q <= p1;
+      p0_q <= sum;
+      current_q <= sum;
+    end else if (advance && !current_last) begin
+      current_q <= (index_q == '0) ? p1 : row_next;
+    end else if (busy_q && !current_valid_q) begin
+      current_q <= p1;
     end
   end
 
@@ -147,10 +147,10 @@ module grl_enc_parity
       out_set_q   <= set_q;
       out_q.tag   <= set_tag[set_q];
       out_q.first <= (index_q == '0);
-      out_q.last  <= cur_last;
+      out_q.last  <= current_last;
       out_q.drop  <= drop_q;
       out_q.crc   <= set_crc[set_q];
-      out_q.bits  <= drop_q ? '0 : cur_q;
+      out_q.bits  <= drop_q ? '0 : current_q;
     end
   end
 
