@@ -194,7 +194,7 @@ module grl_comb_sva
   soft_group_size :
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_comb_sense_valid && seq_comb_sense.is_soft
-    |-> (seq_comb_sense.req.group_size == SENSE_POS_W'(3)
+    |-> (seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_NARROW)
          || seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_MAX))
         && seq_comb_sense.req.position < seq_comb_sense.req.group_size);
 

@@ -315,6 +315,7 @@ package grl_pkg;
   } sense_req_t;
 
   // soft read groups: position 0 is the center, positions 2k - 1 and 2k sit at +k and -k soft steps
+  localparam int unsigned SENSES_NARROW = 3;
   localparam int unsigned SENSES_MAX = 7;
   localparam int unsigned REGIONS = 8;
   localparam int unsigned REGION_COUNT_W = 16;

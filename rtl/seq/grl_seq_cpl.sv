@@ -32,8 +32,8 @@ module grl_seq_cpl
   logic cpl_valid_s2;
   cpl_req_t cpl_s2;
 
-  logic s2_load;
-  logic s1_load;
+  logic load_s2;
+  logic load_s1;
   // the entry is read only for the fields of this port
   /* verilator lint_off UNUSEDSIGNAL */
   seq_entry_t picked;
@@ -42,9 +42,9 @@ module grl_seq_cpl
   cpl_req_t built;
 
   // stage 1: round-robin pick
-  assign s2_load   = pick_valid_s1 && (!cpl_valid_s2 || hif_seq_cpl_ready);
-  assign s1_load   = !pick_valid_s1 || s2_load;
-  assign cpl_issue = grant & {TAGS{s1_load}};
+  assign load_s2   = pick_valid_s1 && (!cpl_valid_s2 || hif_seq_cpl_ready);
+  assign load_s1   = !pick_valid_s1 || load_s2;
+  assign cpl_issue = grant & {TAGS{load_s1}};
 
   grl_seq_rr #(
       .WIDTH(TAGS)
@@ -52,7 +52,7 @@ module grl_seq_cpl
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (ready_to_complete),
-      .advance    (s1_load),
+      .advance    (load_s1),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
@@ -61,13 +61,13 @@ module grl_seq_cpl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_s1 <= 1'b0;
-    end else if (s1_load) begin
+    end else if (load_s1) begin
       pick_valid_s1 <= grant_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_load && grant_valid) begin
+    if (load_s1 && grant_valid) begin
       pick_tag_s1 <= grant_index;
     end
   end
@@ -107,7 +107,7 @@ module grl_seq_cpl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_valid_s2 <= 1'b0;
-    end else if (s2_load) begin
+    end else if (load_s2) begin
       cpl_valid_s2 <= 1'b1;
     end else if (hif_seq_cpl_ready) begin
       cpl_valid_s2 <= 1'b0;
@@ -115,7 +115,7 @@ module grl_seq_cpl
   end
 
   always_ff @(posedge clk) begin
-    if (s2_load) begin
+    if (load_s2) begin
       cpl_s2 <= built;
     end
   end

@@ -21,8 +21,8 @@ package grl_seq_pkg;
 
   // senses of one read
   localparam logic [SENSE_POS_W-1:0] GROUP_HARD = SENSE_POS_W'(1);
-  localparam logic [SENSE_POS_W-1:0] GROUP_NARROW = SENSE_POS_W'(3);
-  localparam logic [SENSE_POS_W-1:0] GROUP_WIDE = SENSE_POS_W'(7);
+  localparam logic [SENSE_POS_W-1:0] GROUP_NARROW = SENSE_POS_W'(SENSES_NARROW);
+  localparam logic [SENSE_POS_W-1:0] GROUP_WIDE = SENSE_POS_W'(SENSES_MAX);
 
   typedef struct packed {
     phase_e phase;

@@ -36,11 +36,11 @@ module grl_seq_sense
   logic sense_valid_s2;
   sense_req_t sense_s2;
 
-  logic s2_load;
-  logic s1_load;
-  logic s1_drop;
-  logic s2_drop;
-  logic s1_fault_drop;
+  logic load_s2;
+  logic load_s1;
+  logic drop_s1;
+  logic drop_s2;
+  logic fault_drop_s1;
   logic sense_take;
   logic aborted;
   logic locked;
@@ -63,20 +63,20 @@ module grl_seq_sense
   // the abort, and only a group's first sense is dropped because the combiner merges whole groups
   assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
                    || (hif_seq_abort_valid && (hif_seq_abort_tag == pick_tag_s1));
-  assign s1_drop = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
+  assign drop_s1 = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
 
   // in fault the stage holding a sense drops it, the request stage first, one a cycle
-  assign s1_fault_drop = pick_valid_s1 && stream_fault && !sense_valid_s2;
-  assign s2_load = pick_valid_s1 && !s1_drop && !stream_fault
+  assign fault_drop_s1 = pick_valid_s1 && stream_fault && !sense_valid_s2;
+  assign load_s2 = pick_valid_s1 && !drop_s1 && !stream_fault
                    && (!sense_valid_s2 || comb_seq_sense_ready);
-  assign s1_load = !pick_valid_s1 || s2_load || s1_drop || s1_fault_drop;
-  assign sense_pick = grant & {TAGS{s1_load}};
-  assign sense_cancel = ((s1_drop || s1_fault_drop) ? (TAGS'(1) << pick_tag_s1) : '0)
-                        | (s2_drop ? (TAGS'(1) << sense_s2.req.tag) : '0);
+  assign load_s1 = !pick_valid_s1 || load_s2 || drop_s1 || fault_drop_s1;
+  assign sense_pick = grant & {TAGS{load_s1}};
+  assign sense_cancel = ((drop_s1 || fault_drop_s1) ? (TAGS'(1) << pick_tag_s1) : '0)
+                        | (drop_s2 ? (TAGS'(1) << sense_s2.req.tag) : '0);
 
   // a group under way keeps the stream until its last sense is picked
   assign locked = pick_valid_s1 && (picked.phase == PHASE_SENSE) && (picked.picked != '0);
-  assign request = locked ? (ready_to_sense & (TAGS'(!s1_drop && !s1_fault_drop) << pick_tag_s1))
+  assign request = locked ? (ready_to_sense & (TAGS'(!drop_s1 && !fault_drop_s1) << pick_tag_s1))
                           : ready_to_sense;
 
   grl_seq_rr #(
@@ -85,7 +85,7 @@ module grl_seq_sense
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (request),
-      .advance    (s1_load),
+      .advance    (load_s1),
       .grant      (grant),
       .grant_index(grant_index),
       .grant_valid(grant_valid)
@@ -94,13 +94,13 @@ module grl_seq_sense
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_s1 <= 1'b0;
-    end else if (s1_load) begin
+    end else if (load_s1) begin
       pick_valid_s1 <= grant_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_load && grant_valid) begin
+    if (load_s1 && grant_valid) begin
       pick_tag_s1 <= grant_index;
     end
   end
@@ -110,7 +110,7 @@ module grl_seq_sense
   // is dropped, so the job never counts it
   assign picked = entry[pick_tag_s1];
   assign sense_take = sense_valid_s2 && comb_seq_sense_ready;
-  assign s2_drop = sense_valid_s2 && stream_fault && !comb_seq_sense_ready;
+  assign drop_s2 = sense_valid_s2 && stream_fault && !comb_seq_sense_ready;
   assign sense_issue = sense_take ? (TAGS'(1) << sense_s2.req.tag) : '0;
   assign offset_value = sense_s2.req.voffset;
   assign pipe_busy = pick_valid_s1 || sense_valid_s2;
@@ -155,15 +155,15 @@ module grl_seq_sense
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sense_valid_s2 <= 1'b0;
-    end else if (s2_load) begin
+    end else if (load_s2) begin
       sense_valid_s2 <= 1'b1;
-    end else if (comb_seq_sense_ready || s2_drop) begin
+    end else if (comb_seq_sense_ready || drop_s2) begin
       sense_valid_s2 <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_load) begin
+    if (load_s2) begin
       sense_s2 <= built;
     end
   end
