@@ -9,7 +9,7 @@ package grl_disp_pkg;
   localparam int unsigned DEC_BANK_W = HDEC_BANK_W;
 
   // stream column as held inside the dispatcher
-  // A hard column keeps its bits in the low Z_MAX bits of the llr field.
+  // a hard column keeps its bits in the low Z_MAX bits of the llr field
   localparam int unsigned COL_DATA_W = Z_MAX * LLR_W;
 
   typedef struct packed {
@@ -65,6 +65,14 @@ package grl_disp_pkg;
     OBUF_WRITE   = 3'd4,
     OBUF_WAIT    = 3'd5
   } obuf_state_e;
+
+  // output buffer write engine
+  typedef enum logic [1:0] {
+    ENG_IDLE  = 2'd0,
+    ENG_CMD   = 2'd1,
+    ENG_READ  = 2'd2,
+    ENG_FLUSH = 2'd3
+  } eng_state_e;
 
   // output buffers hold the information beats of the largest legal code
   localparam int unsigned OBUF_DEPTH = OUT_BEATS_MAX;

@@ -2,34 +2,34 @@ module grl_enc_sva
   import grl_pkg::*;
   import grl_enc_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                       job_valid,
-  input logic                       job_ready,
-  input logic      [     TAG_W-1:0] job_tag,
-  input logic                       col_valid,
-  input logic                       col_ready,
-  input enc_col_t                   col,
-  input logic                       out_valid,
-  input logic                       out_ready,
-  input enc_out_t                   out,
-  input logic      [  ENC_SETS-1:0] set_busy,
-  input logic      [  ENC_SETS-1:0] set_filling,
-  input logic      [  ENC_SETS-1:0] set_full,
-  input logic                       reserve_ptr,
-  input logic                       fill_ptr,
-  input logic                       parity_ptr,
-  input enc_code_t                  fill_code,
-  input logic                       acc_valid,
-  input logic                       acc_set,
-  input logic                       parity_start,
-  input logic                       parity_done,
-  input logic                       parity_done_set,
-  input logic      [ENC_COPIES-1:0] copy_in_use,
-  input logic                       load_start,
-  input logic                       load_busy,
-  input logic                       load_victim
+    input logic                       job_valid,
+    input logic                       job_ready,
+    input logic      [     TAG_W-1:0] job_tag,
+    input logic                       col_valid,
+    input logic                       col_ready,
+    input enc_col_t                   col,
+    input logic                       out_valid,
+    input logic                       out_ready,
+    input enc_out_t                   out,
+    input logic      [  ENC_SETS-1:0] set_busy,
+    input logic      [  ENC_SETS-1:0] set_filling,
+    input logic      [  ENC_SETS-1:0] set_full,
+    input logic                       reserve_ptr,
+    input logic                       fill_ptr,
+    input logic                       parity_ptr,
+    input enc_code_t                  fill_code,
+    input logic                       acc_valid,
+    input logic                       acc_set,
+    input logic                       parity_start,
+    input logic                       parity_done,
+    input logic                       parity_done_set,
+    input logic      [ENC_COPIES-1:0] copy_in_use,
+    input logic                       load_start,
+    input logic                       load_busy,
+    input logic                       load_victim
 );
 
   localparam int unsigned ORDER_DEPTH = 4;
@@ -115,7 +115,7 @@ module grl_enc_sva
   assert property (@(posedge clk) disable iff (!rst_n) load_start && !load_busy |->
     !copy_in_use[load_victim]);
 
-  // cover points of the test plan
+  // cover points
   cover_enc_output_stall :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready);
 

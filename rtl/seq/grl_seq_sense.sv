@@ -2,29 +2,29 @@ module grl_seq_sense
   import grl_pkg::*;
   import grl_seq_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                      stream_fault,
-  input logic       [      TAGS-1:0] ready_to_sense,
-  input seq_entry_t [      TAGS-1:0] entry,
-  input page_cfg_t  [PAGE_TYPES-1:0] page_cfg,
+    input logic                        stream_fault,
+    input logic       [      TAGS-1:0] ready_to_sense,
+    input seq_entry_t [      TAGS-1:0] entry,
+    input page_cfg_t  [PAGE_TYPES-1:0] page_cfg,
 
-  // aborts still on their way into the table
-  input logic             abort_valid_s1,
-  input logic [TAG_W-1:0] abort_tag_s1,
-  input logic             hif_seq_abort_valid,
-  input logic [TAG_W-1:0] hif_seq_abort_tag,
+    // aborts still on their way into the table
+    input logic             abort_valid_s1,
+    input logic [TAG_W-1:0] abort_tag_s1,
+    input logic             hif_seq_abort_valid,
+    input logic [TAG_W-1:0] hif_seq_abort_tag,
 
-  output logic [     TAGS-1:0] sense_pick,
-  output logic [     TAGS-1:0] sense_cancel,
-  output logic [     TAGS-1:0] sense_issue,
-  output logic [VOFFSET_W-1:0] offset_value,
-  output logic                 pipe_busy,
+    output logic [     TAGS-1:0] sense_pick,
+    output logic [     TAGS-1:0] sense_cancel,
+    output logic [     TAGS-1:0] sense_issue,
+    output logic [VOFFSET_W-1:0] offset_value,
+    output logic                 pipe_busy,
 
-  output logic       seq_comb_sense_valid,
-  output sense_req_t seq_comb_sense,
-  input  logic       comb_seq_sense_ready
+    output logic       seq_comb_sense_valid,
+    output sense_req_t seq_comb_sense,
+    input  logic       comb_seq_sense_ready
 );
 
   logic [TAGS-1:0] grant;
@@ -36,11 +36,11 @@ module grl_seq_sense
   logic sense_valid_s2;
   sense_req_t sense_s2;
 
-  logic s2_load;
-  logic s1_load;
-  logic s1_drop;
-  logic s2_drop;
-  logic s1_fault_drop;
+  logic load_s2;
+  logic load_s1;
+  logic drop_s1;
+  logic drop_s2;
+  logic fault_drop_s1;
   logic sense_take;
   logic aborted;
   logic locked;
@@ -59,58 +59,58 @@ module grl_seq_sense
   sense_req_t built;
 
   // stage 1: round-robin pick
-  // A job aborted while its pick waits here is dropped, so no sense is
-  // offered for it after the abort. Only the first sense of a group is
-  // dropped, since the combiner merges whole groups.
+  // a job aborted while its pick waits here is dropped, so no sense is offered for it after
+  // the abort, and only a group's first sense is dropped because the combiner merges whole groups
   assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
                    || (hif_seq_abort_valid && (hif_seq_abort_tag == pick_tag_s1));
-  // In fault the stage holding a sense drops it, the request stage first, one a cycle.
-  assign s1_drop = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
-  assign s1_fault_drop = pick_valid_s1 && stream_fault && !sense_valid_s2;
-  assign s2_load = pick_valid_s1 && !s1_drop && !stream_fault
+  assign drop_s1 = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
+
+  // in fault the stage holding a sense drops it, the request stage first, one a cycle
+  assign fault_drop_s1 = pick_valid_s1 && stream_fault && !sense_valid_s2;
+  assign load_s2 = pick_valid_s1 && !drop_s1 && !stream_fault
                    && (!sense_valid_s2 || comb_seq_sense_ready);
-  assign s1_load = !pick_valid_s1 || s2_load || s1_drop || s1_fault_drop;
-  assign sense_pick = grant & {TAGS{s1_load}};
-  assign sense_cancel = ((s1_drop || s1_fault_drop) ? (TAGS'(1) << pick_tag_s1) : '0)
-                        | (s2_drop ? (TAGS'(1) << sense_s2.req.tag) : '0);
+  assign load_s1 = !pick_valid_s1 || load_s2 || drop_s1 || fault_drop_s1;
+  assign sense_pick = grant & {TAGS{load_s1}};
+  assign sense_cancel = ((drop_s1 || fault_drop_s1) ? (TAGS'(1) << pick_tag_s1) : '0)
+                        | (drop_s2 ? (TAGS'(1) << sense_s2.req.tag) : '0);
 
   // a group under way keeps the stream until its last sense is picked
   assign locked = pick_valid_s1 && (picked.phase == PHASE_SENSE) && (picked.picked != '0);
-  assign request = locked ? (ready_to_sense & (TAGS'(!s1_drop && !s1_fault_drop) << pick_tag_s1))
+  assign request = locked ? (ready_to_sense & (TAGS'(!drop_s1 && !fault_drop_s1) << pick_tag_s1))
                           : ready_to_sense;
 
   grl_seq_rr #(
-    .WIDTH(TAGS)
+      .WIDTH(TAGS)
   ) u_rr (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (request),
-    .advance    (s1_load),
-    .grant      (grant),
-    .grant_index(grant_index),
-    .grant_valid(grant_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (load_s1),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_s1 <= 1'b0;
-    end else if (s1_load) begin
+    end else if (load_s1) begin
       pick_valid_s1 <= grant_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_load && grant_valid) begin
+    if (load_s1 && grant_valid) begin
       pick_tag_s1 <= grant_index;
     end
   end
 
   // stage 2: build the request from the job table
-  // A sense counts once the combiner takes it. One waiting here when its stream times out is
-  // dropped, so the job never counts it.
+  // a sense counts once the combiner takes it, and one waiting here when its stream times out
+  // is dropped, so the job never counts it
   assign picked = entry[pick_tag_s1];
   assign sense_take = sense_valid_s2 && comb_seq_sense_ready;
-  assign s2_drop = sense_valid_s2 && stream_fault && !comb_seq_sense_ready;
+  assign drop_s2 = sense_valid_s2 && stream_fault && !comb_seq_sense_ready;
   assign sense_issue = sense_take ? (TAGS'(1) << sense_s2.req.tag) : '0;
   assign offset_value = sense_s2.req.voffset;
   assign pipe_busy = pick_valid_s1 || sense_valid_s2;
@@ -144,8 +144,8 @@ module grl_seq_sense
     built.req.voffset = built_offset;
     built.req.position = position;
     built.req.group_size = picked.group_size;
-    built.req.beats = (picked.geom.z512 ? {1'b0, picked.geom.n_cols, 1'b0}
-                                        : {2'b00, picked.geom.n_cols})
+    built.req.beats = (picked.geom.z512 ? PAGE_BEAT_W'({picked.geom.n_cols, 1'b0})
+                                        : PAGE_BEAT_W'(picked.geom.n_cols))
                       - PAGE_BEAT_W'(picked.geom.shorten);
     built.code = picked.code;
     built.geom = picked.geom;
@@ -155,15 +155,15 @@ module grl_seq_sense
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sense_valid_s2 <= 1'b0;
-    end else if (s2_load) begin
+    end else if (load_s2) begin
       sense_valid_s2 <= 1'b1;
-    end else if (comb_seq_sense_ready || s2_drop) begin
+    end else if (comb_seq_sense_ready || drop_s2) begin
       sense_valid_s2 <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_load) begin
+    if (load_s2) begin
       sense_s2 <= built;
     end
   end

@@ -2,26 +2,26 @@ module grl_seq_table
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  parameter bit WIDE_SOFT = 1'b0
+    parameter bit WIDE_SOFT = 1'b0
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input page_cfg_t [PAGE_TYPES-1:0] page_cfg,
+    input page_cfg_t [PAGE_TYPES-1:0] page_cfg,
 
-  input entry_events_t [TAGS-1:0]                events,
-  input logic          [TAGS-1:0][VOFFSET_W-1:0] offset_value,
-  // tags are decoded outside, the entry knows whether its read is soft and
-  // pass already sums up the check flags
-  /* verilator lint_off UNUSEDSIGNAL */
-  input seq_job_t                                job,
-  input decode_res_t                             decode_res,
-  input check_res_t                              check_res,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic                                    wr_error,
-  input logic                                    outbuf_write,
+    input entry_events_t [TAGS-1:0]                events,
+    input logic          [TAGS-1:0][VOFFSET_W-1:0] offset_value,
+    // tags are decoded outside, the entry knows whether its read is soft and
+    // pass already sums up the check flags
+    /* verilator lint_off UNUSEDSIGNAL */
+    input seq_job_t                                job,
+    input decode_res_t                             decode_res,
+    input check_res_t                              check_res,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                    wr_error,
+    input logic                                    outbuf_write,
 
-  output seq_entry_t [TAGS-1:0] entry
+    output seq_entry_t [TAGS-1:0] entry
 );
 
   seq_entry_t state_q[TAGS];
@@ -34,8 +34,8 @@ module grl_seq_table
     end
   end
 
-  // The same update runs for every entry, written as a loop so that all
-  // events of a cycle land in one pass.
+  // the same update runs for every entry, written as a loop so that all
+  // events of a cycle land in one pass
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       seq_entry_t state;
@@ -151,7 +151,7 @@ module grl_seq_table
         end
 
         // check result, an aborted or failed job only frees the buffer
-        // A soft read writes its decisions whatever the verdict.
+        // a soft read writes its decisions whatever the verdict
         if (hit.check && ((state.phase == PHASE_CHECK) || (state.phase == PHASE_DRAIN))) begin
           state_next[tag].outbuf_pending = 1'b1;
           state_next[tag].out_buf = check_res.out_buf;
@@ -179,8 +179,8 @@ module grl_seq_table
 
         // step machine
         unique case (state.phase)
-          // A soft group that has begun is issued to its end, because the
-          // combiner merges whole groups, unless the stream timed out.
+          // a soft group that has begun is issued to its end, because the
+          // combiner merges whole groups, unless the stream timed out
           PHASE_SENSE: begin
             if (stopping && ((picked == '0) || fault_stop)) begin
               state_next[tag].phase = PHASE_DRAIN;
