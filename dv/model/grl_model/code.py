@@ -3,7 +3,6 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-Z_VALUES = (256, 512)
 M_MIN, M_MAX = 4, 8
 NB_MAX = 80
 EDGE_MAX = 256
@@ -39,6 +38,8 @@ class Code:
     chan_weight: int = 0
     valid: bool = True
     comment: str = ""
+    # lanes of the smaller circulant size; the larger one is twice this, and S counts in it
+    half: int = 256
 
     @property
     def n(self):
@@ -112,7 +113,7 @@ class Code:
 
     def validate(self):
         problems = []
-        if self.z not in Z_VALUES:
+        if self.z not in (self.half, 2 * self.half):
             problems.append(f"Z {self.z}")
         if not M_MIN <= self.m <= M_MAX:
             problems.append(f"M {self.m}")
@@ -126,9 +127,9 @@ class Code:
             problems.append("column-major list out of order")
         if [e[0] for e in self.edges_layer] != sorted(e[0] for e in self.edges_layer):
             problems.append("layer list out of order")
-        if self.shorten % 256 or not 0 <= self.shorten < self.k - 32:
+        if self.shorten % self.half or not 0 <= self.shorten < self.k - 32:
             problems.append(f"S {self.shorten}")
-        if self.shorten // 256 > 255:
+        if self.shorten // self.half > 255:
             problems.append("S / 256 does not fit")
         base = self.base()
         row_weight = (base >= 0).sum(axis=1)

@@ -11,10 +11,10 @@ LIST_STRIDE = 256
 def record_words(code: Code) -> list:
     words = [0] * RECORD_WORDS
     words[0] = (int(code.valid)
-                | (int(code.z == 512) << 1)
+                | (int(code.z == 2 * code.half) << 1)
                 | (code.m << 4)
                 | (code.nb << 8)
-                | ((code.shorten // 256) << 16)
+                | ((code.shorten // code.half) << 16)
                 | (code.mid << 24))
     words[1] = len(code.edges_col) | (code.a << 16)
     words[2] = code.soft_iter | (code.hard_iter << 8) | (code.chan_weight << 16)
@@ -61,13 +61,13 @@ def decode_edge(word):
     return (word >> 16) & 0x7, (word >> 9) & 0x7F, word & 0x1FF, bool((word >> 19) & 1)
 
 
-def decode_record(words) -> dict:
+def decode_record(words, half=256) -> dict:
     fields = {
         "valid": bool(words[0] & 1),
-        "z": 512 if (words[0] >> 1) & 1 else 256,
+        "z": 2 * half if (words[0] >> 1) & 1 else half,
         "m": (words[0] >> 4) & 0xF,
         "nb": (words[0] >> 8) & 0x7F,
-        "shorten": ((words[0] >> 16) & 0xFF) * 256,
+        "shorten": ((words[0] >> 16) & 0xFF) * half,
         "mid": (words[0] >> 24) & 0x7,
         "edges": words[1] & 0x1FF,
         "a": (words[1] >> 16) & 0x1FF,
@@ -82,13 +82,13 @@ def decode_record(words) -> dict:
     return fields
 
 
-def code_from_bank(image: dict, index: int, name="") -> Code:
+def code_from_bank(image: dict, index: int, name="", half=256) -> Code:
     """Rebuild code index of a bank image."""
     rec = decode_record([image.get(RECORD_BASE + RECORD_WORDS * index + w, 0)
-                         for w in range(RECORD_WORDS)])
+                         for w in range(RECORD_WORDS)], half)
     edges = rec.pop("edges")
     lists = []
     for base in (LAYER_BASE, COLUMN_BASE):
         lists.append([decode_edge(image[base + LIST_STRIDE * index + e])[:3] for e in range(edges)])
-    code = Code(name=name, edges_layer=lists[0], edges_col=lists[1], **rec)
+    code = Code(name=name, edges_layer=lists[0], edges_col=lists[1], half=half, **rec)
     return code

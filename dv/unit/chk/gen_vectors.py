@@ -9,15 +9,13 @@ import numpy as np
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from grl_model import checker, encoder, image  # noqa: E402
-from grl_model.code import Code  # noqa: E402
+from grl_model import checker, encoder, image, sizes  # noqa: E402
 from grl_model.crc import int_to_bits  # noqa: E402
 
 CODES_DIR = os.path.join(ROOT, "dv", "tests", "cases", "codes")
 # table slot, bank and code index of each test code
 CODES = [("default", 0, 2), ("z256", 0, 5), ("shortened", 1, 2), ("limits", 1, 7)]
 SLOT_WORDS = 8 + 256
-Z_MAX = 512
 SEED = 7
 
 
@@ -46,7 +44,9 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out_dir, exist_ok=True)
     rng = np.random.default_rng(args.seed)
-    codes = [Code.load(os.path.join(CODES_DIR, name + ".json")) for name, _, _ in CODES]
+    # the codes are carried over to the lane counts of the package the test is built with
+    z_max, z_half = sizes.lanes()
+    codes = [sizes.load(os.path.join(CODES_DIR, name + ".json"), z_half) for name, _, _ in CODES]
 
     # code table contents: record words, then the column-major list
     with open(os.path.join(args.out_dir, "codes.hex"), "w") as handle:
@@ -88,13 +88,13 @@ def main():
                        f"{result.weight:08x}\n{flags:08x}\n")
             columns = x.reshape(code.nb, code.z)
             for column in columns:
-                lanes = np.zeros(Z_MAX, dtype=np.uint8)
+                lanes = np.zeros(z_max, dtype=np.uint8)
                 lanes[:code.z] = column
-                if code.z < Z_MAX:
+                if code.z < z_max:
                     # lanes above Z carry junk, which the checker must ignore
-                    lanes[code.z:] = rng.integers(0, 2, Z_MAX - code.z)
+                    lanes[code.z:] = rng.integers(0, 2, z_max - code.z)
                 value = int.from_bytes(np.packbits(lanes, bitorder="little").tobytes(), "little")
-                cols.write(f"{value:0128x}\n")
+                cols.write(f"{value:0{z_max // 4}x}\n")
             key = (code.name, result.syn_zero, result.crc_ok)
             summary[key] = summary.get(key, 0) + 1
     for (name, syn_zero, crc_ok), count in sorted(summary.items()):

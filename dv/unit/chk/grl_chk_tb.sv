@@ -95,6 +95,16 @@ module grl_chk_tb;
     return rec_decode(words);
   endfunction
 
+  // list words keep the table layout at every lane count, the shift field is cut to SHIFT_W
+  function automatic edge_t edge_of(logic [31:0] word);
+    edge_t entry;
+    entry.last  = word[19];
+    entry.row   = word[18:16];
+    entry.col   = word[15:9];
+    entry.shift = SHIFT_W'(word[8:0]);
+    return entry;
+  endfunction
+
   always @(posedge clk) cycle <= cycle + 1;
 
   initial begin
@@ -160,7 +170,7 @@ module grl_chk_tb;
           ct_chk_beat.first <= (e == 0);
           ct_chk_beat.last <= (e == edges - 1);
           ct_chk_beat.index <= EDGE_IDX_W'(e);
-          ct_chk_beat.edge_entry <= edge_t'(code_mem[slot*SLOT_WORDS+8+e][19:0]);
+          ct_chk_beat.edge_entry <= edge_of(code_mem[slot*SLOT_WORDS+8+e]);
           ct_chk_rec <= rec;
           @(posedge clk);
         end
