@@ -61,6 +61,11 @@ module grl_hdec_core
     edge_t edge1;
   } slot_t;
 
+  // the shared popcount counts whole 1024-bit blocks, so a smaller syndrome is padded with zeros
+  localparam int unsigned POPCOUNT_BLOCK = 1024;
+  localparam int unsigned POPCOUNT_BITS = (M_MAX * Z_MAX + POPCOUNT_BLOCK - 1) / POPCOUNT_BLOCK
+      * POPCOUNT_BLOCK;
+
   function automatic logic [SHIFT_W-1:0] z_mask(input logic z512);
     return z512 ? SHIFT_W'(Z_MAX - 1) : SHIFT_W'(Z_HALF - 1);
   endfunction
@@ -526,13 +531,13 @@ module grl_hdec_core
 
   // syndrome weight after each pass
   grl_popcount #(
-      .BITS   (M_MAX * Z_MAX),
+      .BITS   (POPCOUNT_BITS),
       .COUNT_W(SYN_WEIGHT_W)
   ) u_weight (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (weight_start),
-      .in_bits  (syndrome),
+      .in_bits  (POPCOUNT_BITS'(syndrome)),
       .out_valid(weight_valid),
       .out_count(weight)
   );

@@ -10,7 +10,8 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.join(HERE, "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from grl_model.code import Code, syndrome, to_columns  # noqa: E402
+from grl_model import sizes  # noqa: E402
+from grl_model.code import syndrome, to_columns  # noqa: E402
 from grl_model.encoder import random_codeword  # noqa: E402
 from grl_model.hdec import decode_batch  # noqa: E402
 from grl_model.image import column_words, record_words  # noqa: E402
@@ -26,9 +27,12 @@ STOP_FRACTION = 0.05
 STOP_DELAY_MAX = 700
 
 
+Z_MAX, Z_HALF = sizes.lanes()
+
+
 def column_hex(column):
     value = int.from_bytes(np.packbits(column, bitorder="little").tobytes(), "little")
-    return f"{value:0128x}"
+    return f"{value:0{Z_MAX // 4}x}"
 
 
 def write_codes(path, codes):
@@ -115,7 +119,8 @@ def main():
     parser.add_argument("--cycle-count", type=int, default=24)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
-    codes = [Code.load(os.path.join(CODES_DIR, f"{name}.json")) for name in CODE_NAMES]
+    # the codes are carried over to the lane counts of the package the test is built with
+    codes = [sizes.load(os.path.join(CODES_DIR, f"{name}.json"), Z_HALF) for name in CODE_NAMES]
     write_codes(os.path.join(args.out, "codes.txt"), codes)
     entries = random_cases(codes, args.seed)
     write_cases(os.path.join(args.out, "cases.txt"), entries)

@@ -108,11 +108,11 @@ module tb_grl_hdec;
   string code_name[CODES] = '{"default", "z256", "shortened", "limits"};
 
   function automatic int unsigned code_z(int unsigned code);
-    return code_rec[code].z512 ? 512 : 256;
+    return code_rec[code].z512 ? Z_MAX : Z_HALF;
   endfunction
 
   function automatic int unsigned code_first_col(int unsigned code);
-    return (int'(code_rec[code].shorten) * 256) / code_z(code);
+    return (int'(code_rec[code].shorten) * Z_HALF) / code_z(code);
   endfunction
 
   // cases
@@ -323,7 +323,7 @@ module tb_grl_hdec;
     ci = bank_case[drain_bank];
     code = case_code[ci];
     z = code_z(code);
-    mask = (z == 512) ? '1 : {{(Z_MAX - Z_HALF) {1'b0}}, {Z_HALF{1'b1}}};
+    mask = (z == Z_MAX) ? '1 : {{(Z_MAX - Z_HALF) {1'b0}}, {Z_HALF{1'b1}}};
     if (!drain_active) begin
       // the drain may start at column 0 or at the first stored column
       if (!beat.first || (beat.col != 0 && beat.col != COL_W'(code_first_col(code))))
@@ -588,7 +588,7 @@ module tb_grl_hdec;
             last: word[19],
             row: word[18:16],
             col: word[15:9],
-            shift: word[8:0]
+            shift: SHIFT_W'(word[8:0])
         };
         ct_hdec_beat <= beat;
         ct_hdec_beat_valid <= 1'b1;
