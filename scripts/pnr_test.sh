@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # a unit's own test, run on a copy of the repository whose grl_pkg has the unit's layout
-# sizes (GRL_LAYOUT_PKG_<module> of syn/config.mk, or PNR_SIZES to try others)
+# sizes (GRL_LAYOUT_PKG_<module> of syn/config.mk, or PNR_SIZES to try others); PNR_TESTS
+# names other make targets to run there instead
 set -euo pipefail
 cd "$(dirname "$0")/.."
 unit=$1
 test=test-${unit#grl_}
 [ "$unit" = grl_code_table ] && test=test-ct
+test=${PNR_TESTS:-$test}
 
 sizes=${PNR_SIZES:-$(make --no-print-directory -s -f syn/config.mk \
   -f <(printf 'show:\n\t@echo $(GRL_LAYOUT_PKG_%s)\n' "$unit") show)}
@@ -21,10 +23,10 @@ git ls-files -z --cached --others --exclude-standard | xargs -0 cp --parents -t 
 scripts/sized_files.py "$tree/sized" rtl/client.f $sizes
 cp "$tree/sized/grl_pkg.sv" "$tree/rtl/common/grl_pkg.sv"
 
-if ! make --no-print-directory -C "$tree" "$test" JOBS="${JOBS:-2}" PYTHON="${PYTHON:-python3}" \
+if ! make --no-print-directory -C "$tree" $test JOBS="${JOBS:-2}" PYTHON="${PYTHON:-python3}" \
   >"$tree/test.log" 2>&1; then
   tail -20 "$tree/test.log"
   echo "pnr-test $unit: FAIL at $sizes, see $tree/test.log"
   exit 1
 fi
-echo "pnr-test $unit: PASS at $sizes"
+echo "pnr-test $unit: PASS at $sizes ($test)"

@@ -14,7 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "plant"))
 
-from grl_model import image, seqmodel  # noqa: E402
+from grl_model import image, seqmodel, sizes  # noqa: E402
 from grl_model.checker import check  # noqa: E402
 from grl_model.code import Code, syndrome, to_columns  # noqa: E402
 from grl_model.crc import bits_to_bytes, bits_to_int, crc32c  # noqa: E402
@@ -259,6 +259,28 @@ def image_round_trip():
     word0 = words[0]
     expect(word0 & 3 == 3 and (word0 >> 4) & 0xF == 8 and (word0 >> 8) & 0x7F == 72, "default record word 0")
     expect(words[8 * 3] & 2 == 0, "Z = 256 clears z512")
+
+
+@case
+def reduced_codes():
+    rng = case_rng(16)
+    for code in CODES.values():
+        expect(sizes.reduced(code, 256) is code, f"{code.name} unchanged at the product's sizes")
+        for half in (32, 16):
+            small = sizes.reduced(code, half)
+            expect(small.z == (2 * half if code.z == 512 else half), f"{code.name} Z at {half}")
+            expect((small.base() >= 0).tolist() == (code.base() >= 0).tolist(), "base matrix kept")
+            expect(all(s == c % small.z for (_, _, s), (_, _, c) in zip(small.edges_col, code.edges_col)),
+                   f"{code.name} shifts modulo Z")
+            expect(small.shorten // half == code.shorten // 256, f"{code.name} shortened blocks")
+            cw = random_codeword(small, rng)
+            expect(not syndrome(small, cw).any() and check(small, cw).passed, f"{code.name} at {half} encodes")
+            words = image.bank_words({2: small})
+            back = image.code_from_bank(words, 2, small.name, half)
+            back.comment = small.comment
+            expect(back == small, f"{code.name} at {half} survives the image")
+    z_max, z_half = sizes.lanes()
+    expect(z_max == 2 * z_half, "package lane counts")
 
 
 @case

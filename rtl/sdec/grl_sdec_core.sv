@@ -50,7 +50,7 @@ module grl_sdec_core
   // ram slices, each with its own copy of the write port and read address
   localparam int unsigned STATE_SLICE_W = SLICE_LANES * ROW_STATE_W;
   localparam int unsigned SIGN_SLICE_W = 256;
-  localparam int unsigned SIGN_SLICES = Z_MAX / SIGN_SLICE_W;
+  localparam int unsigned SIGN_SLICES = (Z_MAX + SIGN_SLICE_W - 1) / SIGN_SLICE_W;
   localparam int unsigned MSG_SLICE_W = 512;
   localparam int unsigned MSG_SLICES = (Z_MAX * MSG_LANE_W + MSG_SLICE_W - 1) / MSG_SLICE_W;
 

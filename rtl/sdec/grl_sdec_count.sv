@@ -8,7 +8,7 @@ module grl_sdec_count
     localparam int unsigned LEAVES   = BITS / LEAF,
     localparam int unsigned LEAF_W   = $clog2(LEAF + 1),
     localparam int unsigned GROUP    = 8,
-    localparam int unsigned GROUPS   = LEAVES / GROUP,
+    localparam int unsigned GROUPS   = (LEAVES + GROUP - 1) / GROUP,
     localparam int unsigned GROUP_W  = $clog2(LEAF * GROUP + 1)
 ) (
     input  logic                clk,
@@ -61,8 +61,11 @@ module grl_sdec_count
     end
     for (int group = 0; group < GROUPS; group++) begin
       group_count[group] = '0;
+      // the last group is partly empty when the lanes are not a whole number of groups
       for (int leaf = 0; leaf < GROUP; leaf++) begin
-        group_count[group] = group_count[group] + GROUP_W'(leaf_count_s1[group*GROUP+leaf]);
+        if (group * GROUP + leaf < LEAVES) begin
+          group_count[group] = group_count[group] + GROUP_W'(leaf_count_s1[group*GROUP+leaf]);
+        end
       end
     end
     total = '0;

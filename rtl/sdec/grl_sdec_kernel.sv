@@ -60,9 +60,13 @@ module grl_sdec_kernel
     return mask;
   endfunction
 
-  // lanes past z at z = 256 carry nothing
-  logic lanes_used;
-  assign lanes_used = z512 || (SLICE * SLICE_LANES < Z_HALF);
+  // lanes past z at the smaller z carry nothing, decided per lane because a slice can be
+  // wider than half the lanes
+  logic [SLICE_LANES-1:0] lanes_used;
+
+  for (genvar lane = 0; lane < SLICE_LANES; lane++) begin : g_lanes_used
+    assign lanes_used[lane] = z512 || (SLICE * SLICE_LANES + lane < Z_HALF);
+  end
 
   // a2: pinned lanes
   logic [SLICE_LANES-1:0] pin_a3;
@@ -125,7 +129,7 @@ module grl_sdec_kernel
     for (int unsigned lane = 0; lane < SLICE_LANES; lane++) begin
       post_b2[lane] = pin_b2[lane] ? POST_PIN :
           sat_post(SUM_W'($signed(q_b2[lane])) + SUM_W'($signed(b2_c2v[lane])));
-      change_b2[lane] = lanes_used && (post_b2[lane][POST_W-1] != hard_b2[lane]);
+      change_b2[lane] = lanes_used[lane] && (post_b2[lane][POST_W-1] != hard_b2[lane]);
     end
   end
 

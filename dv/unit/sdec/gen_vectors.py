@@ -12,6 +12,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.join(HERE, "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
+from grl_model import sizes  # noqa: E402
 from grl_model.code import Code, to_columns  # noqa: E402
 from grl_model.encoder import random_codeword  # noqa: E402
 from grl_model.image import layer_words, record_words  # noqa: E402
@@ -21,7 +22,7 @@ from gen_conflict_code import conflict_code  # noqa: E402
 CODES_DIR = os.path.join(ROOT, "dv", "tests", "cases", "codes")
 LLR_MAX = 15
 LLR_BITS = 5
-Z_MAX = 512
+Z_MAX, Z_HALF = sizes.lanes()
 
 # the table codes and variants of their records, one per code-table slot
 VARIANTS = (
@@ -79,7 +80,8 @@ def load_codes():
         code = Code.load(os.path.join(CODES_DIR, f"{base}.json"))
         code = dataclasses.replace(code, name=name, **changes)
         code.validate()
-        codes.append(code)
+        # carried over to the lane counts of the package the test is built with
+        codes.append(sizes.reduced(code, Z_HALF))
     return codes
 
 

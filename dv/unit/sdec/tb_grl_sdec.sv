@@ -136,15 +136,15 @@ module tb_grl_sdec;
   };
 
   function automatic int unsigned code_z(int unsigned code);
-    return code_rec[code].z512 ? 512 : 256;
+    return code_rec[code].z512 ? Z_MAX : Z_HALF;
   endfunction
 
   function automatic int unsigned code_first_col(int unsigned code);
-    return (int'(code_rec[code].shorten) * 256) / code_z(code);
+    return (int'(code_rec[code].shorten) * Z_HALF) / code_z(code);
   endfunction
 
   function automatic logic [Z_MAX-1:0] lane_mask(int unsigned code);
-    return (code_z(code) == 512) ? '1 : {{(Z_MAX - Z_HALF) {1'b0}}, {Z_HALF{1'b1}}};
+    return (code_z(code) == Z_MAX) ? '1 : {{(Z_MAX - Z_HALF) {1'b0}}, {Z_HALF{1'b1}}};
   endfunction
 
   // channel hard bits of a column, positions below S excluded
@@ -152,7 +152,7 @@ module tb_grl_sdec;
                                                     logic [Z_MAX-1:0][LLR_W-1:0] llr);
     logic [Z_MAX-1:0] hard;
     int shortened;
-    shortened = int'(code_rec[code].shorten) * 256 - int'(col * code_z(code));
+    shortened = int'(code_rec[code].shorten) * Z_HALF - int'(col * code_z(code));
     for (int j = 0; j < Z_MAX; j++) hard[j] = llr[j][LLR_W-1] && j >= shortened;
     return hard & lane_mask(code);
   endfunction
@@ -522,10 +522,10 @@ module tb_grl_sdec;
     if ((beat.bits & ~mask) != '0)
       fail(ci, $sformatf("lanes at or above Z set in column %0d", drain_col), 0, $countones(
            beat.bits & ~mask));
-    if (drain_col * code_z(code) < int'(code_rec[code].shorten) * 256) begin
+    if (drain_col * code_z(code) < int'(code_rec[code].shorten) * Z_HALF) begin
       logic [Z_MAX-1:0] pinned;
       for (int j = 0; j < Z_MAX; j++)
-      pinned[j] = drain_col * code_z(code) + j < int'(code_rec[code].shorten) * 256;
+      pinned[j] = drain_col * code_z(code) + j < int'(code_rec[code].shorten) * Z_HALF;
       if ((beat.bits & pinned) != '0)
         fail(ci, $sformatf("positions below S set in column %0d", drain_col), 0, $countones(
              beat.bits & pinned));
@@ -782,7 +782,7 @@ module tb_grl_sdec;
           load.col = COL_W'(bank_col[pick]);
           load.llr = llr_mem[case_llr_base[ci]+bank_col[pick]-code_first_col(code)];
           // lanes above Z carry no data and are filled with noise
-          if (code_z(code) == 256)
+          if (code_z(code) == Z_HALF)
             for (int j = Z_HALF; j < Z_MAX; j++) load.llr[j] = LLR_W'(rand32());
           disp_sdec_load <= load;
           disp_sdec_load_valid <= 1'b1;
@@ -874,7 +874,7 @@ module tb_grl_sdec;
             last: word[19],
             row: word[18:16],
             col: word[15:9],
-            shift: word[8:0]
+            shift: SHIFT_W'(word[8:0])
         };
         ct_sdec_beat <= beat;
         ct_sdec_beat_valid <= 1'b1;
