@@ -100,7 +100,7 @@ module tb_hdec_smoke;
   function automatic void build_code(int id, int m, int nb, bit z512, int shorten, int heavy,
                                      int chan_weight, int iter_max, int thresholds[4],
                                      int bounds[3]);
-    int z = z512 ? 512 : 256;
+    int z = z512 ? Z_MAX : Z_HALF;
     int e = 0;
     int mid = m / 2;
     int a = 1 + ($urandom % (z - 1));
@@ -155,7 +155,7 @@ module tb_hdec_smoke;
   endfunction
 
   function automatic bit free_lane(int id, int c, int lane);
-    return (lane < code_z[id]) && (c * code_z[id] + lane >= code_shorten[id] * 256);
+    return (lane < code_z[id]) && (c * code_z[id] + lane >= code_shorten[id] * Z_HALF);
   endfunction
 
   function automatic column_t rot(column_t v, int s, int z);
@@ -266,14 +266,14 @@ module tb_hdec_smoke;
       ));
       j.y[c][l] = 1'b1;
     end
-    // unused upper lanes at z = 256 carry noise, which the decoder must ignore
-    if (code_z[id] == 256) begin
-      for (int c = 0; c < code_nb[id]; c++) j.y[c][511:256] = {8{$urandom}};
+    // unused upper lanes at the smaller z carry noise, which the decoder must ignore
+    if (code_z[id] == Z_HALF) begin
+      for (int c = 0; c < code_nb[id]; c++) j.y[c][Z_MAX-1:Z_HALF] = Z_HALF'({8{$urandom}});
     end
     model_decode(j);
-    if (code_z[id] == 256) begin
+    if (code_z[id] == Z_HALF) begin
       for (int c = 0; c < code_nb[id]; c++) begin
-        j.x[c][511:256] = '0;
+        j.x[c][Z_MAX-1:Z_HALF] = '0;
       end
     end
     return j;
@@ -356,7 +356,7 @@ module tb_hdec_smoke;
 
   task automatic load_job(job_c j);
     int id = j.code;
-    int first_col = code_shorten[id] * 256 / code_z[id];
+    int first_col = code_shorten[id] * Z_HALF / code_z[id];
     for (int c = first_col; c < code_nb[id] && rst_n; c++) begin
       load_port.get(1);
       @(negedge clk);
@@ -488,7 +488,7 @@ module tb_hdec_smoke;
              "drain column %0d: col %0d first %0d last %0d", c, col.col, col.first, col.last));
       end
       if (col.tag != j.tag || col.code.code != id || col.geom.n_cols != code_nb[id] ||
-          col.geom.z512 != (code_z[id] == 512) || col.geom.shorten != code_shorten[id] ||
+          col.geom.z512 != (code_z[id] == Z_MAX) || col.geom.shorten != code_shorten[id] ||
           col.geom.m_rows != code_m[id]) begin
         fail($sformatf("drain column %0d: tag, code or geometry", c));
       end

@@ -96,7 +96,7 @@ module tb_sdec_smoke;
 
   function automatic void build_code(int id, int m, int nb, bit z512, int shorten, int heavy,
                                      int iter_max);
-    int z = z512 ? 512 : 256;
+    int z = z512 ? Z_MAX : Z_HALF;
     int mid = m / 2;
     int a = 1 + ($urandom % (z - 1));
     int e = 0;
@@ -179,7 +179,7 @@ module tb_sdec_smoke;
   endfunction
 
   function automatic bit pinned(int id, int c, int lane);
-    return c * code_z[id] + lane < code_shorten[id] * 256;
+    return c * code_z[id] + lane < code_shorten[id] * Z_HALF;
   endfunction
 
   // reference: layered offset min-sum written from the interface specification
@@ -409,7 +409,7 @@ module tb_sdec_smoke;
 
   task automatic load_job(job_c j);
     int id = j.code;
-    int first_col = code_shorten[id] * 256 / code_z[id];
+    int first_col = code_shorten[id] * Z_HALF / code_z[id];
     for (int c = first_col; c < code_nb[id] && rst_n; c++) begin
       load_port.get(1);
       @(negedge clk);
@@ -535,7 +535,7 @@ module tb_sdec_smoke;
              "drain column %0d: col %0d first %0d last %0d", c, col.col, col.first, col.last));
       end
       if (col.tag != j.tag || col.code.code != id || col.geom.n_cols != code_nb[id] ||
-          col.geom.z512 != (code_z[id] == 512) || col.geom.shorten != code_shorten[id] ||
+          col.geom.z512 != (code_z[id] == Z_MAX) || col.geom.shorten != code_shorten[id] ||
           col.geom.m_rows != code_m[id]) begin
         fail($sformatf("drain column %0d: tag, code or geometry", c));
       end
