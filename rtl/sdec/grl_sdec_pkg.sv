@@ -3,7 +3,8 @@ package grl_sdec_pkg;
   import grl_pkg::*;
 
   // lanes and slices
-  localparam int unsigned SLICE_LANES = 64;
+  // a build with fewer lanes than a slice has one slice of all its lanes
+  localparam int unsigned SLICE_LANES = (Z_MAX < 64) ? Z_MAX : 64;
   localparam int unsigned SLICES = Z_MAX / SLICE_LANES;
   localparam int unsigned POST_READ_COPIES = 8;
 
