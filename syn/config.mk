@@ -55,3 +55,12 @@ GRL_LAYOUT_PKG_grl_seq = TAGS=16 TAG_W=4
 # statistics has 41,162 cells at the enterprise setting (two streams), and its counters are
 # fixed in the unit, so it is built at one stream, the client setting
 GRL_LAYOUT_grl_stats = -G STREAMS=1
+
+# the checker and the decoders take their size from the lanes, and their tests pass at 64
+# lanes (make pnr-test), where the flow's synthesis gives 15,444 cells for the checker, 32,576
+# for the hard decoder and 104,613 for the soft decoder core; the core stays above 40,000
+# cells, and at 32 lanes it grows to 358,196 because its bank slices fall under the macro
+# limit and are built as flops
+GRL_LAYOUT_PKG_grl_chk = Z_MAX=64 Z_HALF=32 SHIFT_W=6
+GRL_LAYOUT_PKG_grl_hdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
+GRL_LAYOUT_PKG_grl_sdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6

@@ -61,11 +61,6 @@ module grl_hdec_core
     edge_t edge1;
   } slot_t;
 
-  // the shared popcount counts whole 1024-bit blocks, so a smaller syndrome is padded with zeros
-  localparam int unsigned POPCOUNT_BLOCK = 1024;
-  localparam int unsigned POPCOUNT_BITS = (M_MAX * Z_MAX + POPCOUNT_BLOCK - 1) / POPCOUNT_BLOCK
-      * POPCOUNT_BLOCK;
-
   function automatic logic [SHIFT_W-1:0] z_mask(input logic z512);
     return z512 ? SHIFT_W'(Z_MAX - 1) : SHIFT_W'(Z_HALF - 1);
   endfunction
@@ -529,7 +524,12 @@ module grl_hdec_core
       .busy            (write_busy)
   );
 
-  // syndrome weight after each pass
+  // syndrome weight after each pass; the shared popcount counts whole 1024-bit blocks, so a
+  // smaller syndrome is padded with zeros
+  localparam int unsigned POPCOUNT_BLOCK = 1024;
+  localparam int unsigned POPCOUNT_BITS = (M_MAX * Z_MAX + POPCOUNT_BLOCK - 1) / POPCOUNT_BLOCK
+      * POPCOUNT_BLOCK;
+
   grl_popcount #(
       .BITS   (POPCOUNT_BITS),
       .COUNT_W(SYN_WEIGHT_W)

@@ -60,7 +60,7 @@ module grl_hdec_drain
   logic valid_d2;
   col_info_t info_d2;
   logic [Z_MAX-1:0] bits_d2;
-  logic [LEAVES-1:0][LEAF_W-1:0] leaf_count_d2;
+  logic [GROUPS*GROUP-1:0][LEAF_W-1:0] leaf_count_d2;
   logic [GROUPS-1:0][GROUP_W-1:0] group_count;
 
   logic valid_d3;
@@ -164,7 +164,7 @@ module grl_hdec_drain
     if (advance && valid_d1) begin
       info_d2 <= info_d1;
       bits_d2 <= bits_d1;
-      leaf_count_d2 <= leaf_count;
+      leaf_count_d2 <= (GROUPS * GROUP * LEAF_W)'(leaf_count);
     end
     if (advance && valid_d2) begin
       info_d3 <= info_d2;
@@ -176,11 +176,8 @@ module grl_hdec_drain
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       group_count[group] = '0;
-      // the last group is partly empty when the lanes are not a whole number of groups
       for (int leaf = 0; leaf < GROUP; leaf++) begin
-        if (group * GROUP + leaf < LEAVES) begin
-          group_count[group] = group_count[group] + GROUP_W'(leaf_count_d2[group*GROUP+leaf]);
-        end
+        group_count[group] = group_count[group] + GROUP_W'(leaf_count_d2[group*GROUP+leaf]);
       end
     end
     corrected_total = corrected_q;
