@@ -57,7 +57,7 @@ GRL_LAYOUT_PKG_grl_seq = TAGS=16 TAG_W=4
 GRL_LAYOUT_grl_stats = -G STREAMS=1
 
 # the checker and the decoders take their size from the lanes, and their tests pass at 64
-# lanes (make pnr-test), where the flow's synthesis gives 15,444 cells for the checker, 32,576
+# lanes (make pnr-test), where the flow's synthesis gives 15,444 cells for the checker, 32,726
 # for the hard decoder and 104,613 for the soft decoder core; the core stays above 40,000
 # cells, and at 32 lanes it grows to 358,196 because its bank slices fall under the macro
 # limit and are built as flops
