@@ -5,7 +5,7 @@ module grl_hdec_drain
     localparam int unsigned LEAVES = Z_MAX / LEAF,
     localparam int unsigned LEAF_W = $clog2(LEAF + 1),
     localparam int unsigned GROUP = 8,
-    localparam int unsigned GROUPS = LEAVES / GROUP,
+    localparam int unsigned GROUPS = (LEAVES + GROUP - 1) / GROUP,
     localparam int unsigned GROUP_W = $clog2(LEAF * GROUP + 1)
 ) (
     input logic clk,
@@ -60,7 +60,7 @@ module grl_hdec_drain
   logic valid_d2;
   col_info_t info_d2;
   logic [Z_MAX-1:0] bits_d2;
-  logic [LEAVES-1:0][LEAF_W-1:0] leaf_count_d2;
+  logic [GROUPS*GROUP-1:0][LEAF_W-1:0] leaf_count_d2;
   logic [GROUPS-1:0][GROUP_W-1:0] group_count;
 
   logic valid_d3;
@@ -164,7 +164,7 @@ module grl_hdec_drain
     if (advance && valid_d1) begin
       info_d2 <= info_d1;
       bits_d2 <= bits_d1;
-      leaf_count_d2 <= leaf_count;
+      leaf_count_d2 <= (GROUPS * GROUP * LEAF_W)'(leaf_count);
     end
     if (advance && valid_d2) begin
       info_d3 <= info_d2;
