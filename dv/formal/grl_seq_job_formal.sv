@@ -2,7 +2,21 @@ module grl_seq_job_formal
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  parameter int unsigned USED_TAGS = 2
+  // largest budget admitted, in senses
+  parameter int unsigned BUDGET_MAX = 31,
+
+  // answers within a bound, or at any time
+  parameter bit TIMED = 1'b0,
+  // the completion time from the sense gaps proved with TIMED
+  parameter bit TOTAL = 1'b0,
+  parameter int unsigned SENSE_WAIT = 1,
+  parameter int unsigned NAND_WAIT = 2,
+  parameter int unsigned DECODE_WAIT = 2,
+  parameter int unsigned CHECK_WAIT = 2,
+  parameter int unsigned OUTBUF_WAIT = 1,
+  parameter int unsigned WRITE_WAIT = 2,
+  parameter int unsigned CPL_WAIT = 1,
+  parameter int unsigned BUSY_WAIT = 0
 ) (
   input logic clk,
 
@@ -19,15 +33,40 @@ module grl_seq_job_formal
   input logic        done_valid,
   input sense_done_t done,
 
-  input logic             decode_valid,
-  input decode_res_t      decode,
-  input logic             check_valid,
-  input check_res_t       check,
-  input logic             outbuf_ready,
-  input logic [TAGS-1:0]  tag_busy,
-  input logic             wr_done_valid,
-  input wr_done_t         wr_done
+  input logic            decode_valid,
+  input decode_res_t     decode,
+  input logic            check_valid,
+  input check_res_t      check,
+  input logic            outbuf_ready,
+  input logic [TAGS-1:0] tag_busy,
+  input logic            wr_done_valid,
+  input wr_done_t        wr_done
 );
+
+  // completion time bound
+  // SENSE_TIME bounds the cycles from a job's acceptance or sense to its next sense: the groups
+  // of the other tags ahead of its pick, its own pick and request stages, the NAND answer, the
+  // decode and check reports, and the registers and decide step between them. FINISH_TIME
+  // bounds the rest of the job after its last sense's read: a stopped group's answers, the
+  // decode and check it still awaits, the buffer command behind those of the other tags, the
+  // payload write, the dispatcher's busy flag past the last of these and the completion behind
+  // those of the other tags. A job of budget b then completes within (b + 1) * SENSE_TIME +
+  // FINISH_TIME cycles of its acceptance.
+  localparam int unsigned GROUP_MAX = 3;
+  localparam int unsigned SENSE_SLOT = SENSE_WAIT + 1;
+  localparam int unsigned SENSE_TIME = (TAGS - 1) * GROUP_MAX * SENSE_SLOT + 2 * SENSE_SLOT
+      + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + 8;
+  localparam int unsigned FINISH_TIME = GROUP_MAX * (SENSE_SLOT + NAND_WAIT) + DECODE_WAIT
+      + CHECK_WAIT + TAGS * (OUTBUF_WAIT + 1) + WRITE_WAIT + BUSY_WAIT + TAGS * (CPL_WAIT + 1)
+      + CPL_WAIT + 14;
+  localparam int unsigned BOUND_MAX = (BUDGET_MAX + 1) * SENSE_TIME + FINISH_TIME;
+  localparam int unsigned AGE_W = $clog2(BOUND_MAX + 2);
+  localparam int unsigned GAP_W = $clog2(SENSE_TIME + FINISH_TIME + 2);
+  localparam int unsigned WAIT_W = 4;
+
+  function automatic logic [AGE_W-1:0] time_bound(input logic [BUDGET_W-1:0] budget);
+    return (AGE_W'(budget) + 1'b1) * AGE_W'(SENSE_TIME) + AGE_W'(FINISH_TIME);
+  endfunction
 
   // reset in the first cycle only
   logic started_q = 1'b0;
@@ -39,24 +78,17 @@ module grl_seq_job_formal
 
   assign rst_n = started_q;
 
-  // any one of the tags in use, fixed for the run
-  logic [TAG_W-1:0] watch_q;
-
-  always_ff @(posedge clk) begin
-    watch_q <= watch_q;
-  end
-
-  logic        job_ready;
-  logic        cpl_valid;
-  cpl_req_t    cpl;
-  logic        sense_valid;
-  sense_req_t  sense;
-  logic        outbuf_valid;
-  outbuf_cmd_t outbuf;
-  logic        disp_abort_valid;
+  logic             job_ready;
+  logic             cpl_valid;
+  cpl_req_t         cpl;
+  logic             sense_valid;
+  sense_req_t       sense;
+  logic             outbuf_valid;
+  outbuf_cmd_t      outbuf;
+  logic             disp_abort_valid;
   logic [TAG_W-1:0] disp_abort_tag;
-  logic        hif_fault;
-  logic        hif_caught;
+  logic             hif_fault;
+  logic             hif_caught;
 
   grl_seq #(
     .STREAMS(1)
@@ -105,150 +137,296 @@ module grl_seq_job_formal
   assign cpl_take = cpl_valid && cpl_ready;
   assign outbuf_take = outbuf_valid && outbuf_ready;
 
-  // jobs in flight, from acceptance to the completion taken
-  logic [TAGS-1:0] in_flight_q;
-  logic abort_q;
-  page_cfg_t [PAGE_TYPES-1:0] page_cfg_q;
+  // port events of each tag
+  logic [TAGS-1:0] tag_job;
+  logic [TAGS-1:0] tag_sense;
+  logic [TAGS-1:0] tag_done;
+  logic [TAGS-1:0] tag_failed;
+  logic [TAGS-1:0] tag_decode;
+  logic [TAGS-1:0] tag_check;
+  logic [TAGS-1:0] tag_outbuf;
+  logic [TAGS-1:0] tag_wr_done;
+  logic [TAGS-1:0] tag_cpl;
+  logic [TAGS-1:0] tag_offered;
 
-  always_ff @(posedge clk) begin
-    page_cfg_q <= page_cfg;
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      tag_job[tag] = job_take && job.tag == TAG_W'(tag);
+      tag_sense[tag] = sense_take && sense.req.tag == TAG_W'(tag);
+      tag_done[tag] = done_valid && done.tag == TAG_W'(tag);
+      tag_failed[tag] = tag_done[tag] && done.error;
+      tag_decode[tag] = decode_valid && decode.tag == TAG_W'(tag);
+      tag_check[tag] = check_valid && check.tag == TAG_W'(tag);
+      tag_outbuf[tag] = outbuf_take && outbuf.tag == TAG_W'(tag);
+      tag_wr_done[tag] = wr_done_valid && wr_done.tag == TAG_W'(tag);
+      tag_cpl[tag] = cpl_take && cpl.tag == TAG_W'(tag);
+      tag_offered[tag] = cpl_valid && cpl.tag == TAG_W'(tag);
+    end
+  end
+
+  // each job as its neighbours see it, from its acceptance
+  logic [TAGS-1:0] in_flight_q;
+  logic [TAGS-1:0][BUDGET_W:0] senses_q;
+  logic [TAGS-1:0][BUDGET_W-1:0] budget_q;
+  logic [TAGS-1:0][OUTSTANDING_W:0] outstanding_q;
+  logic [TAGS-1:0] decode_owed_q;
+  logic [TAGS-1:0] decode_open_q;
+  logic [TAGS-1:0] read_failed_q;
+  logic [TAGS-1:0] last_taken_q;
+  logic [TAGS-1:0] check_due_q;
+  logic [TAGS-1:0] buffer_held_q;
+  logic [TAGS-1:0] write_held_q;
+  logic [TAGS-1:0][AGE_W-1:0] age_q;
+  logic [TAGS-1:0][GAP_W-1:0] gap_q;
+  logic [TAGS-1:0] held;
+  logic [TAGS-1:0] decode_allowed;
+  logic [TAGS-1:0] decode_awaited;
+  logic [TAGS-1:0] check_open;
+  logic abort_q;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      held[tag] = decode_owed_q[tag] || check_due_q[tag] || buffer_held_q[tag]
+          || write_held_q[tag];
+      decode_allowed[tag] = decode_open_q[tag] && outstanding_q[tag] == '0
+          && u_seq.entry[tag].outstanding == '0
+          && (u_seq.entry[tag].phase == PHASE_DECODE || u_seq.entry[tag].phase == PHASE_DRAIN);
+      decode_awaited[tag] = decode_allowed[tag] && decode_owed_q[tag];
+      check_open[tag] = tag_decode[tag] && u_seq.entry[tag].phase == PHASE_DECODE
+          && !decode.discarded && (decode.converged || u_seq.entry[tag].is_soft);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_flight_q <= '0;
-      abort_q <= 1'b0;
-    end else begin
-      for (int unsigned tag = 0; tag < TAGS; tag++) begin
-        if (job_take && job.tag == TAG_W'(tag)) begin
-          in_flight_q[tag] <= 1'b1;
-        end else if (cpl_take && cpl.tag == TAG_W'(tag)) begin
-          in_flight_q[tag] <= 1'b0;
-        end
-      end
-      abort_q <= abort_valid;
-    end
-  end
-
-  // the watched job as its neighbours see it
-  seq_entry_t entry;
-  logic watch_job;
-  logic watch_sense;
-  logic watch_done;
-  logic watch_cpl;
-  logic [BUDGET_W:0] senses_q;
-  logic [BUDGET_W-1:0] budget_q;
-  logic [OUTSTANDING_W:0] outstanding_q;
-  logic check_due_q;
-  logic decode_owed_q;
-  logic buffer_held_q;
-  logic write_held_q;
-  logic [1:0] completions_q;
-  logic busy_q;
-
-  assign entry = u_seq.entry[watch_q];
-  assign watch_job = job_take && job.tag == watch_q;
-  assign watch_sense = sense_take && sense.req.tag == watch_q;
-  assign watch_done = done_valid && done.tag == watch_q;
-  assign watch_cpl = cpl_take && cpl.tag == watch_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       senses_q <= '0;
       budget_q <= '0;
       outstanding_q <= '0;
-      check_due_q <= 1'b0;
-      decode_owed_q <= 1'b0;
-      buffer_held_q <= 1'b0;
-      write_held_q <= 1'b0;
-      completions_q <= '0;
-      busy_q <= 1'b0;
+      decode_owed_q <= '0;
+      decode_open_q <= '0;
+      read_failed_q <= '0;
+      last_taken_q <= '0;
+      check_due_q <= '0;
+      buffer_held_q <= '0;
+      write_held_q <= '0;
+      age_q <= '0;
+      gap_q <= '0;
+      abort_q <= 1'b0;
     end else begin
-      busy_q <= tag_busy[watch_q];
-      if (watch_job) begin
-        senses_q <= '0;
-        budget_q <= job.budget;
-        outstanding_q <= '0;
-        check_due_q <= 1'b0;
-        decode_owed_q <= 1'b0;
-        buffer_held_q <= 1'b0;
-        write_held_q <= 1'b0;
-        completions_q <= '0;
-      end else begin
-        if (watch_done) begin
-          decode_owed_q <= 1'b1;
-        end else if (decode_valid && decode.tag == watch_q) begin
-          decode_owed_q <= 1'b0;
+      abort_q <= abort_valid;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        if (tag_job[tag]) begin
+          in_flight_q[tag] <= 1'b1;
+          senses_q[tag] <= '0;
+          budget_q[tag] <= job.budget;
+          age_q[tag] <= '0;
+          gap_q[tag] <= '0;
+        end else begin
+          if (tag_cpl[tag]) begin
+            in_flight_q[tag] <= 1'b0;
+          end
+          if (in_flight_q[tag] && age_q[tag] != '1) begin
+            age_q[tag] <= age_q[tag] + 1'b1;
+          end
+          if (tag_sense[tag]) begin
+            gap_q[tag] <= '0;
+          end else if (in_flight_q[tag] && gap_q[tag] != '1) begin
+            gap_q[tag] <= gap_q[tag] + 1'b1;
+          end
+          senses_q[tag] <= senses_q[tag] + (BUDGET_W + 1)'(tag_sense[tag]);
         end
-        senses_q <= senses_q + (BUDGET_W + 1)'(watch_sense);
-        outstanding_q <= outstanding_q + (OUTSTANDING_W + 1)'(watch_sense)
-            - (OUTSTANDING_W + 1)'(watch_done);
-        if (decode_valid && decode.tag == watch_q && entry.phase == PHASE_DECODE
-            && !decode.discarded && (decode.converged || entry.is_soft)) begin
-          check_due_q <= 1'b1;
-        end else if (check_valid && check.tag == watch_q) begin
-          check_due_q <= 1'b0;
+
+        // resources outlive nothing: a new job finds them all returned
+        outstanding_q[tag] <= outstanding_q[tag] + (OUTSTANDING_W + 1)'(tag_sense[tag])
+            - (OUTSTANDING_W + 1)'(tag_done[tag]);
+        // a decode report is owed from the done event of a group's last sense; a read cut short
+        // or with a failed sense may end without one
+        if (tag_sense[tag] && sense.req.position + 1'b1 == sense.req.group_size) begin
+          last_taken_q[tag] <= 1'b1;
+        end else if (tag_done[tag] && done.group_last || tag_job[tag]) begin
+          last_taken_q[tag] <= 1'b0;
         end
-        if (check_valid && check.tag == watch_q) begin
-          buffer_held_q <= 1'b1;
-        end else if (outbuf_take && outbuf.tag == watch_q) begin
-          buffer_held_q <= 1'b0;
+        if (tag_failed[tag]) begin
+          decode_owed_q[tag] <= 1'b0;
+        end else if (tag_done[tag] && done.group_last && !read_failed_q[tag]) begin
+          decode_owed_q[tag] <= 1'b1;
+        end else if (tag_decode[tag]) begin
+          decode_owed_q[tag] <= 1'b0;
         end
-        if (outbuf_take && outbuf.tag == watch_q && outbuf.write) begin
-          write_held_q <= 1'b1;
-        end else if (wr_done_valid && wr_done.tag == watch_q) begin
-          write_held_q <= 1'b0;
+        if (tag_failed[tag]) begin
+          read_failed_q[tag] <= 1'b1;
+        end else if (tag_decode[tag] || tag_job[tag]) begin
+          read_failed_q[tag] <= 1'b0;
         end
-        if (watch_cpl && completions_q != 2'd3) begin
-          completions_q <= completions_q + 1'b1;
+        if (tag_done[tag]) begin
+          decode_open_q[tag] <= 1'b1;
+        end else if (tag_decode[tag] || tag_job[tag]) begin
+          decode_open_q[tag] <= 1'b0;
+        end
+        if (check_open[tag]) begin
+          check_due_q[tag] <= 1'b1;
+        end else if (tag_check[tag]) begin
+          check_due_q[tag] <= 1'b0;
+        end
+        if (tag_check[tag]) begin
+          buffer_held_q[tag] <= 1'b1;
+        end else if (tag_outbuf[tag]) begin
+          buffer_held_q[tag] <= 1'b0;
+        end
+        if (tag_outbuf[tag] && outbuf.write) begin
+          write_held_q[tag] <= 1'b1;
+        end else if (tag_wr_done[tag]) begin
+          write_held_q[tag] <= 1'b0;
         end
       end
     end
   end
 
-  // The host interface admits a free tag with a legal descriptor and holds its tables. The
-  // watched job's results come only for the work it has asked for. The dispatcher shows the
-  // job busy from its first sense's data to its decode report, from a converged report to its
-  // check, and while it holds the job's output buffer or payload write.
+  // The host interface admits a free tag with a legal descriptor. Every
+  // result comes only for work the job has asked for. The dispatcher shows the job busy from
+  // its first sense's data to its decode report, from a converged or soft report to its check,
+  // and while it holds the job's output buffer or payload write.
   always_comb begin
     if (rst_n) begin
-      watch_in_use : assume (32'(watch_q) < USED_TAGS);
-      tags_in_use : assume (!job_valid || (32'(job.tag) < USED_TAGS && !in_flight_q[job.tag]
-          && job.budget != '0 && job.retries <= RETRY_W'(RETRY_MAX) && job.stream == '0));
-      tables_held : assume (page_cfg == page_cfg_q);
-      aborts_apart : assume (!(abort_q && abort_valid) && (!abort_valid || 32'(abort_tag) < USED_TAGS));
-      results_in_use : assume ((!done_valid || 32'(done.tag) < USED_TAGS)
-          && (!decode_valid || 32'(decode.tag) < USED_TAGS)
-          && (!check_valid || 32'(check.tag) < USED_TAGS)
-          && (!wr_done_valid || 32'(wr_done.tag) < USED_TAGS));
-      done_of_sense : assume (!watch_done || outstanding_q != '0);
-      decode_of_read : assume (!(decode_valid && decode.tag == watch_q)
-          || (entry.phase == PHASE_DECODE && outstanding_q == '0 && decode_owed_q));
-      check_of_decode : assume (!(check_valid && check.tag == watch_q) || check_due_q);
-      write_done_of_write : assume (!(wr_done_valid && wr_done.tag == watch_q) || write_held_q);
-      busy_while_held : assume (tag_busy[watch_q] || !(decode_owed_q || check_due_q
-          || (decode_valid && decode.tag == watch_q) || buffer_held_q || write_held_q));
+      tag_free : assume (!job_valid || (!in_flight_q[job.tag] && job.budget != '0
+          && 32'(job.budget) <= BUDGET_MAX && job.retries <= RETRY_W'(RETRY_MAX)
+          && job.stream == '0));
+      aborts_apart : assume (!(abort_q && abort_valid));
+    end
+  end
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_results
+    always_comb begin
+      if (rst_n) begin
+        done_of_sense : assume (!tag_done[tag] || outstanding_q[tag] != '0);
+        last_of_group : assume (!tag_done[tag]
+            || done.group_last == (last_taken_q[tag] && outstanding_q[tag] == (OUTSTANDING_W + 1)'(1)));
+        decode_of_read : assume (!tag_decode[tag] || decode_allowed[tag]);
+        check_of_decode : assume (!tag_check[tag] || check_due_q[tag]);
+        write_done_of_write : assume (!tag_wr_done[tag] || write_held_q[tag]);
+        busy_while_held : assume (tag_busy[tag] || !held[tag]);
+      end
+    end
+  end
+
+  // bounded answers
+  // Each counter holds the cycles its answer has been awaited, and the answer must come by the
+  // stated number. The NAND answers each tag within NAND_WAIT cycles of its previous answer or
+  // of the sense that found none outstanding.
+  logic [WAIT_W-1:0] sense_wait_q;
+  logic [WAIT_W-1:0] outbuf_wait_q;
+  logic [WAIT_W-1:0] cpl_wait_q;
+  logic [TAGS-1:0][WAIT_W-1:0] nand_wait_q;
+  logic [TAGS-1:0][WAIT_W-1:0] decode_wait_q;
+  logic [TAGS-1:0][WAIT_W-1:0] check_wait_q;
+  logic [TAGS-1:0][WAIT_W-1:0] write_wait_q;
+  logic [TAGS-1:0][WAIT_W-1:0] busy_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sense_wait_q <= '0;
+      outbuf_wait_q <= '0;
+      cpl_wait_q <= '0;
+      nand_wait_q <= '0;
+      decode_wait_q <= '0;
+      check_wait_q <= '0;
+      write_wait_q <= '0;
+      busy_wait_q <= '0;
+    end else begin
+      sense_wait_q <= (sense_valid && !sense_ready) ? sense_wait_q + 1'b1 : '0;
+      outbuf_wait_q <= (outbuf_valid && !outbuf_ready) ? outbuf_wait_q + 1'b1 : '0;
+      cpl_wait_q <= (cpl_valid && !cpl_ready) ? cpl_wait_q + 1'b1 : '0;
+      for (int unsigned tag = 0; tag < TAGS; tag++) begin
+        nand_wait_q[tag] <= (outstanding_q[tag] != '0 && !tag_done[tag])
+            ? nand_wait_q[tag] + 1'b1 : '0;
+        decode_wait_q[tag] <= (decode_awaited[tag] && !tag_decode[tag])
+            ? decode_wait_q[tag] + 1'b1 : '0;
+        check_wait_q[tag] <= (check_due_q[tag] && !tag_check[tag])
+            ? check_wait_q[tag] + 1'b1 : '0;
+        write_wait_q[tag] <= (write_held_q[tag] && !tag_wr_done[tag])
+            ? write_wait_q[tag] + 1'b1 : '0;
+        busy_wait_q[tag] <= (tag_busy[tag] && !held[tag]) ? busy_wait_q[tag] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && TIMED) begin
+      sense_in_time : assume (!(sense_valid && sense_wait_q == WAIT_W'(SENSE_WAIT))
+          || sense_ready);
+      outbuf_in_time : assume (!(outbuf_valid && outbuf_wait_q == WAIT_W'(OUTBUF_WAIT))
+          || outbuf_ready);
+      cpl_in_time : assume (!(cpl_valid && cpl_wait_q == WAIT_W'(CPL_WAIT)) || cpl_ready);
+    end
+  end
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_answers
+    always_comb begin
+      if (rst_n && TIMED) begin
+        nand_in_time : assume (!(outstanding_q[tag] != '0
+            && nand_wait_q[tag] == WAIT_W'(NAND_WAIT)) || tag_done[tag]);
+        decode_in_time : assume (!(decode_awaited[tag]
+            && decode_wait_q[tag] == WAIT_W'(DECODE_WAIT)) || tag_decode[tag]);
+        check_in_time : assume (!(check_due_q[tag] && check_wait_q[tag] == WAIT_W'(CHECK_WAIT))
+            || tag_check[tag]);
+        write_in_time : assume (!(write_held_q[tag] && write_wait_q[tag] == WAIT_W'(WRITE_WAIT))
+            || tag_wr_done[tag]);
+        busy_in_time : assume (!(tag_busy[tag] && !held[tag]
+            && busy_wait_q[tag] == WAIT_W'(BUSY_WAIT)));
+      end
+    end
+  end
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_jobs
+    always_comb begin
+      if (rst_n && !TIMED && !TOTAL) begin
+        // senses taken never exceed the budget
+        senses_within_budget : assert (!in_flight_q[tag]
+            || senses_q[tag] <= (BUDGET_W + 1)'(budget_q[tag]));
+
+        // nothing held when the completion is offered
+        completion_holds_nothing : assert (!tag_offered[tag]
+            || (outstanding_q[tag] == '0 && !held[tag]));
+      end
+
+      // each sense within SENSE_TIME of the acceptance or the sense before, the completion
+      // within SENSE_TIME + FINISH_TIME of the last
+      if (rst_n && TIMED) begin
+        sense_in_time : assert (!tag_sense[tag] || gap_q[tag] < GAP_W'(SENSE_TIME));
+        finish_in_time : assert (!in_flight_q[tag]
+            || gap_q[tag] < GAP_W'(SENSE_TIME + FINISH_TIME));
+      end
+
+      // the sum over the senses of the budget, the proved results above taken as given
+      if (rst_n && TOTAL) begin
+        sense_gap : assume (!tag_sense[tag] || gap_q[tag] < GAP_W'(SENSE_TIME));
+        finish_gap : assume (!in_flight_q[tag] || gap_q[tag] < GAP_W'(SENSE_TIME + FINISH_TIME));
+        budget_kept : assume (!in_flight_q[tag]
+            || senses_q[tag] <= (BUDGET_W + 1)'(budget_q[tag]));
+        gap_within_age : assert (!in_flight_q[tag] || AGE_W'(gap_q[tag]) <= age_q[tag]);
+        age_of_senses : assert (!in_flight_q[tag] || age_q[tag] - AGE_W'(gap_q[tag])
+            <= AGE_W'(senses_q[tag]) * AGE_W'(SENSE_TIME));
+        completion_in_time : assert (!in_flight_q[tag]
+            || age_q[tag] < time_bound(budget_q[tag]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !TIMED && !TOTAL) begin
+      // one completion per acceptance, offered only while the job is in flight
+      completion_in_flight : assert (!cpl_valid || in_flight_q[cpl.tag]);
     end
   end
 
   always_comb begin
     if (rst_n) begin
-      // exactly one completion per admission, only while the job is in flight
-      completion_in_flight : assert (!watch_cpl || (in_flight_q[watch_q] && completions_q == '0));
-      // nothing held when the completion is offered
-      completion_holds_nothing : assert (!(cpl_valid && cpl.tag == watch_q)
-          || (outstanding_q == '0 && !decode_owed_q && !check_due_q && !buffer_held_q
-          && !write_held_q));
-      // the budget bounds the senses
-      senses_within_budget : assert (!in_flight_q[watch_q]
-          || senses_q <= (BUDGET_W + 1)'(budget_q));
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      completed : cover (watch_cpl && senses_q != '0);
-      budget_spent : cover (watch_cpl && senses_q == (BUDGET_W + 1)'(budget_q));
+      completed : cover (cpl_take && senses_q[cpl.tag] != '0);
+      budget_spent : cover (cpl_take && senses_q[cpl.tag] == (BUDGET_W + 1)'(budget_q[cpl.tag])
+          && budget_q[cpl.tag] > BUDGET_W'(1));
+      both_busy : cover (in_flight_q == '1 && outstanding_q[0] != '0 && outstanding_q[1] != '0);
+      first_retry : cover (sense_take && u_seq.entry[sense.req.tag].step == STEP_DEFAULT + 1'b1);
     end
   end
 

@@ -22,13 +22,28 @@ def apply_bug(row, copy):
     return None
 
 
+def package_copies(copy, work):
+    # the reduced packages that dv/formal/run.sh makes, here from the copy's own package
+    text = (copy / "rtl/common/grl_pkg.sv").read_text()
+    (work / "gen").mkdir(exist_ok=True)
+    for tags, width in ((2, 1), (8, 3), (16, 4)):
+        sized = text.replace("localparam int unsigned TAGS = 64;",
+                             f"localparam int unsigned TAGS = {tags};")
+        sized = sized.replace("localparam int unsigned TAG_W = 6;",
+                              f"localparam int unsigned TAG_W = {width};")
+        if f"TAGS = {tags};" not in sized or f"TAG_W = {width};" not in sized:
+            return f"package copy at {tags} tags not made"
+        (work / "gen" / f"grl_pkg_tags{tags}.sv").write_text(sized)
+    return None
+
+
 def run_row(row, out, limit):
     work = out / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     copy = work / "repo"
     for folder in ("rtl", "dv/formal"):
         shutil.copytree(ROOT / folder, copy / folder)
-    problem = apply_bug(row, copy)
+    problem = apply_bug(row, copy) or package_copies(copy, work)
     if problem:
         return "NOT APPLIED", problem, 0
     start = time.time()

@@ -15,8 +15,9 @@ done
 mkdir -p "$out/gen"
 ln -sfn "$repo" "$out/repo"
 
-# the tag pool has no parameter of its own, so its counts are proved on package copies
-for size in "8 3" "16 4"; do
+# the tag pool and the sequencer's job table have no parameter of their own, so they are
+# proved on package copies (8 and 16 tags for the pool, 2 for the sequencer)
+for size in "2 1" "8 3" "16 4"; do
   read -r tags width <<<"$size"
   copy=$out/gen/grl_pkg_tags$tags.sv
   sed -e "s/localparam int unsigned TAGS = 64;/localparam int unsigned TAGS = $tags;/" \
@@ -41,6 +42,7 @@ jobs=(
   "sdec_slots cover_layers_deep" "sdec_slots cover_squash" "sdec_slots cover_writes"
   "hif_job prove" "hif_job cover" "ct_flip prove" "ct_flip cover"
   "hdec_own prove" "hdec_own cover" "disp_obuf prove" "disp_obuf cover"
+  "seq_job total" "seq_job cover" "seq_job cover_timed"
 )
 
 # jobs named on the command line, as file:task, replace the list

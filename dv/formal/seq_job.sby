@@ -1,27 +1,44 @@
 [tasks]
-bmc
+own
+budget
+timed
+total
 cover
+cover_timed
 
 [options]
-# bounded check, 13 cycles from reset, time enough for one job of one sense: a result, not a proof
-bmc: mode bmc
-bmc: depth 13
+own: mode prove
+budget: mode prove
+timed: mode prove
+total: mode prove
+total: depth 2
 cover: mode cover
-cover: depth 14
+cover: depth 24
+cover_timed: mode cover
+cover_timed: depth 24
 
 [engines]
-bmc: smtbmc yices
+own: abc pdr
+budget: abc pdr
+timed: abc pdr
+total: smtbmc yices
 cover: smtbmc yices
+cover_timed: smtbmc yices
 
 [script]
-read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
+own: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
+budget: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
+cover: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
+timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1
+cover_timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1
+total: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TOTAL=1
 prep -top grl_seq_job_formal
-# the table entries of the tags not in use take free values; abc pdr did not decide the
-# properties in 15 minutes even so, hence the bounded check
-cutpoint c:*u_table.state_q?* c:*u_table.state_q?0?.* %d c:*u_table.state_q?1?.* %d
+# the ownership and budget properties are proved apart, each with the other's assertions removed
+own: chformal -assert -remove c:*senses_within_budget*
+budget: chformal -assert -remove c:*completion*
 
 [files]
-repo/rtl/common/grl_pkg.sv
+grl_pkg.sv gen/grl_pkg_tags2.sv
 repo/rtl/seq/grl_seq_pkg.sv
 repo/rtl/seq/grl_seq_rr.sv
 repo/rtl/seq/grl_seq_sense.sv
