@@ -450,11 +450,41 @@ Formal
      - none
      - 34 s
    * - ``grl_seq``
-     - a completion is taken only for a job in flight and only once for each acceptance, no completion is offered while a sense of the job is outstanding, its decode or check is awaited, or its output buffer or payload write is held, and the senses taken by the combiner never exceed the job's budget
-     - 2 tags in use (of 64), one stream
+     - a completion is offered only for a job in flight, so at most once for each acceptance (``seq_job own``)
+     - 2 tags, one stream
+     - ``abc pdr``
+     - none
+     - proved within the task, which is undecided
+   * - ``grl_seq``
+     - no completion is offered while a sense of the job is outstanding, its decode or check is awaited, or its output buffer or payload write is held (``seq_job own``)
+     - 2 tags, one stream
+     - ``abc pdr``, undecided
+     - not a proof
+     - stopped after 17 min
+   * - ``grl_seq``
+     - the senses taken by the combiner never exceed the job's budget (``seq_job budget``)
+     - 2 tags, one stream
+     - ``abc pdr``, undecided
+     - not a proof
+     - stopped after 12 min
+   * - ``grl_seq``
+     - with answers within the stated waits, each sense is taken within ``SENSE_TIME`` cycles of the job's acceptance or its previous sense, and the completion within ``SENSE_TIME + FINISH_TIME`` cycles of the last (``seq_job timed``)
+     - 2 tags, one stream
+     - ``abc pdr``, undecided
+     - not a proof
+     - stopped after 7 min
+   * - ``grl_seq``
+     - from the two bounds above and the budget bound, taken as assumptions, a job completes within ``(budget + 1) * SENSE_TIME + FINISH_TIME`` cycles of its acceptance (``seq_job total``)
+     - 2 tags, one stream
+     - ``smtbmc`` yices, k-induction
+     - 2
+     - 3 s
+   * - ``grl_seq``
+     - the ownership and budget properties (``seq_job bounded``)
+     - 2 tags, one stream
      - ``smtbmc`` yices, bounded
-     - 13
-     - 357 s
+     - BOUNDED_DEPTH
+     - BOUNDED_TIME
    * - ``grl_sdec_banks``
      - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
      - 2 banks
@@ -518,9 +548,54 @@ The code table proof drives the register bus as the host interface does: one acc
 
 The hard decoder proof cuts the bank arrays' read data, the code copies' edge lists and the syndrome weight to free values with Yosys ``cutpoint``. The datapath then leaves the model, while the bank table, the core's state machine and the drain keep every behaviour they have in the product, since the cut values may take any value in any cycle. The dispatcher is held to the rules its checker asserts: a first column only into a free bank, later columns only into the bank their tag is loading, and a drain or release only after the report was taken. The output buffer proof holds the drain, the sequencer and the host interface to the dispatcher checker's rules, and a job holds at most one buffer.
 
-The sequencer check holds the host interface to a free tag, a budget of at least one sense, a legal retry count and stream, tables that do not change, and aborts only of tags in use, never in adjacent cycles. It follows one of the two tags in use as the combiner and the dispatcher see it. A sense counts once the combiner takes it, and its done event comes only while one is outstanding. A decode report comes only while the job waits in its decode step after a sense's data and with none outstanding, a check only after a converged or soft decode report, and a write done only after a write command. The dispatcher shows the job busy from a sense's data to its decode report, from a converged report to its check, and while it holds the job's output buffer or payload write, so the decoder bank and the buffer are seen through that flag. Results and aborts of the other tag are free, and the stream may enter or leave its time-out in any cycle. The table entries of the 62 tags not in use are cut to free values with Yosys ``cutpoint``, so they may take any state in any cycle and compete for the senses, the buffer commands and the completions. With all 64 entries in the model, ``abc pdr`` did not decide the properties within 10 minutes, and with the cut it did not within 15. The properties are therefore checked with ``smtbmc`` to 13 cycles from reset only, the first depth at which the cover task reaches a completed job with a sense, and the result is not a proof. A longer run passed every cycle up to 15 before it was stopped, each cycle past 13 taking over a minute. The check and its cover run outside CI with ``make formal-seq``, because together they took 12 minutes (357 s and 356 s) on the loaded machine. The bound on a job's completion time, from its budget and bounded answers of the NAND and the decoder, is not proved.
+The sequencer proofs run on a copy of ``grl_pkg`` with 2 tags (``TAG_W`` of 1), which ``dv/formal/run.sh`` makes by the same substitution as the tag pool's copies, with one stream. Two tags are the smallest table in which two jobs compete for the stream, the buffer commands and the completions, and the cover tasks show that the sequencer runs at that size: both jobs hold senses at once at step 8, a job completes at step 11, a job completes with its whole budget of more than one sense taken at step 13, and a first retry is taken at step 14. The harness (``grl_seq_job_formal``) follows every tag. The host interface admits only a free tag with a budget of 1 to 31 senses, a legal retry count and stream 0, and sends no aborts in adjacent cycles. The per-page tables are free in every cycle, because with one stream they only reach the sense requests' offsets. A done event comes only while a sense of its tag is taken and not answered, and marks the last sense of a group exactly when the group's last position was taken and it is the only sense still out. A decode report comes only after a done event of the current read, with every pick of the job answered and the job waiting in its decode step or stopped, a check only after a converged or soft decode report in the decode step, and a write done only after a write command. The dispatcher shows the job busy from the done event of a group's last sense to its decode report, from a converged or soft report to its check, and while it holds the job's output buffer or payload write, so the decoder bank and the buffer are seen through that flag. A read cut short by the time-out or with a failed sense may end without a decode report, as the dispatcher has no whole page to decode. The stream may enter or leave its time-out in any cycle.
 
-Each of the five job-path tasks has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and expects the proof to fail with a counterexample.
+The ownership and budget properties are proved with every answer free in time. The time bound adds the waits below, each a harness parameter, and a wait counter per answer that the assumption holds to its limit. The NAND answers each tag within ``NAND_WAIT`` cycles of its previous answer or of the sense that found none outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - parameter
+     - answer
+     - value proved
+   * - ``SENSE_WAIT``
+     - the combiner takes an offered sense
+     - 1
+   * - ``NAND_WAIT``
+     - the done event of a sense
+     - 2
+   * - ``DECODE_WAIT``
+     - the decode report after the group's last done event
+     - 2
+   * - ``CHECK_WAIT``
+     - the check report after a converged or soft decode report
+     - 2
+   * - ``OUTBUF_WAIT``
+     - the dispatcher takes an offered buffer command
+     - 1
+   * - ``WRITE_WAIT``
+     - the write done after a payload write command
+     - 2
+   * - ``CPL_WAIT``
+     - the completion ring takes an offered completion
+     - 1
+   * - ``BUSY_WAIT``
+     - the busy flag falls after the last of the above
+     - 0
+
+With ``G`` the largest group of a stream (3 senses with one stream, 7 with two) and ``S = SENSE_WAIT + 1``, the bounds are
+
+* ``SENSE_TIME = (TAGS - 1) * G * S + 2 * S + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + 8``, the groups of the other tags ahead of the pick, the job's own pick and request stages, one read's answers, and the registers and decide step between them, and
+* ``FINISH_TIME = G * (S + NAND_WAIT) + DECODE_WAIT + CHECK_WAIT + TAGS * (OUTBUF_WAIT + 1) + WRITE_WAIT + BUSY_WAIT + TAGS * (CPL_WAIT + 1) + CPL_WAIT + 14``, a stopped group's answers, the decode and check still awaited, the buffer command and the completion behind those of the other tags, and the payload write.
+
+At the size of the proofs these are 24 and 41 cycles. The ``total`` task takes the two gap bounds of ``timed`` and the budget bound of ``budget`` as assumptions and proves by k-induction that the age of a job from its acceptance, less the cycles since its last sense, never exceeds its senses times ``SENSE_TIME``. A job of budget ``b`` therefore completes within ``(b + 1) * SENSE_TIME + FINISH_TIME`` cycles, 809 at the largest budget. The extra ``SENSE_TIME`` covers the last read's answers. A run on a copy without that term fails the induction step on ``completion_in_time``. It is not a row of the deliberate test bugs, because no change of the RTL can reach a task whose assumptions are all on the harness's own counters. The bound is not tight, and a shorter bound that still holds was not sought.
+
+None of the three ``abc pdr`` tasks decided its properties in the time it was given on the shared machine (a load of 15 to 19 on 8 cores): ``own`` proved the in-flight property within 1 minute but not the held resources in 17 minutes, ``budget`` ran 12 minutes and ``timed`` 7 minutes. These are therefore not proofs, and the completion time bound of ``total`` holds only as far as its assumptions do. ``make formal-seq`` runs the three with a limit of 40 minutes each and fails while they stay undecided, beside the bounded checks ``bounded`` and ``bounded_timed``. ``make formal`` runs ``total`` and the two cover tasks, which take 30 s together. Two earlier runs of ``own`` proved all its properties in about 8 minutes each, with a harness in which every done event owed a decode report. The unit testbench showed that rule to be wrong for a group cut short by the time-out, and the rule that replaced it adds state, which is the likely cause. Invariants for k-induction, relating the table's counts to the sense stages and the harness's records, were not written.
+
+The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its completion time bound uses the formulas above with the longest wait of each answer seen since reset instead of the fixed waits, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
+
+Each job-path proof task has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README: F01 to F04 for the host interface, code table, hard decoder and output buffer proofs, and F05, F15 and F16 for the sequencer's ownership, budget and time proofs. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal``, makes the reduced packages there and expects the proof to fail with a counterexample. F16 keeps the sequencer's copy of the busy flags at its reset value of all ones, so no job completes, which breaks ``finish_in_time`` only 65 cycles after a job's last sense, and ``abc pdr`` did not reach that counterexample in 900 s, so it is not caught.
 
 The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s. The soft decoder's own bank state machine is not proved.
 
@@ -544,7 +619,7 @@ The properties are written again as concurrent assertions in ``grl_sdec_banks_sv
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/formal/planted.tsv`` lists one deliberate test bug per soft decoder proof (F06 to F14) beside those of the job-path proofs (F01 to F05). ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and runs the proof's task there. A bug counts only when the task ends with a failed assertion, so an error or a time-out does not count.
+``dv/formal/planted.tsv`` lists one deliberate test bug per soft decoder proof (F06 to F14) beside those of the job-path proofs (F01 to F05, F15 and F16). ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal`` and runs the proof's task there. A bug counts only when the task ends with a failed assertion, so an error or a time-out does not count.
 
 .. list-table::
    :header-rows: 1
@@ -590,6 +665,18 @@ Deliberate test bugs
      - A finished layer moves only when both slots are free
      - ``sdec_slots layers_deep``
      - ``finished_layer_kept``
+   * - F05
+     - The sequencer completes a draining job with a sense outstanding
+     - ``seq_job own``
+     - ``completion_holds_nothing``
+   * - F15
+     - A soft read is started with two senses of the budget left
+     - ``seq_job budget``
+     - ``senses_within_budget``
+   * - F16
+     - The sequencer's copy of the dispatcher's busy flags never falls once raised
+     - ``seq_job timed``
+     - not caught, the task ran out its 900 s
 
 The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included.
 

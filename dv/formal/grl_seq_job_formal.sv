@@ -33,14 +33,14 @@ module grl_seq_job_formal
   input logic        done_valid,
   input sense_done_t done,
 
-  input logic            decode_valid,
-  input decode_res_t     decode,
-  input logic            check_valid,
-  input check_res_t      check,
-  input logic            outbuf_ready,
-  input logic [TAGS-1:0] tag_busy,
-  input logic            wr_done_valid,
-  input wr_done_t        wr_done
+  input logic                   decode_valid,
+  input decode_res_t            decode,
+  input logic                   check_valid,
+  input check_res_t             check,
+  input logic                   outbuf_ready,
+  input logic        [TAGS-1:0] tag_busy,
+  input logic                   wr_done_valid,
+  input wr_done_t               wr_done
 );
 
   // completion time bound
@@ -78,17 +78,17 @@ module grl_seq_job_formal
 
   assign rst_n = started_q;
 
-  logic             job_ready;
-  logic             cpl_valid;
-  cpl_req_t         cpl;
-  logic             sense_valid;
-  sense_req_t       sense;
-  logic             outbuf_valid;
-  outbuf_cmd_t      outbuf;
-  logic             disp_abort_valid;
-  logic [TAG_W-1:0] disp_abort_tag;
-  logic             hif_fault;
-  logic             hif_caught;
+  logic                    job_ready;
+  logic                    cpl_valid;
+  cpl_req_t                cpl;
+  logic                    sense_valid;
+  sense_req_t              sense;
+  logic                    outbuf_valid;
+  outbuf_cmd_t             outbuf;
+  logic                    disp_abort_valid;
+  logic        [TAG_W-1:0] disp_abort_tag;
+  logic                    hif_fault;
+  logic                    hif_caught;
 
   grl_seq #(
     .STREAMS(1)
@@ -179,6 +179,7 @@ module grl_seq_job_formal
   logic [TAGS-1:0][AGE_W-1:0] age_q;
   logic [TAGS-1:0][GAP_W-1:0] gap_q;
   logic [TAGS-1:0] held;
+  logic [TAGS-1:0] last_out;
   logic [TAGS-1:0] decode_allowed;
   logic [TAGS-1:0] decode_awaited;
   logic [TAGS-1:0] check_open;
@@ -186,8 +187,8 @@ module grl_seq_job_formal
 
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
-      held[tag] = decode_owed_q[tag] || check_due_q[tag] || buffer_held_q[tag]
-          || write_held_q[tag];
+      held[tag] = decode_owed_q[tag] || check_due_q[tag] || buffer_held_q[tag] || write_held_q[tag];
+      last_out[tag] = outstanding_q[tag] == (OUTSTANDING_W + 1)'(1);
       decode_allowed[tag] = decode_open_q[tag] && outstanding_q[tag] == '0
           && u_seq.entry[tag].outstanding == '0
           && (u_seq.entry[tag].phase == PHASE_DECODE || u_seq.entry[tag].phase == PHASE_DRAIN);
@@ -237,9 +238,10 @@ module grl_seq_job_formal
           senses_q[tag] <= senses_q[tag] + (BUDGET_W + 1)'(tag_sense[tag]);
         end
 
-        // resources outlive nothing: a new job finds them all returned
+        // resources, kept across jobs of the tag
         outstanding_q[tag] <= outstanding_q[tag] + (OUTSTANDING_W + 1)'(tag_sense[tag])
             - (OUTSTANDING_W + 1)'(tag_done[tag]);
+
         // a decode report is owed from the done event of a group's last sense; a read cut short
         // or with a failed sense may end without one
         if (tag_sense[tag] && sense.req.position + 1'b1 == sense.req.group_size) begin
@@ -283,13 +285,14 @@ module grl_seq_job_formal
     end
   end
 
-  // The host interface admits a free tag with a legal descriptor. Every
-  // result comes only for work the job has asked for. The dispatcher shows the job busy from
-  // its first sense's data to its decode report, from a converged or soft report to its check,
-  // and while it holds the job's output buffer or payload write.
+  // The host interface admits a free tag with a legal descriptor. Every result comes only for
+  // work the job has asked for. The dispatcher shows the job busy from the done event of a
+  // group's last sense to its decode report, from a converged or soft report to its check, and
+  // while it holds the job's output buffer or payload write.
   always_comb begin
     if (rst_n) begin
-      tag_free : assume (!job_valid || (!in_flight_q[job.tag] && job.budget != '0
+      tag_free :
+      assume (!job_valid || (!in_flight_q[job.tag] && job.budget != '0
           && 32'(job.budget) <= BUDGET_MAX && job.retries <= RETRY_W'(RETRY_MAX)
           && job.stream == '0));
       aborts_apart : assume (!(abort_q && abort_valid));
@@ -300,8 +303,8 @@ module grl_seq_job_formal
     always_comb begin
       if (rst_n) begin
         done_of_sense : assume (!tag_done[tag] || outstanding_q[tag] != '0);
-        last_of_group : assume (!tag_done[tag]
-            || done.group_last == (last_taken_q[tag] && outstanding_q[tag] == (OUTSTANDING_W + 1)'(1)));
+        last_of_group :
+        assume (!tag_done[tag] || done.group_last == (last_taken_q[tag] && last_out[tag]));
         decode_of_read : assume (!tag_decode[tag] || decode_allowed[tag]);
         check_of_decode : assume (!tag_check[tag] || check_due_q[tag]);
         write_done_of_write : assume (!tag_wr_done[tag] || write_held_q[tag]);
@@ -342,8 +345,7 @@ module grl_seq_job_formal
             ? nand_wait_q[tag] + 1'b1 : '0;
         decode_wait_q[tag] <= (decode_awaited[tag] && !tag_decode[tag])
             ? decode_wait_q[tag] + 1'b1 : '0;
-        check_wait_q[tag] <= (check_due_q[tag] && !tag_check[tag])
-            ? check_wait_q[tag] + 1'b1 : '0;
+        check_wait_q[tag] <= (check_due_q[tag] && !tag_check[tag]) ? check_wait_q[tag] + 1'b1 : '0;
         write_wait_q[tag] <= (write_held_q[tag] && !tag_wr_done[tag])
             ? write_wait_q[tag] + 1'b1 : '0;
         busy_wait_q[tag] <= (tag_busy[tag] && !held[tag]) ? busy_wait_q[tag] + 1'b1 : '0;
@@ -353,10 +355,9 @@ module grl_seq_job_formal
 
   always_comb begin
     if (rst_n && TIMED) begin
-      sense_in_time : assume (!(sense_valid && sense_wait_q == WAIT_W'(SENSE_WAIT))
-          || sense_ready);
-      outbuf_in_time : assume (!(outbuf_valid && outbuf_wait_q == WAIT_W'(OUTBUF_WAIT))
-          || outbuf_ready);
+      sense_in_time : assume (!(sense_valid && sense_wait_q == WAIT_W'(SENSE_WAIT)) || sense_ready);
+      outbuf_in_time :
+      assume (!(outbuf_valid && outbuf_wait_q == WAIT_W'(OUTBUF_WAIT)) || outbuf_ready);
       cpl_in_time : assume (!(cpl_valid && cpl_wait_q == WAIT_W'(CPL_WAIT)) || cpl_ready);
     end
   end
@@ -364,16 +365,19 @@ module grl_seq_job_formal
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_answers
     always_comb begin
       if (rst_n && TIMED) begin
-        nand_in_time : assume (!(outstanding_q[tag] != '0
+        nand_in_time :
+        assume (!(outstanding_q[tag] != '0
             && nand_wait_q[tag] == WAIT_W'(NAND_WAIT)) || tag_done[tag]);
-        decode_in_time : assume (!(decode_awaited[tag]
+        decode_in_time :
+        assume (!(decode_awaited[tag]
             && decode_wait_q[tag] == WAIT_W'(DECODE_WAIT)) || tag_decode[tag]);
-        check_in_time : assume (!(check_due_q[tag] && check_wait_q[tag] == WAIT_W'(CHECK_WAIT))
-            || tag_check[tag]);
-        write_in_time : assume (!(write_held_q[tag] && write_wait_q[tag] == WAIT_W'(WRITE_WAIT))
+        check_in_time :
+        assume (!(check_due_q[tag] && check_wait_q[tag] == WAIT_W'(CHECK_WAIT)) || tag_check[tag]);
+        write_in_time :
+        assume (!(write_held_q[tag] && write_wait_q[tag] == WAIT_W'(WRITE_WAIT))
             || tag_wr_done[tag]);
-        busy_in_time : assume (!(tag_busy[tag] && !held[tag]
-            && busy_wait_q[tag] == WAIT_W'(BUSY_WAIT)));
+        busy_in_time :
+        assume (!(tag_busy[tag] && !held[tag] && busy_wait_q[tag] == WAIT_W'(BUSY_WAIT)));
       end
     end
   end
@@ -382,33 +386,32 @@ module grl_seq_job_formal
     always_comb begin
       if (rst_n && !TIMED && !TOTAL) begin
         // senses taken never exceed the budget
-        senses_within_budget : assert (!in_flight_q[tag]
-            || senses_q[tag] <= (BUDGET_W + 1)'(budget_q[tag]));
+        senses_within_budget :
+        assert (!in_flight_q[tag] || senses_q[tag] <= (BUDGET_W + 1)'(budget_q[tag]));
 
         // nothing held when the completion is offered
-        completion_holds_nothing : assert (!tag_offered[tag]
-            || (outstanding_q[tag] == '0 && !held[tag]));
+        completion_holds_nothing :
+        assert (!tag_offered[tag] || (outstanding_q[tag] == '0 && !held[tag]));
       end
 
       // each sense within SENSE_TIME of the acceptance or the sense before, the completion
       // within SENSE_TIME + FINISH_TIME of the last
       if (rst_n && TIMED) begin
         sense_in_time : assert (!tag_sense[tag] || gap_q[tag] < GAP_W'(SENSE_TIME));
-        finish_in_time : assert (!in_flight_q[tag]
-            || gap_q[tag] < GAP_W'(SENSE_TIME + FINISH_TIME));
+        finish_in_time :
+        assert (!in_flight_q[tag] || gap_q[tag] < GAP_W'(SENSE_TIME + FINISH_TIME));
       end
 
       // the sum over the senses of the budget, the proved results above taken as given
       if (rst_n && TOTAL) begin
         sense_gap : assume (!tag_sense[tag] || gap_q[tag] < GAP_W'(SENSE_TIME));
         finish_gap : assume (!in_flight_q[tag] || gap_q[tag] < GAP_W'(SENSE_TIME + FINISH_TIME));
-        budget_kept : assume (!in_flight_q[tag]
-            || senses_q[tag] <= (BUDGET_W + 1)'(budget_q[tag]));
+        budget_kept : assume (!in_flight_q[tag] || senses_q[tag] <= (BUDGET_W + 1)'(budget_q[tag]));
         gap_within_age : assert (!in_flight_q[tag] || AGE_W'(gap_q[tag]) <= age_q[tag]);
-        age_of_senses : assert (!in_flight_q[tag] || age_q[tag] - AGE_W'(gap_q[tag])
+        age_of_senses :
+        assert (!in_flight_q[tag] || age_q[tag] - AGE_W'(gap_q[tag])
             <= AGE_W'(senses_q[tag]) * AGE_W'(SENSE_TIME));
-        completion_in_time : assert (!in_flight_q[tag]
-            || age_q[tag] < time_bound(budget_q[tag]));
+        completion_in_time : assert (!in_flight_q[tag] || age_q[tag] < time_bound(budget_q[tag]));
       end
     end
   end
@@ -423,7 +426,8 @@ module grl_seq_job_formal
   always_comb begin
     if (rst_n) begin
       completed : cover (cpl_take && senses_q[cpl.tag] != '0);
-      budget_spent : cover (cpl_take && senses_q[cpl.tag] == (BUDGET_W + 1)'(budget_q[cpl.tag])
+      budget_spent :
+      cover (cpl_take && senses_q[cpl.tag] == (BUDGET_W + 1)'(budget_q[cpl.tag])
           && budget_q[cpl.tag] > BUDGET_W'(1));
       both_busy : cover (in_flight_q == '1 && outstanding_q[0] != '0 && outstanding_q[1] != '0);
       first_retry : cover (sense_take && u_seq.entry[sense.req.tag].step == STEP_DEFAULT + 1'b1);

@@ -2,6 +2,8 @@
 own
 budget
 timed
+bounded
+bounded_timed
 total
 cover
 cover_timed
@@ -11,6 +13,10 @@ own: mode prove
 budget: mode prove
 timed: mode prove
 total: mode prove
+bounded: mode bmc
+bounded: depth 20
+bounded_timed: mode bmc
+bounded_timed: depth 20
 total: depth 2
 cover: mode cover
 cover: depth 24
@@ -22,11 +28,15 @@ own: abc pdr
 budget: abc pdr
 timed: abc pdr
 total: smtbmc yices
+bounded: smtbmc yices
+bounded_timed: smtbmc yices
 cover: smtbmc yices
 cover_timed: smtbmc yices
 
 [script]
 own: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
+bounded: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
+bounded_timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1
 budget: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 cover: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1

@@ -2,35 +2,35 @@ module grl_seq_job_sva
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1,
+  parameter  int unsigned STREAMS = 1,
   localparam int unsigned COUNT_W = OUTSTANDING_W + 1,
-  localparam int unsigned WAIT_W = 32,
-  localparam int unsigned TIME_W = 64
+  localparam int unsigned WAIT_W  = 32,
+  localparam int unsigned TIME_W  = 64
 ) (
-  input logic                      clk,
-  input logic                      rst_n,
-  input logic                      job_take,
-  input logic        [  TAG_W-1:0] job_tag,
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       job_take,
+  input logic        [   TAG_W-1:0] job_tag,
   input logic        [BUDGET_W-1:0] job_budget,
-  input logic        [STREAMS-1:0] sense_valid,
-  input logic        [STREAMS-1:0] sense_take,
-  input sense_req_t  [STREAMS-1:0] sense,
-  input logic        [STREAMS-1:0] done_valid,
-  input sense_done_t [STREAMS-1:0] done,
-  input logic                      decode_valid,
-  input decode_res_t               decode,
-  input logic                      check_valid,
-  input logic        [  TAG_W-1:0] check_tag,
-  input logic                      outbuf_valid,
-  input logic                      outbuf_take,
-  input outbuf_cmd_t               outbuf,
-  input logic                      wr_done_valid,
-  input logic        [  TAG_W-1:0] wr_done_tag,
-  input logic        [   TAGS-1:0] tag_busy,
-  input seq_entry_t  [   TAGS-1:0] entry,
-  input logic                      cpl_valid,
-  input logic                      cpl_take,
-  input logic        [  TAG_W-1:0] cpl_tag
+  input logic        [ STREAMS-1:0] sense_valid,
+  input logic        [ STREAMS-1:0] sense_take,
+  input sense_req_t  [ STREAMS-1:0] sense,
+  input logic        [ STREAMS-1:0] done_valid,
+  input sense_done_t [ STREAMS-1:0] done,
+  input logic                       decode_valid,
+  input decode_res_t                decode,
+  input logic                       check_valid,
+  input logic        [   TAG_W-1:0] check_tag,
+  input logic                       outbuf_valid,
+  input logic                       outbuf_take,
+  input outbuf_cmd_t                outbuf,
+  input logic                       wr_done_valid,
+  input logic        [   TAG_W-1:0] wr_done_tag,
+  input logic        [    TAGS-1:0] tag_busy,
+  input seq_entry_t  [    TAGS-1:0] entry,
+  input logic                       cpl_valid,
+  input logic                       cpl_take,
+  input logic        [   TAG_W-1:0] cpl_tag
 );
 
   // groups of the widest soft read that a stream can merge
@@ -74,8 +74,7 @@ module grl_seq_job_sva
         group_done[tag] = group_done[tag] || (done_valid[stream]
             && done[stream].tag == TAG_W'(tag) && done[stream].group_last);
       end
-      held[tag] = decode_owed_q[tag] || check_due_q[tag] || buffer_held_q[tag]
-          || write_held_q[tag];
+      held[tag] = decode_owed_q[tag] || check_due_q[tag] || buffer_held_q[tag] || write_held_q[tag];
       decode_hit[tag] = decode_valid && decode.tag == TAG_W'(tag);
       decode_awaited[tag] = decode_owed_q[tag] && outstanding_q[tag] == '0
           && entry[tag].outstanding == '0
@@ -197,12 +196,12 @@ module grl_seq_job_sva
       logic [WAIT_W-1:0] check_max;
       logic [WAIT_W-1:0] write_max;
       logic [WAIT_W-1:0] busy_max;
-      sense_max = sense_max_q;
-      nand_max = nand_max_q;
+      sense_max  = sense_max_q;
+      nand_max   = nand_max_q;
       decode_max = decode_max_q;
-      check_max = check_max_q;
-      write_max = write_max_q;
-      busy_max = busy_max_q;
+      check_max  = check_max_q;
+      write_max  = write_max_q;
+      busy_max   = busy_max_q;
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         if (sense_valid[stream] && !sense_take[stream]) begin
           sense_run_q[stream] <= sense_run_q[stream] + 1'b1;
@@ -255,12 +254,12 @@ module grl_seq_job_sva
       end else begin
         cpl_run_q <= '0;
       end
-      sense_max_q <= sense_max;
-      nand_max_q <= nand_max;
+      sense_max_q  <= sense_max;
+      nand_max_q   <= nand_max;
       decode_max_q <= decode_max;
-      check_max_q <= check_max;
-      write_max_q <= write_max;
-      busy_max_q <= busy_max;
+      check_max_q  <= check_max;
+      write_max_q  <= write_max;
+      busy_max_q   <= busy_max;
     end
   end
   /* verilator lint_on SYNCASYNCNET */
@@ -279,8 +278,7 @@ module grl_seq_job_sva
       + TIME_W'(busy_max_q) + 14;
 
   completion_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cpl_valid |-> in_flight_q[cpl_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> in_flight_q[cpl_tag]);
 
   completion_holds_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
