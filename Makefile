@@ -70,7 +70,7 @@ formal:
 .PHONY: formal-seq
 formal-seq:
 	FORMAL_DIR=$(BUILD)/formal FORMAL_TIMEOUT=2400 dv/formal/run.sh seq_job:own seq_job:budget \
-		seq_job:timed seq_job:bounded seq_job:bounded_timed
+		seq_job:timed seq_job:bounded
 
 # each deliberate test bug of dv/formal/planted.tsv on a copy, its proof expected to fail
 .PHONY: formal-planted

@@ -483,8 +483,8 @@ Formal
      - the ownership and budget properties (``seq_job bounded``)
      - 2 tags, one stream
      - ``smtbmc`` yices, bounded
-     - BOUNDED_DEPTH
-     - BOUNDED_TIME
+     - 19
+     - 12.5 min
    * - ``grl_sdec_banks``
      - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
      - 2 banks
@@ -591,9 +591,9 @@ With ``G`` the largest group of a stream (3 senses with one stream, 7 with two) 
 
 At the size of the proofs these are 24 and 41 cycles. The ``total`` task takes the two gap bounds of ``timed`` and the budget bound of ``budget`` as assumptions and proves by k-induction that the age of a job from its acceptance, less the cycles since its last sense, never exceeds its senses times ``SENSE_TIME``. A job of budget ``b`` therefore completes within ``(b + 1) * SENSE_TIME + FINISH_TIME`` cycles, 809 at the largest budget. The extra ``SENSE_TIME`` covers the last read's answers. A run on a copy without that term fails the induction step on ``completion_in_time``. It is not a row of the deliberate test bugs, because no change of the RTL can reach a task whose assumptions are all on the harness's own counters. The bound is not tight, and a shorter bound that still holds was not sought.
 
-None of the three ``abc pdr`` tasks decided its properties in the time it was given on the shared machine (a load of 15 to 19 on 8 cores): ``own`` proved the in-flight property within 1 minute but not the held resources in 17 minutes, ``budget`` ran 12 minutes and ``timed`` 7 minutes. These are therefore not proofs, and the completion time bound of ``total`` holds only as far as its assumptions do. ``make formal-seq`` runs the three with a limit of 40 minutes each and fails while they stay undecided, beside the bounded checks ``bounded`` and ``bounded_timed``. ``make formal`` runs ``total`` and the two cover tasks, which take 30 s together. Two earlier runs of ``own`` proved all its properties in about 8 minutes each, with a harness in which every done event owed a decode report. The unit testbench showed that rule to be wrong for a group cut short by the time-out, and the rule that replaced it adds state, which is the likely cause. Invariants for k-induction, relating the table's counts to the sense stages and the harness's records, were not written.
+None of the three ``abc pdr`` tasks decided its properties in the time it was given on the shared machine (a load of 15 to 19 on 8 cores): ``own`` proved the in-flight property within 1 minute but not the held resources in 17 minutes, ``budget`` ran 12 minutes and ``timed`` 7 minutes. These are therefore not proofs, and the completion time bound of ``total`` holds only as far as its assumptions do. ``make formal-seq`` runs the three with a limit of 40 minutes each and fails while they stay undecided, beside the bounded check ``bounded`` of the ownership and budget properties. A bounded check of the time bounds would need a depth past 65 cycles before it could fail, which was not run. ``make formal`` runs ``total`` and the two cover tasks, which take 30 s together. Two earlier runs of ``own`` proved all its properties in about 8 minutes each, with a harness in which every done event owed a decode report. The unit testbench showed that rule to be wrong for a group cut short by the time-out, and the rule that replaced it adds state, which is the likely cause. Invariants for k-induction, relating the table's counts to the sense stages and the harness's records, were not written.
 
-The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its completion time bound uses the formulas above with the longest wait of each answer seen since reset instead of the fixed waits, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
+The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its sense-gap and completion time bounds use the formulas above with the longest wait of each answer seen since reset instead of the fixed waits, and ``TAGS`` of 64, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
 
 Each job-path proof task has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README: F01 to F04 for the host interface, code table, hard decoder and output buffer proofs, and F05, F15 and F16 for the sequencer's ownership, budget and time proofs. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal``, makes the reduced packages there and expects the proof to fail with a counterexample. F16 keeps the sequencer's copy of the busy flags at its reset value of all ones, so no job completes, which breaks ``finish_in_time`` only 65 cycles after a job's last sense, and ``abc pdr`` did not reach that counterexample in 900 s, so it is not caught.
 

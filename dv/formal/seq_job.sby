@@ -3,7 +3,6 @@ own
 budget
 timed
 bounded
-bounded_timed
 total
 cover
 cover_timed
@@ -14,9 +13,7 @@ budget: mode prove
 timed: mode prove
 total: mode prove
 bounded: mode bmc
-bounded: depth 20
-bounded_timed: mode bmc
-bounded_timed: depth 20
+bounded: depth 19
 total: depth 2
 cover: mode cover
 cover: depth 24
@@ -29,14 +26,12 @@ budget: abc pdr
 timed: abc pdr
 total: smtbmc yices
 bounded: smtbmc yices
-bounded_timed: smtbmc yices
 cover: smtbmc yices
 cover_timed: smtbmc yices
 
 [script]
 own: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 bounded: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
-bounded_timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1
 budget: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 cover: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1

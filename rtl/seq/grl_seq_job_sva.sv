@@ -47,6 +47,7 @@ module grl_seq_job_sva
   logic [TAGS-1:0] buffer_held_q;
   logic [TAGS-1:0] write_held_q;
   logic [TAGS-1:0][TIME_W-1:0] age_q;
+  logic [TAGS-1:0][TIME_W-1:0] gap_q;
 
   // per-tag events and waits
   logic [TAGS-1:0][COUNT_W-1:0] issued;
@@ -98,6 +99,7 @@ module grl_seq_job_sva
       buffer_held_q <= '0;
       write_held_q <= '0;
       age_q <= '0;
+      gap_q <= '0;
     end else begin
       for (int unsigned tag = 0; tag < TAGS; tag++) begin
         if (job_take && job_tag == TAG_W'(tag)) begin
@@ -105,10 +107,16 @@ module grl_seq_job_sva
           senses_q[tag] <= '0;
           budget_q[tag] <= job_budget;
           age_q[tag] <= '0;
+          gap_q[tag] <= '0;
         end else begin
           senses_q[tag] <= senses_q[tag] + (BUDGET_W + 1)'(issued[tag]);
           if (in_flight_q[tag]) begin
             age_q[tag] <= age_q[tag] + 1'b1;
+          end
+          if (issued[tag] != '0) begin
+            gap_q[tag] <= '0;
+          end else if (in_flight_q[tag]) begin
+            gap_q[tag] <= gap_q[tag] + 1'b1;
           end
           if (cpl_take && cpl_tag == TAG_W'(tag)) begin
             in_flight_q[tag] <= 1'b0;
@@ -289,9 +297,17 @@ module grl_seq_job_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       in_flight_q[tag] |-> senses_q[tag] <= (BUDGET_W + 1)'(budget_q[tag]));
 
+    sense_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issued[tag] != '0 |-> gap_q[tag] < sense_time);
+
+    finish_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight_q[tag] |-> gap_q[tag] < sense_time + finish_time);
+
     completion_in_time :
     assert property (@(posedge clk) disable iff (!rst_n)
-      in_flight_q[tag] |-> age_q[tag] <= 2 + finish_time + TIME_W'(budget_q[tag]) * sense_time);
+      in_flight_q[tag] |-> age_q[tag] < (TIME_W'(budget_q[tag]) + 1) * sense_time + finish_time);
   end
 
 endmodule
