@@ -450,23 +450,23 @@ Formal
      - none
      - 34 s
    * - ``grl_seq``
-     - a completion is offered only for a job in flight, so at most once for each acceptance (``seq_job own``)
+     - a completion is offered only for a job in flight, so at most once for each acceptance (``seq_job own``, where ``abc pdr`` reports this output proved while the task as a whole stays undecided)
      - 2 tags, one stream
      - ``abc pdr``
      - none
-     - proved within the task, which is undecided
+     - under 1 min
    * - ``grl_seq``
      - no completion is offered while a sense of the job is outstanding, its decode or check is awaited, or its output buffer or payload write is held (``seq_job own``)
      - 2 tags, one stream
      - ``abc pdr``, undecided
      - not a proof
-     - stopped after 17 min
+     - stopped after 21 min
    * - ``grl_seq``
      - the senses taken by the combiner never exceed the job's budget (``seq_job budget``)
      - 2 tags, one stream
      - ``abc pdr``, undecided
      - not a proof
-     - stopped after 12 min
+     - stopped after 21 min
    * - ``grl_seq``
      - with answers within the stated waits, each sense is taken within ``SENSE_TIME`` cycles of the job's acceptance or its previous sense, and the completion within ``SENSE_TIME + FINISH_TIME`` cycles of the last (``seq_job timed``)
      - 2 tags, one stream
@@ -591,7 +591,7 @@ With ``G`` the largest group of a stream (3 senses with one stream, 7 with two) 
 
 At the size of the proofs these are 24 and 41 cycles. The ``total`` task takes the two gap bounds of ``timed`` and the budget bound of ``budget`` as assumptions and proves by k-induction that the age of a job from its acceptance, less the cycles since its last sense, never exceeds its senses times ``SENSE_TIME``. A job of budget ``b`` therefore completes within ``(b + 1) * SENSE_TIME + FINISH_TIME`` cycles, 809 at the largest budget. The extra ``SENSE_TIME`` covers the last read's answers. A run on a copy without that term fails the induction step on ``completion_in_time``. It is not a row of the deliberate test bugs, because no change of the RTL can reach a task whose assumptions are all on the harness's own counters. The bound is not tight, and a shorter bound that still holds was not sought.
 
-None of the three ``abc pdr`` tasks decided its properties in the time it was given on the shared machine (a load of 15 to 19 on 8 cores): ``own`` proved the in-flight property within 1 minute but not the held resources in 17 minutes, ``budget`` ran 12 minutes and ``timed`` 7 minutes. These are therefore not proofs, and the completion time bound of ``total`` holds only as far as its assumptions do. ``make formal-seq`` runs the three with a limit of 40 minutes each and fails while they stay undecided, beside the bounded check ``bounded`` of the ownership and budget properties. A bounded check of the time bounds would need a depth past 65 cycles before it could fail, which was not run. ``make formal`` runs ``total`` and the two cover tasks, which take 30 s together. Two earlier runs of ``own`` proved all its properties in about 8 minutes each, with a harness in which every done event owed a decode report. The unit testbench showed that rule to be wrong for a group cut short by the time-out, and the rule that replaced it adds state, which is the likely cause. Invariants for k-induction, relating the table's counts to the sense stages and the harness's records, were not written.
+None of the three ``abc pdr`` tasks decided its properties in the time it was given on the shared machine (a load of 15 to 19 on 8 cores): ``own`` proved the in-flight property within 1 minute but not the held resources in 21 minutes, ``budget`` ran 21 minutes and ``timed`` 7 minutes. These are therefore not proofs, and the completion time bound of ``total`` holds only as far as its assumptions do. ``make formal-seq`` runs the three with a limit of 40 minutes each and fails while they stay undecided, beside the bounded check ``bounded`` of the ownership and budget properties. A bounded check of the time bounds would need a depth past 65 cycles before it could fail, which was not run. ``make formal`` runs ``total`` and the two cover tasks, which take 30 s together. Two earlier runs of ``own`` proved all its properties in about 8 minutes each, with a harness in which every done event owed a decode report. The unit testbench showed that rule to be wrong for a group cut short by the time-out, and the rule that replaced it adds state, which is the likely cause. Invariants for k-induction, relating the table's counts to the sense stages and the harness's records, were not written.
 
 The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its sense-gap and completion time bounds use the formulas above with the longest wait of each answer seen since reset instead of the fixed waits, and ``TAGS`` of 64, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
 
