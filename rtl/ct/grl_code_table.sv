@@ -116,6 +116,7 @@ module grl_code_table
   logic [CT_BANKS-1:0][RAM_ADDR_W-1:0] ram_addr;
   logic [CT_BANKS-1:0][EDGE_W-1:0] ram_read_data;
   logic [CT_BANKS-1:0] regs_ram_use;
+  code_rec_t hif_rec_q;
 
   // loads
   logic [CT_BANKS-1:0] load_ram_enable;
@@ -275,7 +276,15 @@ module grl_code_table
     end
   end
 
-  assign ct_hif_rec = rec_decode(record_q[hif_ct_rec_ref.bank][hif_ct_rec_ref.code]);
+  // host lookup, answered one cycle after its reference
+  // The lookup is read again every cycle, so a held reference is never more than a cycle stale.
+  // A write accepted in one cycle never goes to the bank active in the next, so the answer for the
+  // active bank is always current.
+  always_ff @(posedge clk) begin
+    hif_rec_q <= rec_decode(record_q[hif_ct_rec_ref.bank][hif_ct_rec_ref.code]);
+  end
+
+  assign ct_hif_rec = hif_rec_q;
   assign ct_client_rec = rec_decode(record_q[load_rec_ref.bank][load_rec_ref.code]);
 
   always_comb begin

@@ -53,10 +53,14 @@ module grl_hif_admit
 
   logic desc_valid_s1;
   hif_desc_t desc_s1;
-  logic job_valid_s2;
-  seq_job_t job_s2;
+  logic desc_valid_s2;
+  hif_desc_t desc_s2;
+  code_ref_t ref_s2;
+  logic job_valid_s3;
+  seq_job_t job_s3;
   logic [RING_IDX_W-1:0] sq_head_q;
 
+  logic rec_ready;
   logic tag_in_use;
   logic is_encode;
   logic invalid;
@@ -64,15 +68,16 @@ module grl_hif_admit
   logic pass;
   logic job_slot_free;
   logic load_s1;
+  logic load_s2;
   status_e fail_status;
 
   // checks in the order of the specification; an encode job has no stream, retries or budget
-  assign tag_in_use = tag_busy[desc_s1.tag];
-  assign is_encode = (desc_s1.opcode == OP_ENCODE);
-  assign invalid = ((desc_s1.opcode != OP_READ) && !is_encode)
-      || (!is_encode && ((32'(desc_s1.stream) >= STREAMS)
-      || (desc_s1.retries > RETRY_W'(RETRY_MAX)) || (desc_s1.budget == '0)))
-      || (desc_s1.buf_addr[4:0] != '0);
+  assign tag_in_use = tag_busy[desc_s2.tag];
+  assign is_encode = (desc_s2.opcode == OP_ENCODE);
+  assign invalid = ((desc_s2.opcode != OP_READ) && !is_encode)
+      || (!is_encode && ((32'(desc_s2.stream) >= STREAMS)
+      || (desc_s2.retries > RETRY_W'(RETRY_MAX)) || (desc_s2.budget == '0)))
+      || (desc_s2.buf_addr[4:0] != '0);
   assign bad_code = !ct_hif_rec.valid;
   assign pass = !tag_in_use && !invalid && !bad_code;
 
@@ -86,14 +91,20 @@ module grl_hif_admit
     end
   end
 
-  assign job_slot_free = !job_valid_s2 || seq_hif_job_ready;
-  assign admit = desc_valid_s1
+  // The record was looked up in the bank active a cycle ago. The bank moves to the next
+  // descriptor's only at a flip point, and that descriptor then waits one cycle for a lookup
+  // in its own bank.
+  assign rec_ready = (ref_s2.bank == ct_hif_active_bank);
+
+  assign job_slot_free = !job_valid_s3 || seq_hif_job_ready;
+  assign admit = desc_valid_s2 && rec_ready
       && (pass ? (is_encode ? enc_admit_room : job_slot_free) : (fail_room && !seq_hif_cpl_valid));
   assign admit_pass = admit && pass;
-  assign load_s1 = !desc_valid_s1 || admit;
+  assign load_s2 = !desc_valid_s2 || admit;
+  assign load_s1 = !desc_valid_s1 || load_s2;
   assign desc_ready = load_s1;
 
-  // descriptor register ahead of the checks
+  // descriptor register ahead of the lookup
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       desc_valid_s1 <= 1'b0;
@@ -105,6 +116,33 @@ module grl_hif_admit
   always_ff @(posedge clk) begin
     if (load_s1 && desc_valid) begin
       desc_s1 <= desc;
+    end
+  end
+
+  // record lookup for the descriptor in the check stage next cycle
+  assign hif_ct_rec_ref.bank = ct_hif_active_bank;
+  assign hif_ct_rec_ref.code = load_s2 ? desc_s1.code : desc_s2.code;
+
+  // check stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid_s2 <= 1'b0;
+    end else if (load_s2) begin
+      desc_valid_s2 <= desc_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s2 && desc_valid_s1) begin
+      desc_s2 <= desc_s1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_s2 <= '0;
+    end else begin
+      ref_s2 <= hif_ct_rec_ref;
     end
   end
 
@@ -122,64 +160,62 @@ module grl_hif_admit
   // job offered to the sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_valid_s2 <= 1'b0;
+      job_valid_s3 <= 1'b0;
     end else if (job_slot_free) begin
-      job_valid_s2 <= admit_pass && !is_encode;
+      job_valid_s3 <= admit_pass && !is_encode;
     end
   end
 
   always_ff @(posedge clk) begin
     if (admit_pass && !is_encode) begin
-      job_s2.tag <= desc_s1.tag;
-      job_s2.code <= hif_ct_rec_ref;
-      job_s2.stream <= desc_s1.stream;
-      job_s2.page_type <= desc_s1.page_type;
-      job_s2.wl_group <= desc_s1.wl_group;
-      job_s2.flag_stop_default <= desc_s1.flag_stop_default;
-      job_s2.flag_start_soft <= desc_s1.flag_start_soft;
-      job_s2.flag_soft_wide <= desc_s1.flag_soft_wide;
-      job_s2.page_addr <= desc_s1.page_addr;
-      job_s2.retries <= desc_s1.retries;
-      job_s2.budget <= desc_s1.budget;
-      job_s2.soft_center <= desc_s1.soft_center;
-      job_s2.geom.z512 <= ct_hif_rec.z512;
-      job_s2.geom.n_cols <= ct_hif_rec.n_cols;
-      job_s2.geom.m_rows <= ct_hif_rec.m_rows;
-      job_s2.geom.shorten <= ct_hif_rec.shorten;
+      job_s3.tag <= desc_s2.tag;
+      job_s3.code <= ref_s2;
+      job_s3.stream <= desc_s2.stream;
+      job_s3.page_type <= desc_s2.page_type;
+      job_s3.wl_group <= desc_s2.wl_group;
+      job_s3.flag_stop_default <= desc_s2.flag_stop_default;
+      job_s3.flag_start_soft <= desc_s2.flag_start_soft;
+      job_s3.flag_soft_wide <= desc_s2.flag_soft_wide;
+      job_s3.page_addr <= desc_s2.page_addr;
+      job_s3.retries <= desc_s2.retries;
+      job_s3.budget <= desc_s2.budget;
+      job_s3.soft_center <= desc_s2.soft_center;
+      job_s3.geom.z512 <= ct_hif_rec.z512;
+      job_s3.geom.n_cols <= ct_hif_rec.n_cols;
+      job_s3.geom.m_rows <= ct_hif_rec.m_rows;
+      job_s3.geom.shorten <= ct_hif_rec.shorten;
     end
   end
 
   always_comb begin
     fail_item = '0;
-    fail_item.req.tag = desc_s1.tag;
+    fail_item.req.tag = desc_s2.tag;
     fail_item.req.status = fail_status;
     fail_item.req.step = STEP_NONE;
-    fail_item.cookie = desc_s1.cookie;
+    fail_item.cookie = desc_s2.cookie;
   end
 
   assign fail_valid = admit && !pass;
 
   assign enc_admit_valid = admit_pass && is_encode;
-  assign enc_admit_job.tag = desc_s1.tag;
-  assign enc_admit_job.code = hif_ct_rec_ref;
+  assign enc_admit_job.tag = desc_s2.tag;
+  assign enc_admit_job.code = ref_s2;
   assign enc_admit_job.geom.z512 = ct_hif_rec.z512;
   assign enc_admit_job.geom.n_cols = ct_hif_rec.n_cols;
   assign enc_admit_job.geom.m_rows = ct_hif_rec.m_rows;
   assign enc_admit_job.geom.shorten = ct_hif_rec.shorten;
-  assign enc_admit_job.buf_base = desc_s1.buf_addr[AXI_ADDR_W-1:5];
+  assign enc_admit_job.buf_base = desc_s2.buf_addr[AXI_ADDR_W-1:5];
 
-  assign hif_ct_rec_ref.bank = ct_hif_active_bank;
-  assign hif_ct_rec_ref.code = desc_s1.code;
   assign hif_ct_job_start_valid = admit_pass;
-  assign hif_ct_job_start_bank = ct_hif_active_bank;
+  assign hif_ct_job_start_bank = ref_s2.bank;
 
-  assign admit_tag = desc_s1.tag;
-  assign admit_info.cookie = desc_s1.cookie;
-  assign admit_info.bank = ct_hif_active_bank;
-  assign admit_buf_base = desc_s1.buf_addr[AXI_ADDR_W-1:5];
+  assign admit_tag = desc_s2.tag;
+  assign admit_info.cookie = desc_s2.cookie;
+  assign admit_info.bank = ref_s2.bank;
+  assign admit_buf_base = desc_s2.buf_addr[AXI_ADDR_W-1:5];
 
   assign sq_head = sq_head_q;
-  assign hif_seq_job_valid = job_valid_s2;
-  assign hif_seq_job = job_s2;
+  assign hif_seq_job_valid = job_valid_s3;
+  assign hif_seq_job = job_s3;
 
 endmodule

@@ -87,6 +87,12 @@ module tb_ct;
   bit m_edge_known[CT_BANKS][LIST_WORDS];
   bit inval_expected[$];
 
+  // the host lookup answers one cycle late, against the records of the cycle of its reference
+  bit lookup_armed;
+  bit lookup_known;
+  code_ref_t lookup_ref;
+  logic [31:0] lookup_words[CT_REC_WORDS];
+
   // load bookkeeping per client
   bit load_open[CT_CLIENTS];
   code_ref_t load_code[CT_CLIENTS];
@@ -147,13 +153,18 @@ module tb_ct;
   // field positions from the record word table of the interface specification
   task automatic check_record(code_rec_t got, bit bank, int code, string where);
     logic [31:0] w[CT_REC_WORDS];
-    bit ok;
     if (!record_known(bank, code)) begin
       return;
     end
     for (int word = 0; word < CT_REC_WORDS; word++) begin
       w[word] = m_rec[bank][code][word];
     end
+    check_record_words(got, w, bank, code, where);
+  endtask
+
+  task automatic check_record_words(code_rec_t got, logic [31:0] w[CT_REC_WORDS], bit bank,
+                                    int code, string where);
+    bit ok;
     ok = got.valid == w[0][0] && got.z512 == w[0][1] && got.m_rows == w[0][7:4]
         && got.n_cols == w[0][14:8] && got.shorten == w[0][23:16] && got.parity_mid == w[0][26:24]
         && got.edges == w[1][8:0] && got.parity_shift == w[1][24:16]
@@ -281,6 +292,7 @@ module tb_ct;
     reset_seen <= !rst_n;
     if (!rst_n) begin
       model_reset();
+      lookup_armed = 1'b0;
       if (reset_seen && (ct_hif_reg_ready !== 1'b0 || ct_client_beat_valid !== 1'b0
           || ct_client_load_ready !== '0 || ct_client_inval_valid !== 1'b0)) begin
         fail("output active in reset");
@@ -313,7 +325,16 @@ module tb_ct;
              m_active ^ (m_pending && hif_ct_sq_head == m_point)
              ));
       end
-      check_record(ct_hif_rec, hif_ct_rec_ref.bank, int'(hif_ct_rec_ref.code), "ct_hif_rec");
+      if (lookup_armed && lookup_known) begin
+        check_record_words(ct_hif_rec, lookup_words, lookup_ref.bank, int'(lookup_ref.code),
+                           "ct_hif_rec");
+      end
+      lookup_armed = 1'b1;
+      lookup_ref = hif_ct_rec_ref;
+      lookup_known = record_known(hif_ct_rec_ref.bank, int'(hif_ct_rec_ref.code));
+      for (int word = 0; word < CT_REC_WORDS; word++) begin
+        lookup_words[word] = m_rec[hif_ct_rec_ref.bank][hif_ct_rec_ref.code][word];
+      end
 
       // loads
       for (int client = 0; client < CT_CLIENTS; client++) begin

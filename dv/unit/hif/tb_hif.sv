@@ -453,7 +453,11 @@ module tb_hif;
   logic [APB_ADDR_W-1:0] ct_last_waddr;
 
   assign ct_hif_active_bank = bank_of_idx[hif_ct_sq_head[11:0]];
-  assign ct_hif_rec = rec_tab[hif_ct_rec_ref.bank][hif_ct_rec_ref.code];
+
+  // the code table answers a lookup one cycle after its reference
+  always @(posedge clk) begin
+    ct_hif_rec <= rec_tab[hif_ct_rec_ref.bank][hif_ct_rec_ref.code];
+  end
 
   // statistics window stand-in: reads answer with their address, writes and 0x7f0 are refused
   always @(posedge clk or negedge rst_n) begin
