@@ -11,6 +11,8 @@ module grl_ct_bind;
       .ct_hif_reg_error      (ct_hif_reg_error),
       .hif_ct_sq_head        (hif_ct_sq_head),
       .ct_hif_active_bank    (ct_hif_active_bank),
+      .hif_ct_rec_ref        (hif_ct_rec_ref),
+      .ct_hif_rec            (ct_hif_rec),
       .hif_ct_job_start_valid(hif_ct_job_start_valid),
       .hif_ct_job_start_bank (hif_ct_job_start_bank),
       .hif_ct_job_end_valid  (hif_ct_job_end_valid),
@@ -28,7 +30,8 @@ module grl_ct_bind;
       .flip_point_q          (flip_point_q),
       .count_q               (count_q),
       .bank_q                (bank_q),
-      .data_accept           (data_accept)
+      .data_accept           (data_accept),
+      .record_q              (record_q)
   );
 
 endmodule

@@ -214,6 +214,21 @@ module grl_hif_bind;
     .payload({hif_ct_reg_write, hif_ct_reg_addr, hif_ct_reg_wdata})
   );
 
+  bind grl_hif_admit grl_hif_admit_sva u_admit_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .desc_valid_s1     (desc_valid_s1),
+    .desc_s1           (desc_s1),
+    .load_s2           (load_s2),
+    .desc_valid_s2     (desc_valid_s2),
+    .desc_s2           (desc_s2),
+    .lookup_again_q    (lookup_again_q),
+    .held_valid_s2     (held_valid_s2),
+    .rec_ready         (rec_ready),
+    .admit             (admit),
+    .ct_hif_active_bank(ct_hif_active_bank)
+  );
+
   // internal handshakes
   bind grl_hif grl_hs_sva #(
     .WIDTH($bits(grl_hif_pkg::hif_desc_t))

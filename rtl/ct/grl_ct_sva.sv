@@ -13,12 +13,14 @@ module grl_ct_sva
     input logic                  ct_hif_reg_ready,
     input logic                  ct_hif_reg_error,
 
-    input logic [15:0] hif_ct_sq_head,
-    input logic        ct_hif_active_bank,
-    input logic        hif_ct_job_start_valid,
-    input logic        hif_ct_job_start_bank,
-    input logic        hif_ct_job_end_valid,
-    input logic        hif_ct_job_end_bank,
+    input logic      [15:0] hif_ct_sq_head,
+    input logic             ct_hif_active_bank,
+    input code_ref_t        hif_ct_rec_ref,
+    input code_rec_t        ct_hif_rec,
+    input logic             hif_ct_job_start_valid,
+    input logic             hif_ct_job_start_bank,
+    input logic             hif_ct_job_end_valid,
+    input logic             hif_ct_job_end_bank,
 
     input logic          [CT_CLIENTS-1:0] client_ct_load_valid,
     input ct_load_req_t  [CT_CLIENTS-1:0] client_ct_load_req,
@@ -34,7 +36,9 @@ module grl_ct_sva
     input logic [        15:0]              flip_point_q,
     input logic [CT_BANKS-1:0][COUNT_W-1:0] count_q,
     input logic                             bank_q,
-    input logic                             data_accept
+    input logic                             data_accept,
+
+    input logic [CT_BANKS-1:0][CT_CODES-1:0][CT_REC_WORDS-1:0][CT_WORD_W-1:0] record_q
 );
 
   // a register access may wait for the longest load plus its pipeline
@@ -227,11 +231,21 @@ module grl_ct_sva
   assert property (@(posedge clk) disable iff (!rst_n) ct_client_beat_valid |->
     ct_client_beat.last == (ct_client_beat.index == beat_last_index));
 
+  // the registered lookup is never stale for the bank that admission uses
+  hif_rec_current :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      hif_ct_rec_ref.bank
+  ) == ct_hif_active_bank |-> ct_hif_rec == rec_decode(
+      record_q[$past(hif_ct_rec_ref.bank)][$past(hif_ct_rec_ref.code)]
+  ));
+
   /* verilator lint_on SYNCASYNCNET */
 
   // cover points of the test plan
   cover_ct_flip :
-  cover property (@(posedge clk) disable iff (!rst_n) ct_hif_active_bank != $past(ct_hif_active_bank));
+  cover property (@(posedge clk) disable iff (!rst_n) ct_hif_active_bank != $past(
+      ct_hif_active_bank
+  ));
 
   cover_ct_write_refused :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -51,16 +51,34 @@ module grl_hif_admit
   output cpl_item_t fail_item
 );
 
+  // record fields that admission uses
+  typedef struct packed {
+    logic  valid;
+    geom_t geom;
+  } admit_rec_t;
+
   logic desc_valid_s1;
   hif_desc_t desc_s1;
   logic desc_valid_s2;
   hif_desc_t desc_s2;
-  code_ref_t ref_s2;
   logic job_valid_s3;
   seq_job_t job_s3;
   logic [RING_IDX_W-1:0] sq_head_q;
 
+  // record lookup
+  logic lookup_bank_q;
+  logic lookup_code_hit_q;
+  logic lookup_again_q;
+  code_ref_t ref_s2;
+  admit_rec_t answer_rec;
+  logic answer_hit;
+  logic held_valid_s2;
+  logic held_bank_s2;
+  admit_rec_t held_rec_s2;
+  logic held_hit;
   logic rec_ready;
+  admit_rec_t rec_s2;
+
   logic tag_in_use;
   logic is_encode;
   logic invalid;
@@ -71,6 +89,24 @@ module grl_hif_admit
   logic load_s2;
   status_e fail_status;
 
+  // The code table answers the reference of the previous cycle, which is normally the descriptor
+  // now entering the check stage. Its answer is kept while that descriptor waits. A descriptor
+  // whose bank is not the one it was looked up in, past a flip point, is looked up again.
+  assign ref_s2 = '{bank: ct_hif_active_bank, code: desc_s2.code};
+  assign answer_rec = '{
+          valid: ct_hif_rec.valid,
+          geom: '{
+              z512: ct_hif_rec.z512,
+              n_cols: ct_hif_rec.n_cols,
+              m_rows: ct_hif_rec.m_rows,
+              shorten: ct_hif_rec.shorten
+          }
+      };
+  assign answer_hit = lookup_code_hit_q && (lookup_bank_q == ct_hif_active_bank);
+  assign held_hit = held_valid_s2 && (held_bank_s2 == ct_hif_active_bank);
+  assign rec_ready = answer_hit || held_hit;
+  assign rec_s2 = answer_hit ? answer_rec : held_rec_s2;
+
   // checks in the order of the specification; an encode job has no stream, retries or budget
   assign tag_in_use = tag_busy[desc_s2.tag];
   assign is_encode = (desc_s2.opcode == OP_ENCODE);
@@ -78,7 +114,7 @@ module grl_hif_admit
       || (!is_encode && ((32'(desc_s2.stream) >= STREAMS)
       || (desc_s2.retries > RETRY_W'(RETRY_MAX)) || (desc_s2.budget == '0)))
       || (desc_s2.buf_addr[4:0] != '0);
-  assign bad_code = !ct_hif_rec.valid;
+  assign bad_code = !rec_s2.valid;
   assign pass = !tag_in_use && !invalid && !bad_code;
 
   always_comb begin
@@ -90,11 +126,6 @@ module grl_hif_admit
       fail_status = ST_BAD_CODE;
     end
   end
-
-  // The record was looked up in the bank active a cycle ago. The bank moves to the next
-  // descriptor's only at a flip point, and that descriptor then waits one cycle for a lookup
-  // in its own bank.
-  assign rec_ready = (ref_s2.bank == ct_hif_active_bank);
 
   assign job_slot_free = !job_valid_s3 || seq_hif_job_ready;
   assign admit = desc_valid_s2 && rec_ready
@@ -119,9 +150,22 @@ module grl_hif_admit
     end
   end
 
-  // record lookup for the descriptor in the check stage next cycle
+  // the looked-up code comes from flops, so no admission decision reaches the code table
   assign hif_ct_rec_ref.bank = ct_hif_active_bank;
-  assign hif_ct_rec_ref.code = load_s2 ? desc_s1.code : desc_s2.code;
+  assign hif_ct_rec_ref.code = lookup_again_q ? desc_s2.code : desc_s1.code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_bank_q <= 1'b0;
+      lookup_code_hit_q <= 1'b0;
+      lookup_again_q <= 1'b0;
+    end else begin
+      lookup_bank_q <= hif_ct_rec_ref.bank;
+      // the code is compared a cycle early, which leaves the bank as the only late term of a hit
+      lookup_code_hit_q <= (hif_ct_rec_ref.code == (load_s2 ? desc_s1.code : desc_s2.code));
+      lookup_again_q <= desc_valid_s2 && !rec_ready && !lookup_again_q;
+    end
+  end
 
   // check stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,9 +184,18 @@ module grl_hif_admit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ref_s2 <= '0;
-    end else begin
-      ref_s2 <= hif_ct_rec_ref;
+      held_valid_s2 <= 1'b0;
+    end else if (load_s2) begin
+      held_valid_s2 <= 1'b0;
+    end else if (answer_hit) begin
+      held_valid_s2 <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!load_s2 && answer_hit) begin
+      held_bank_s2 <= ct_hif_active_bank;
+      held_rec_s2  <= answer_rec;
     end
   end
 
@@ -180,10 +233,7 @@ module grl_hif_admit
       job_s3.retries <= desc_s2.retries;
       job_s3.budget <= desc_s2.budget;
       job_s3.soft_center <= desc_s2.soft_center;
-      job_s3.geom.z512 <= ct_hif_rec.z512;
-      job_s3.geom.n_cols <= ct_hif_rec.n_cols;
-      job_s3.geom.m_rows <= ct_hif_rec.m_rows;
-      job_s3.geom.shorten <= ct_hif_rec.shorten;
+      job_s3.geom <= rec_s2.geom;
     end
   end
 
@@ -200,18 +250,15 @@ module grl_hif_admit
   assign enc_admit_valid = admit_pass && is_encode;
   assign enc_admit_job.tag = desc_s2.tag;
   assign enc_admit_job.code = ref_s2;
-  assign enc_admit_job.geom.z512 = ct_hif_rec.z512;
-  assign enc_admit_job.geom.n_cols = ct_hif_rec.n_cols;
-  assign enc_admit_job.geom.m_rows = ct_hif_rec.m_rows;
-  assign enc_admit_job.geom.shorten = ct_hif_rec.shorten;
+  assign enc_admit_job.geom = rec_s2.geom;
   assign enc_admit_job.buf_base = desc_s2.buf_addr[AXI_ADDR_W-1:5];
 
   assign hif_ct_job_start_valid = admit_pass;
-  assign hif_ct_job_start_bank = ref_s2.bank;
+  assign hif_ct_job_start_bank = ct_hif_active_bank;
 
   assign admit_tag = desc_s2.tag;
   assign admit_info.cookie = desc_s2.cookie;
-  assign admit_info.bank = ref_s2.bank;
+  assign admit_info.bank = ct_hif_active_bank;
   assign admit_buf_base = desc_s2.buf_addr[AXI_ADDR_W-1:5];
 
   assign sq_head = sq_head_q;

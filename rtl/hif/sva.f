@@ -1,4 +1,5 @@
 rtl/hif/grl_hif_sva.sv
+rtl/hif/grl_hif_admit_sva.sv
 rtl/hif/grl_hif_fetch_sva.sv
 rtl/hif/grl_hif_cpl_sva.sv
 rtl/hif/grl_hif_enc_sva.sv
