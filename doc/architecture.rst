@@ -90,7 +90,7 @@ Host interface
 
 ``grl_hif`` decodes APB addresses. Code-table registers (0x080 to 0x08F) go to the code table over a register bus (``hif_ct_reg_*``: valid, write, address, write data; the code table answers with ready, read data and error). The retry and soft tables are stored in the host interface and given to the sequencer as ``hif_seq_page_cfg``. ``NAND_TIMEOUT`` goes to every combiner as ``hif_comb_timeout``. ``NAND_FAULT`` reads the sequencer's ``seq_hif_fault`` and ``seq_hif_caught``, refuses a clear that names a stream with a caught job, and passes an accepted clear of a stream in fault to its combiner one cycle after the write. A fault flag that rises sets ``INT_STATUS.NAND_FAULT``.
 
-Admission takes one descriptor per cycle at most. It reads the record of the named code in the active bank through ``hif_ct_rec_ref`` and ``ct_hif_rec`` (combinational), checks the descriptor in the order of the interface specification, and either queues an immediate completion or hands the job to the sequencer (``hif_seq_job``, valid/ready) with its bank, geometry and fields, and pulses ``hif_ct_job_start``. The host interface keeps per tag the buffer address, the cookie and the bank. It pulses ``hif_ct_job_end`` with the bank when a job's completion entry has been written, and then frees the tag.
+Admission takes one descriptor per cycle at most, in three stages. The descriptor register sends the code of its descriptor with the active bank on ``hif_ct_rec_ref``, and the code table answers on ``ct_hif_rec`` in the next cycle, when the descriptor has moved into the check stage. The check stage keeps the answer while its descriptor waits, checks the descriptor in the order of the interface specification, and either queues an immediate completion or hands the job to the sequencer (``hif_seq_job``, valid/ready, from the third stage) with its bank, geometry and fields, and pulses ``hif_ct_job_start``. A job takes the bank that is active in the cycle it is admitted. A descriptor whose bank differs from the one its record was read in, which happens only at a flip point, sends its code again and waits two cycles. The looked-up code comes from flops, so no admission decision reaches the code table. The host interface keeps per tag the buffer address, the cookie and the bank. It pulses ``hif_ct_job_end`` with the bank when a job's completion entry has been written, and then frees the tag.
 
 The current ``SQ_HEAD`` and ``SQ_TAIL`` go to the code table, which returns the bank that applies to the descriptor at ``SQ_HEAD`` as ``ct_hif_active_bank``.
 
@@ -106,6 +106,8 @@ Code table
 ----------
 
 Each bank's edge lists sit in one ``grl_ram_1rw`` of 4,096 words, layer order at word 256c + e and column-major order at 2,048 + 256c + e. Records are in flops. The flip point, the per-bank job counts and the write refusal rules are those of the interface specification.
+
+The host interface's record lookup is registered. ``ct_hif_rec`` is the decoded record of the ``hif_ct_rec_ref`` of the previous cycle, read again every cycle. A ``CT_DATA`` write accepted in one cycle never goes to the bank that is active in the next, so the answer for the active bank is never older than the record.
 
 A consumer asks for a code with ``client_ct_load_req`` (code and list). Requests are served one at a time, round robin. The code table then broadcasts the record on ``ct_client_rec`` and the list's edges on ``ct_client_beat``, one per cycle, with the client number, index, first and last. The record is valid with every beat of the load. An accepted ``CT_DATA`` write pulses ``ct_client_inval`` with its bank.
 
