@@ -1,25 +1,25 @@
 module grl_ct_flip_sva
   import grl_pkg::*;
 #(
-  localparam int unsigned COUNT_W = $clog2(TAGS + 1)
+    localparam int unsigned COUNT_W = $clog2(TAGS + 1)
 ) (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic                  reg_valid,
-  input logic                  reg_write,
-  input logic [APB_ADDR_W-1:0] reg_addr,
-  input logic [APB_DATA_W-1:0] reg_wdata,
-  input logic                  reg_ready,
-  input logic                  reg_error,
-  input logic [          15:0] sq_head,
-  input logic [          15:0] sq_tail,
-  input logic                  active_bank,
-  input logic                  job_start_valid,
-  input logic                  job_start_bank,
-  input logic                  job_end_valid,
-  input logic                  job_end_bank,
-  input logic                  inval_valid,
-  input logic                  inval_bank
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  reg_valid,
+    input logic                  reg_write,
+    input logic [APB_ADDR_W-1:0] reg_addr,
+    input logic [APB_DATA_W-1:0] reg_wdata,
+    input logic                  reg_ready,
+    input logic                  reg_error,
+    input logic [          15:0] sq_head,
+    input logic [          15:0] sq_tail,
+    input logic                  active_bank,
+    input logic                  job_start_valid,
+    input logic                  job_start_bank,
+    input logic                  job_end_valid,
+    input logic                  job_end_bank,
+    input logic                  inval_valid,
+    input logic                  inval_bank
 );
 
   localparam logic [1:0] REG_CTRL = 2'd0;
@@ -68,7 +68,7 @@ module grl_ct_flip_sva
         bank_q <= !bank_q;
       end else if (flip_taken) begin
         pending_q <= 1'b1;
-        point_q <= sq_tail;
+        point_q   <= sq_tail;
       end
       if (!access_q) begin
         pending_at_request_q <= pending_q;

@@ -8,8 +8,8 @@ module grl_hdec_flip
     input logic rst_n,
 
     // pass setup
-    input logic                     pass_clear,
-    input logic [CHAN_WEIGHT_W-1:0] chan_weight,
+    input logic                                    pass_clear,
+    input logic [ CHAN_WEIGHT_W-1:0]               chan_weight,
     input logic [THRESH_CLASSES-1:0][THRESH_W-1:0] thresholds,
 
     // slot at the count stage

@@ -1,25 +1,25 @@
 module grl_hdec_own_sva
   import grl_pkg::*;
 #(
-  localparam int unsigned STATE_W = 3
+    localparam int unsigned STATE_W = 3
 ) (
-  input logic                                   clk,
-  input logic                                   rst_n,
-  input logic [HDEC_BANKS-1:0][    STATE_W-1:0] bank_state,
-  input logic [HDEC_BANKS-1:0][      TAG_W-1:0] bank_tag,
-  input logic                                   load_fire,
-  input logic [HDEC_BANK_W-1:0]                 load_bank,
-  input logic                                   load_first,
-  input logic [      TAG_W-1:0]                 load_tag,
-  input logic                                   core_idle,
-  input logic [HDEC_BANK_W-1:0]                 core_bank,
-  input logic                                   core_write,
-  input logic                                   core_finish,
-  input logic                                   drain_active,
-  input logic [HDEC_BANK_W-1:0]                 drain_bank,
-  input logic                                   done_valid,
-  input logic [HDEC_BANK_W-1:0]                 done_bank,
-  input logic [      TAG_W-1:0]                 done_tag
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [ HDEC_BANKS-1:0][STATE_W-1:0] bank_state,
+    input logic [ HDEC_BANKS-1:0][  TAG_W-1:0] bank_tag,
+    input logic                                load_fire,
+    input logic [HDEC_BANK_W-1:0]              load_bank,
+    input logic                                load_first,
+    input logic [      TAG_W-1:0]              load_tag,
+    input logic                                core_idle,
+    input logic [HDEC_BANK_W-1:0]              core_bank,
+    input logic                                core_write,
+    input logic                                core_finish,
+    input logic                                drain_active,
+    input logic [HDEC_BANK_W-1:0]              drain_bank,
+    input logic                                done_valid,
+    input logic [HDEC_BANK_W-1:0]              done_bank,
+    input logic [      TAG_W-1:0]              done_tag
 );
 
   localparam logic [STATE_W-1:0] FREE = 3'd0;
@@ -35,7 +35,7 @@ module grl_hdec_own_sva
   // kept here rather than in $past, which Verilator 5.052 mixes across generate instances
   always_ff @(posedge clk) begin
     last_state_q <= bank_state;
-    last_tag_q <= bank_tag;
+    last_tag_q   <= bank_tag;
     for (int b = 0; b < HDEC_BANKS; b++) begin
       claim_q[b] <= load_fire && load_first && load_bank == HDEC_BANK_W'(b);
     end

@@ -265,8 +265,7 @@ module grl_hdec_sva
     !core_idle |-> core_copy == bank_copy[core_bank]);
 
   edge_read_copy_is_core_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    edge_read |=> edge_read_copy == core_copy);
+  assert property (@(posedge clk) disable iff (!rst_n) edge_read |=> edge_read_copy == core_copy);
 
   code_setup_is_copy_record :
   assert property (@(posedge clk) disable iff (!rst_n)

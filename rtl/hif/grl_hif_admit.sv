@@ -2,53 +2,53 @@ module grl_hif_admit
   import grl_pkg::*;
   import grl_hif_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1
+    parameter int unsigned STREAMS = 1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // fetched descriptors in ring order
-  input  logic      desc_valid,
-  input  hif_desc_t desc,
-  output logic      desc_ready,
+    // fetched descriptors in ring order
+    input  logic      desc_valid,
+    input  hif_desc_t desc,
+    output logic      desc_ready,
 
-  input  logic [RING_IDX_W-1:0] sq_mask,
-  input  logic                  sq_clear,
-  output logic [RING_IDX_W-1:0] sq_head,
+    input  logic [RING_IDX_W-1:0] sq_mask,
+    input  logic                  sq_clear,
+    output logic [RING_IDX_W-1:0] sq_head,
 
-  // code table
-  input  logic      ct_hif_active_bank,
-  output code_ref_t hif_ct_rec_ref,
-  // admission needs the valid bit and the geometry only
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  code_rec_t ct_hif_rec,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic      hif_ct_job_start_valid,
-  output logic      hif_ct_job_start_bank,
+    // code table
+    input  logic      ct_hif_active_bank,
+    output code_ref_t hif_ct_rec_ref,
+    // admission needs the valid bit and the geometry only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  code_rec_t ct_hif_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      hif_ct_job_start_valid,
+    output logic      hif_ct_job_start_bank,
 
-  // tag table
-  input  logic      [  TAGS-1:0] tag_busy,
-  output logic                   admit,
-  output logic                   admit_pass,
-  output logic      [ TAG_W-1:0] admit_tag,
-  output tag_info_t              admit_info,
-  output logic      [BASE_W-1:0] admit_buf_base,
+    // tag table
+    input  logic      [  TAGS-1:0] tag_busy,
+    output logic                   admit,
+    output logic                   admit_pass,
+    output logic      [ TAG_W-1:0] admit_tag,
+    output tag_info_t              admit_info,
+    output logic      [BASE_W-1:0] admit_buf_base,
 
-  // sequencer
-  output logic     hif_seq_job_valid,
-  output seq_job_t hif_seq_job,
-  input  logic     seq_hif_job_ready,
+    // sequencer
+    output logic     hif_seq_job_valid,
+    output seq_job_t hif_seq_job,
+    input  logic     seq_hif_job_ready,
 
-  // encode jobs
-  output logic       enc_admit_valid,
-  output enc_entry_t enc_admit_job,
-  input  logic       enc_admit_room,
+    // encode jobs
+    output logic       enc_admit_valid,
+    output enc_entry_t enc_admit_job,
+    input  logic       enc_admit_room,
 
-  // immediate completions, after job completions of the same cycle
-  input  logic      fail_room,
-  input  logic      seq_hif_cpl_valid,
-  output logic      fail_valid,
-  output cpl_item_t fail_item
+    // immediate completions, after job completions of the same cycle
+    input  logic      fail_room,
+    input  logic      seq_hif_cpl_valid,
+    output logic      fail_valid,
+    output cpl_item_t fail_item
 );
 
   // record fields that admission uses

@@ -2,38 +2,38 @@ module grl_hif_axi_rd
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // descriptor fetch
-  input  logic [  AXI_ID_W-1:0] fetch_ar_id,
-  input  logic [AXI_ADDR_W-1:0] fetch_ar_addr,
-  input  logic [ AXI_LEN_W-1:0] fetch_ar_len,
-  input  logic                  fetch_ar_valid,
-  output logic                  fetch_ar_ready,
-  input  logic                  fetch_r_ready,
-  output logic                  fetch_r_valid,
+    // descriptor fetch
+    input  logic [  AXI_ID_W-1:0] fetch_ar_id,
+    input  logic [AXI_ADDR_W-1:0] fetch_ar_addr,
+    input  logic [ AXI_LEN_W-1:0] fetch_ar_len,
+    input  logic                  fetch_ar_valid,
+    output logic                  fetch_ar_ready,
+    input  logic                  fetch_r_ready,
+    output logic                  fetch_r_valid,
 
-  // encode payload
-  input  logic [AXI_ADDR_W-1:0] enc_ar_addr,
-  input  logic [ AXI_LEN_W-1:0] enc_ar_len,
-  input  logic                  enc_ar_valid,
-  output logic                  enc_ar_ready,
-  input  logic                  enc_r_hold,
-  output logic                  enc_r_valid,
+    // encode payload
+    input  logic [AXI_ADDR_W-1:0] enc_ar_addr,
+    input  logic [ AXI_LEN_W-1:0] enc_ar_len,
+    input  logic                  enc_ar_valid,
+    output logic                  enc_ar_ready,
+    input  logic                  enc_r_hold,
+    output logic                  enc_r_valid,
 
-  output logic busy,
+    output logic busy,
 
-  // axi read address, and the read handshake
-  output logic [  AXI_ID_W-1:0] m_axi_arid,
-  output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-  output logic [ AXI_LEN_W-1:0] m_axi_arlen,
-  output logic                  m_axi_arvalid,
-  input  logic                  m_axi_arready,
-  input  logic [  AXI_ID_W-1:0] m_axi_rid,
-  input  logic                  m_axi_rlast,
-  input  logic                  m_axi_rvalid,
-  output logic                  m_axi_rready
+    // axi read address, and the read handshake
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready
 );
 
   logic run_q;

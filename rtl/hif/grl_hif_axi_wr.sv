@@ -2,61 +2,61 @@ module grl_hif_axi_wr
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // payload bursts and beats
-  input  logic                      pay_aw_valid,
-  input  logic     [AXI_ADDR_W-1:0] pay_aw_addr,
-  input  logic     [ AXI_LEN_W-1:0] pay_aw_len,
-  output logic                      pay_aw_ready,
-  input  logic                      disp_hif_wr_beat_valid,
-  // burst ends come from the address lengths, the last flag is checked by assertion
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wr_beat_t                  disp_hif_wr_beat,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                      hif_disp_wr_beat_ready,
-  output logic                      pay_b_valid,
+    // payload bursts and beats
+    input  logic                      pay_aw_valid,
+    input  logic     [AXI_ADDR_W-1:0] pay_aw_addr,
+    input  logic     [ AXI_LEN_W-1:0] pay_aw_len,
+    output logic                      pay_aw_ready,
+    input  logic                      disp_hif_wr_beat_valid,
+    // burst ends come from the address lengths, the last flag is checked by assertion
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wr_beat_t                  disp_hif_wr_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      hif_disp_wr_beat_ready,
+    output logic                      pay_b_valid,
 
-  // crc and parity bursts of encode jobs
-  input  logic                  enc_aw_valid,
-  input  logic [AXI_ADDR_W-1:0] enc_aw_addr,
-  input  logic [ AXI_LEN_W-1:0] enc_aw_len,
-  output logic                  enc_aw_ready,
-  input  logic                  enc_w_valid,
-  input  logic [AXI_DATA_W-1:0] enc_w_data,
-  input  logic [AXI_STRB_W-1:0] enc_w_strb,
-  output logic                  enc_w_ready,
-  output logic                  enc_w_skid,
-  output logic                  enc_b_valid,
+    // crc and parity bursts of encode jobs
+    input  logic                  enc_aw_valid,
+    input  logic [AXI_ADDR_W-1:0] enc_aw_addr,
+    input  logic [ AXI_LEN_W-1:0] enc_aw_len,
+    output logic                  enc_aw_ready,
+    input  logic                  enc_w_valid,
+    input  logic [AXI_DATA_W-1:0] enc_w_data,
+    input  logic [AXI_STRB_W-1:0] enc_w_strb,
+    output logic                  enc_w_ready,
+    output logic                  enc_w_skid,
+    output logic                  enc_b_valid,
 
-  // completion entries
-  input  logic                  cpl_aw_valid,
-  input  logic [AXI_ADDR_W-1:0] cpl_aw_addr,
-  output logic                  cpl_aw_ready,
-  input  logic                  cpl_w_valid,
-  input  logic [AXI_DATA_W-1:0] cpl_w_data,
-  output logic                  cpl_w_ready,
-  output logic                  cpl_b_valid,
+    // completion entries
+    input  logic                  cpl_aw_valid,
+    input  logic [AXI_ADDR_W-1:0] cpl_aw_addr,
+    output logic                  cpl_aw_ready,
+    input  logic                  cpl_w_valid,
+    input  logic [AXI_DATA_W-1:0] cpl_w_data,
+    output logic                  cpl_w_ready,
+    output logic                  cpl_b_valid,
 
-  output logic [1:0] b_resp,
-  output logic       busy,
+    output logic [1:0] b_resp,
+    output logic       busy,
 
-  // axi write channels
-  output logic [  AXI_ID_W-1:0] m_axi_awid,
-  output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-  output logic [ AXI_LEN_W-1:0] m_axi_awlen,
-  output logic                  m_axi_awvalid,
-  input  logic                  m_axi_awready,
-  output logic [AXI_DATA_W-1:0] m_axi_wdata,
-  output logic [AXI_STRB_W-1:0] m_axi_wstrb,
-  output logic                  m_axi_wlast,
-  output logic                  m_axi_wvalid,
-  input  logic                  m_axi_wready,
-  input  logic [  AXI_ID_W-1:0] m_axi_bid,
-  input  logic [           1:0] m_axi_bresp,
-  input  logic                  m_axi_bvalid,
-  output logic                  m_axi_bready
+    // axi write channels
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready
 );
 
   localparam int unsigned TOKEN_COUNT_W = $clog2(AXI_OUTSTANDING + 1);
@@ -195,18 +195,18 @@ module grl_hif_axi_wr
   assign token_push.len = awlen_q;
 
   grl_fifo #(
-    .WIDTH($bits(w_token_t)),
-    .DEPTH(AXI_OUTSTANDING)
+      .WIDTH($bits(w_token_t)),
+      .DEPTH(AXI_OUTSTANDING)
   ) u_order (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(aw_fire),
-    .push_ready(token_push_ready),
-    .push_data (token_push),
-    .pop_valid (token_valid),
-    .pop_ready (burst_end),
-    .pop_data  (token_head),
-    .count     (token_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(aw_fire),
+      .push_ready(token_push_ready),
+      .push_data (token_push),
+      .pop_valid (token_valid),
+      .pop_ready (burst_end),
+      .pop_data  (token_head),
+      .count     (token_count)
   );
 
   // the channel register has a skid entry, so wready reaches only these flops and never

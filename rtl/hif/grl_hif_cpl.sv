@@ -2,54 +2,54 @@ module grl_hif_cpl
   import grl_pkg::*;
   import grl_hif_pkg::*;
 #(
-  parameter int unsigned QUEUE_DEPTH = 4,
-  parameter int unsigned TRACK_DEPTH = AXI_OUTSTANDING
+    parameter int unsigned QUEUE_DEPTH = 4,
+    parameter int unsigned TRACK_DEPTH = AXI_OUTSTANDING
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                  fatal,
-  input  logic [    BASE_W-1:0] cq_base,
-  input  logic [RING_IDX_W-1:0] cq_mask,
-  input  logic [RING_IDX_W-1:0] cq_head,
-  input  logic                  cq_clear,
-  output logic [RING_IDX_W-1:0] cq_tail,
-  output logic                  cq_phase,
+    input  logic                  fatal,
+    input  logic [    BASE_W-1:0] cq_base,
+    input  logic [RING_IDX_W-1:0] cq_mask,
+    input  logic [RING_IDX_W-1:0] cq_head,
+    input  logic                  cq_clear,
+    output logic [RING_IDX_W-1:0] cq_tail,
+    output logic                  cq_phase,
 
-  // sequencer completions
-  input  logic     seq_hif_cpl_valid,
-  input  cpl_req_t seq_hif_cpl,
-  output logic     hif_seq_cpl_ready,
-  output logic     cpl_accept,
+    // sequencer completions
+    input  logic     seq_hif_cpl_valid,
+    input  cpl_req_t seq_hif_cpl,
+    output logic     hif_seq_cpl_ready,
+    output logic     cpl_accept,
 
-  // immediate completions from admission
-  output logic      fail_room,
-  input  logic      fail_valid,
-  input  cpl_item_t fail_item,
+    // immediate completions from admission
+    output logic      fail_room,
+    input  logic      fail_valid,
+    input  cpl_item_t fail_item,
 
-  // per-tag data of sequencer completions
-  output logic                  info_read,
-  output logic      [TAG_W-1:0] info_read_tag,
-  input  tag_info_t             info_read_data,
+    // per-tag data of sequencer completions
+    output logic                  info_read,
+    output logic      [TAG_W-1:0] info_read_tag,
+    input  tag_info_t             info_read_data,
 
-  // entry writes
-  output logic                  aw_valid,
-  output logic [AXI_ADDR_W-1:0] aw_addr,
-  input  logic                  aw_ready,
-  output logic                  w_valid,
-  output logic [AXI_DATA_W-1:0] w_data,
-  input  logic                  w_ready,
-  input  logic                  b_valid,
-  input  logic [           1:0] b_resp,
+    // entry writes
+    output logic                  aw_valid,
+    output logic [AXI_ADDR_W-1:0] aw_addr,
+    input  logic                  aw_ready,
+    output logic                  w_valid,
+    output logic [AXI_DATA_W-1:0] w_data,
+    input  logic                  w_ready,
+    input  logic                  b_valid,
+    input  logic [           1:0] b_resp,
 
-  // written entries
-  output logic             cpl_int_set,
-  output logic             cpl_error_set,
-  output logic             release_valid,
-  output logic [TAG_W-1:0] release_tag,
-  output logic             hif_ct_job_end_valid,
-  output logic             hif_ct_job_end_bank,
-  output logic             busy
+    // written entries
+    output logic             cpl_int_set,
+    output logic             cpl_error_set,
+    output logic             release_valid,
+    output logic [TAG_W-1:0] release_tag,
+    output logic             hif_ct_job_end_valid,
+    output logic             hif_ct_job_end_bank,
+    output logic             busy
 );
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -136,18 +136,18 @@ module grl_hif_cpl
   end
 
   grl_fifo #(
-    .WIDTH($bits(cpl_item_t)),
-    .DEPTH(QUEUE_DEPTH)
+      .WIDTH($bits(cpl_item_t)),
+      .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(item_valid_s1),
-    .push_ready(queue_push_ready),
-    .push_data (item_push),
-    .pop_valid (queue_valid),
-    .pop_ready (issue),
-    .pop_data  (queue_item),
-    .count     (queue_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(item_valid_s1),
+      .push_ready(queue_push_ready),
+      .push_data (item_push),
+      .pop_valid (queue_valid),
+      .pop_ready (issue),
+      .pop_data  (queue_item),
+      .count     (queue_count)
   );
 
   // entry writes; the address is registered, so writes are spaced by one cycle
@@ -181,18 +181,18 @@ module grl_hif_cpl
   end
 
   grl_fifo #(
-    .WIDTH(AXI_DATA_W),
-    .DEPTH(DATA_DEPTH)
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(DATA_DEPTH)
   ) u_data (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(issue),
-    .push_ready(data_push_ready),
-    .push_data (cpl_pack(queue_item, issue_phase_q)),
-    .pop_valid (w_valid),
-    .pop_ready (w_ready),
-    .pop_data  (w_data),
-    .count     (data_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(issue),
+      .push_ready(data_push_ready),
+      .push_data (cpl_pack(queue_item, issue_phase_q)),
+      .pop_valid (w_valid),
+      .pop_ready (w_ready),
+      .pop_data  (w_data),
+      .count     (data_count)
   );
 
   assign track_push.from_seq = queue_item.from_seq;
@@ -200,18 +200,18 @@ module grl_hif_cpl
   assign track_push.tag = queue_item.req.tag;
 
   grl_fifo #(
-    .WIDTH($bits(cpl_track_t)),
-    .DEPTH(TRACK_DEPTH)
+      .WIDTH($bits(cpl_track_t)),
+      .DEPTH(TRACK_DEPTH)
   ) u_track (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(issue),
-    .push_ready(track_push_ready),
-    .push_data (track_push),
-    .pop_valid (track_valid),
-    .pop_ready (b_valid),
-    .pop_data  (track_head),
-    .count     (track_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(issue),
+      .push_ready(track_push_ready),
+      .push_data (track_push),
+      .pop_valid (track_valid),
+      .pop_ready (b_valid),
+      .pop_data  (track_head),
+      .count     (track_count)
   );
 
   // responses; after a failed entry the tail stays on it

@@ -2,21 +2,21 @@ module grl_hif_cpl_sva
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic                  item_push,
-  input logic                  item_push_ready,
-  input logic                  issue,
-  input logic                  data_push_ready,
-  input logic                  track_push_ready,
-  input logic                  b_valid,
-  input logic                  track_valid,
-  input logic [RING_IDX_W-1:0] issue_ptr,
-  input logic [RING_IDX_W-1:0] tail,
-  input logic [RING_IDX_W-1:0] cq_head,
-  input logic [RING_IDX_W-1:0] cq_mask,
-  input logic                  cq_clear,
-  input logic                  write_error
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  item_push,
+    input logic                  item_push_ready,
+    input logic                  issue,
+    input logic                  data_push_ready,
+    input logic                  track_push_ready,
+    input logic                  b_valid,
+    input logic                  track_valid,
+    input logic [RING_IDX_W-1:0] issue_ptr,
+    input logic [RING_IDX_W-1:0] tail,
+    input logic [RING_IDX_W-1:0] cq_head,
+    input logic [RING_IDX_W-1:0] cq_mask,
+    input logic                  cq_clear,
+    input logic                  write_error
 );
 
   queue_room_reserved :

@@ -2,44 +2,44 @@ module grl_hif_enc_rd
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // queued encode jobs
-  input  logic       job_valid,
-  input  enc_entry_t job,
-  output logic       job_pop,
+    // queued encode jobs
+    input  logic       job_valid,
+    input  enc_entry_t job,
+    output logic       job_pop,
 
-  // accumulator set reservation
-  output logic     hif_enc_job_valid,
-  output enc_job_t hif_enc_job,
-  input  logic     enc_hif_job_ready,
+    // accumulator set reservation
+    output logic     hif_enc_job_valid,
+    output enc_job_t hif_enc_job,
+    input  logic     enc_hif_job_ready,
 
-  // the write each reserved job will make
-  output logic       write_push,
-  output enc_write_t write_info,
-  input  logic       write_room,
+    // the write each reserved job will make
+    output logic       write_push,
+    output enc_write_t write_info,
+    input  logic       write_room,
 
-  // jobs whose reads stop, and read errors
-  input  logic [ TAGS-1:0] stop_tags,
-  output logic             read_error_valid,
-  output logic [TAG_W-1:0] read_error_tag,
+    // jobs whose reads stop, and read errors
+    input  logic [ TAGS-1:0] stop_tags,
+    output logic             read_error_valid,
+    output logic [TAG_W-1:0] read_error_tag,
 
-  // payload reads
-  output logic                  ar_valid,
-  output logic [AXI_ADDR_W-1:0] ar_addr,
-  output logic [ AXI_LEN_W-1:0] ar_len,
-  input  logic                  ar_ready,
-  input  logic                  r_valid,
-  input  logic [AXI_DATA_W-1:0] r_data,
-  input  logic [           1:0] r_resp,
-  input  logic                  r_last,
-  output logic                  r_hold,
+    // payload reads
+    output logic                  ar_valid,
+    output logic [AXI_ADDR_W-1:0] ar_addr,
+    output logic [ AXI_LEN_W-1:0] ar_len,
+    input  logic                  ar_ready,
+    input  logic                  r_valid,
+    input  logic [AXI_DATA_W-1:0] r_data,
+    input  logic [           1:0] r_resp,
+    input  logic                  r_last,
+    output logic                  r_hold,
 
-  // information columns
-  output logic     hif_enc_col_valid,
-  output enc_col_t hif_enc_col,
-  output logic     busy
+    // information columns
+    output logic     hif_enc_col_valid,
+    output enc_col_t hif_enc_col,
+    output logic     busy
 );
 
   localparam int unsigned PAGE_IDX_W = $clog2(PAGE_BEATS_4K);
@@ -192,18 +192,18 @@ module grl_hif_enc_rd
   assign burst_in.stop = !grant;
 
   grl_fifo #(
-    .WIDTH($bits(enc_burst_t)),
-    .DEPTH(BURST_DEPTH)
+      .WIDTH($bits(enc_burst_t)),
+      .DEPTH(BURST_DEPTH)
   ) u_bursts (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(burst_push),
-    .push_ready(burst_push_ready),
-    .push_data (burst_in),
-    .pop_valid (burst_valid),
-    .pop_ready (burst_pop),
-    .pop_data  (burst),
-    .count     (burst_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(burst_push),
+      .push_ready(burst_push_ready),
+      .push_data (burst_in),
+      .pop_valid (burst_valid),
+      .pop_ready (burst_pop),
+      .pop_data  (burst),
+      .count     (burst_count)
   );
 
   // column assembly: two beats a column at Z = 512, the first one alone when S falls mid-column

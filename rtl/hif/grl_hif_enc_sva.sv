@@ -2,29 +2,29 @@ module grl_hif_enc_sva
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic     [ TAGS-1:0] active,
-  input logic                 abort_taken,
-  input logic     [TAG_W-1:0] abort_tag,
-  input logic                 offer_load,
-  input logic     [TAG_W-1:0] done_tag,
-  input logic                 ar_valid,
-  input logic                 ar_ready,
-  input logic                 ar_stop,
-  input logic                 write_push,
-  input logic                 write_room,
-  input logic                 r_valid,
-  input logic                 r_hold,
-  input logic                 burst_valid,
-  input logic                 burst_stop,
-  input logic                 write_start,
-  input logic     [TAG_W-1:0] write_tag,
-  input logic                 out_valid,
-  input enc_out_t             out,
-  input logic                 b_valid,
-  input logic                 track_valid
+    input logic     [ TAGS-1:0] active,
+    input logic                 abort_taken,
+    input logic     [TAG_W-1:0] abort_tag,
+    input logic                 offer_load,
+    input logic     [TAG_W-1:0] done_tag,
+    input logic                 ar_valid,
+    input logic                 ar_ready,
+    input logic                 ar_stop,
+    input logic                 write_push,
+    input logic                 write_room,
+    input logic                 r_valid,
+    input logic                 r_hold,
+    input logic                 burst_valid,
+    input logic                 burst_stop,
+    input logic                 write_start,
+    input logic     [TAG_W-1:0] write_tag,
+    input logic                 out_valid,
+    input enc_out_t             out,
+    input logic                 b_valid,
+    input logic                 track_valid
 );
 
   abort_taken_only_in_flight :

@@ -2,42 +2,42 @@ module grl_hif_enc_wr
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // writes due, one per reserved job, in job order
-  input  logic                  write_push,
-  input  enc_write_t            write_info,
-  output logic                  write_room,
-  input  logic       [TAGS-1:0] abort_tags,
+    // writes due, one per reserved job, in job order
+    input  logic                  write_push,
+    input  enc_write_t            write_info,
+    output logic                  write_room,
+    input  logic       [TAGS-1:0] abort_tags,
 
-  // crc and parity columns; tag and first are held to the job order by the bound checker
-  input  logic     enc_hif_out_valid,
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  enc_out_t enc_hif_out,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic     hif_enc_out_ready,
+    // crc and parity columns; tag and first are held to the job order by the bound checker
+    input  logic     enc_hif_out_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  enc_out_t enc_hif_out,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     hif_enc_out_ready,
 
-  // bursts, beats and responses
-  output logic                  aw_valid,
-  output logic [AXI_ADDR_W-1:0] aw_addr,
-  output logic [ AXI_LEN_W-1:0] aw_len,
-  input  logic                  aw_ready,
-  output logic                  w_valid,
-  output logic [AXI_DATA_W-1:0] w_data,
-  output logic [AXI_STRB_W-1:0] w_strb,
-  input  logic                  w_ready,
-  input  logic                  w_skid,
-  input  logic                  w_port_fire,
-  input  logic                  b_valid,
-  input  logic [           1:0] b_resp,
+    // bursts, beats and responses
+    output logic                  aw_valid,
+    output logic [AXI_ADDR_W-1:0] aw_addr,
+    output logic [ AXI_LEN_W-1:0] aw_len,
+    input  logic                  aw_ready,
+    output logic                  w_valid,
+    output logic [AXI_DATA_W-1:0] w_data,
+    output logic [AXI_STRB_W-1:0] w_strb,
+    input  logic                  w_ready,
+    input  logic                  w_skid,
+    input  logic                  w_port_fire,
+    input  logic                  b_valid,
+    input  logic [           1:0] b_resp,
 
-  // ended jobs in order
-  output logic             done_valid,
-  output logic [TAG_W-1:0] done_tag,
-  output logic             done_write_error,
-  input  logic             done_ready,
-  output logic             busy
+    // ended jobs in order
+    output logic             done_valid,
+    output logic [TAG_W-1:0] done_tag,
+    output logic             done_write_error,
+    input  logic             done_ready,
+    output logic             busy
 );
 
   localparam int unsigned PAGE_IDX_W = $clog2(PAGE_BEATS_4K);
@@ -112,18 +112,18 @@ module grl_hif_enc_wr
   /* verilator lint_on UNUSEDSIGNAL */
 
   grl_fifo #(
-    .WIDTH($bits(enc_write_t)),
-    .DEPTH(INFO_DEPTH)
+      .WIDTH($bits(enc_write_t)),
+      .DEPTH(INFO_DEPTH)
   ) u_info (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(write_push),
-    .push_ready(write_room),
-    .push_data (write_info),
-    .pop_valid (info_valid),
-    .pop_ready (start),
-    .pop_data  (info),
-    .count     (info_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(write_push),
+      .push_ready(write_room),
+      .push_data (write_info),
+      .pop_valid (info_valid),
+      .pop_ready (start),
+      .pop_data  (info),
+      .count     (info_count)
   );
 
   // a job starts with its first column; a dropped or aborted job writes nothing
@@ -289,18 +289,18 @@ module grl_hif_enc_wr
   assign track_in.job_last = aw_last_q;
 
   grl_fifo #(
-    .WIDTH($bits(track_t)),
-    .DEPTH(AXI_OUTSTANDING)
+      .WIDTH($bits(track_t)),
+      .DEPTH(AXI_OUTSTANDING)
   ) u_track (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(grant),
-    .push_ready(track_push_ready),
-    .push_data (track_in),
-    .pop_valid (track_valid),
-    .pop_ready (b_valid),
-    .pop_data  (track_head),
-    .count     (track_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(grant),
+      .push_ready(track_push_ready),
+      .push_data (track_in),
+      .pop_valid (track_valid),
+      .pop_ready (b_valid),
+      .pop_data  (track_head),
+      .count     (track_count)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,18 +326,18 @@ module grl_hif_enc_wr
   end
 
   grl_fifo #(
-    .WIDTH($bits(done_t)),
-    .DEPTH(DONE_DEPTH)
+      .WIDTH($bits(done_t)),
+      .DEPTH(DONE_DEPTH)
   ) u_done (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(done_push),
-    .push_ready(done_push_ready),
-    .push_data (done_in),
-    .pop_valid (done_valid),
-    .pop_ready (done_ready),
-    .pop_data  (done_head),
-    .count     (done_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(done_push),
+      .push_ready(done_push_ready),
+      .push_data (done_in),
+      .pop_valid (done_valid),
+      .pop_ready (done_ready),
+      .pop_data  (done_head),
+      .count     (done_count)
   );
 
   assign done_tag = done_head.tag;

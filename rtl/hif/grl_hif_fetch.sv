@@ -2,41 +2,41 @@ module grl_hif_fetch
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic                  ctrl_enable,
-  input logic                  fatal,
-  input logic [    BASE_W-1:0] sq_base,
-  input logic [RING_IDX_W-1:0] sq_mask,
-  input logic [RING_IDX_W-1:0] sq_tail,
-  input logic                  sq_clear,
-  input logic [    JOBS_W-1:0] jobs,
-  input logic                  admit,
+    input logic                  ctrl_enable,
+    input logic                  fatal,
+    input logic [    BASE_W-1:0] sq_base,
+    input logic [RING_IDX_W-1:0] sq_mask,
+    input logic [RING_IDX_W-1:0] sq_tail,
+    input logic                  sq_clear,
+    input logic [    JOBS_W-1:0] jobs,
+    input logic                  admit,
 
-  // read address and data
-  output logic [  AXI_ID_W-1:0] m_axi_arid,
-  output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-  output logic [ AXI_LEN_W-1:0] m_axi_arlen,
-  output logic                  m_axi_arvalid,
-  input  logic                  m_axi_arready,
-  // descriptor fetch is the only reader, the bound checker holds the read id to it
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  logic [  AXI_ID_W-1:0] m_axi_rid,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [AXI_DATA_W-1:0] m_axi_rdata,
-  input  logic [           1:0] m_axi_rresp,
-  input  logic                  m_axi_rlast,
-  input  logic                  m_axi_rvalid,
-  output logic                  m_axi_rready,
+    // read address and data
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    // descriptor fetch is the only reader, the bound checker holds the read id to it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
 
-  // descriptors in ring order
-  output logic      desc_valid,
-  output hif_desc_t desc,
-  input  logic      desc_ready,
+    // descriptors in ring order
+    output logic      desc_valid,
+    output hif_desc_t desc,
+    input  logic      desc_ready,
 
-  output logic fetch_error_set,
-  output logic busy
+    output logic fetch_error_set,
+    output logic busy
 );
 
   localparam logic [BURST_LEN_W-1:0] BURST_MAX = BURST_LEN_W'(AXI_BURST_MAX);
@@ -197,18 +197,18 @@ module grl_hif_fetch
   /* verilator lint_on UNUSEDSIGNAL */
 
   grl_fifo #(
-    .WIDTH($bits(hif_desc_t)),
-    .DEPTH(DESC_DEPTH)
+      .WIDTH($bits(hif_desc_t)),
+      .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(r_keep),
-    .push_ready(desc_push_ready),
-    .push_data (r_slot),
-    .pop_valid (desc_valid),
-    .pop_ready (desc_ready),
-    .pop_data  (desc),
-    .count     (desc_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(r_keep),
+      .push_ready(desc_push_ready),
+      .push_data (r_slot),
+      .pop_valid (desc_valid),
+      .pop_ready (desc_ready),
+      .pop_data  (desc),
+      .count     (desc_count)
   );
 
   assign fetch_error_set = r_fire && r_error && !discard_q;

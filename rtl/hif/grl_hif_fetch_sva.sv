@@ -2,16 +2,16 @@ module grl_hif_fetch_sva
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic                 clk,
-  input logic                 rst_n,
-  input logic                 desc_push,
-  input logic                 desc_push_ready,
-  input logic [PENDING_W-1:0] pending,
-  input logic [   JOBS_W-1:0] jobs,
-  input logic [OUT_CNT_W-1:0] reads,
-  input logic                 issue,
-  input logic                 r_fire,
-  input logic [ AXI_ID_W-1:0] r_id
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 desc_push,
+    input logic                 desc_push_ready,
+    input logic [PENDING_W-1:0] pending,
+    input logic [   JOBS_W-1:0] jobs,
+    input logic [OUT_CNT_W-1:0] reads,
+    input logic                 issue,
+    input logic                 r_fire,
+    input logic [ AXI_ID_W-1:0] r_id
 );
 
   descriptor_room_reserved :

@@ -1,25 +1,25 @@
 module grl_hif_job_sva
   import grl_pkg::*;
 (
-  input logic             clk,
-  input logic             rst_n,
-  input logic [ TAGS-1:0] tag_busy,
-  input logic             admit_pass,
-  input logic [TAG_W-1:0] admit_tag,
-  input logic             entry_commit,
-  input logic             entry_from_seq,
-  input logic [TAG_W-1:0] entry_tag,
-  input logic             release_valid,
-  input logic [TAG_W-1:0] release_tag,
-  input logic             seq_cpl_valid,
-  input logic [TAG_W-1:0] seq_cpl_tag,
-  input logic             enc_cpl_valid,
-  input logic [TAG_W-1:0] enc_cpl_tag,
-  input logic             abort_valid,
-  input logic [TAG_W-1:0] abort_tag,
-  input logic             abort_ignored,
-  input logic             seq_abort_valid,
-  input logic [TAG_W-1:0] seq_abort_tag
+    input logic             clk,
+    input logic             rst_n,
+    input logic [ TAGS-1:0] tag_busy,
+    input logic             admit_pass,
+    input logic [TAG_W-1:0] admit_tag,
+    input logic             entry_commit,
+    input logic             entry_from_seq,
+    input logic [TAG_W-1:0] entry_tag,
+    input logic             release_valid,
+    input logic [TAG_W-1:0] release_tag,
+    input logic             seq_cpl_valid,
+    input logic [TAG_W-1:0] seq_cpl_tag,
+    input logic             enc_cpl_valid,
+    input logic [TAG_W-1:0] enc_cpl_tag,
+    input logic             abort_valid,
+    input logic [TAG_W-1:0] abort_tag,
+    input logic             abort_ignored,
+    input logic             seq_abort_valid,
+    input logic [TAG_W-1:0] seq_abort_tag
 );
 
   // entries written and completions offered per tag since its admission

@@ -2,72 +2,72 @@ module grl_hif_regs
   import grl_pkg::*;
   import grl_hif_pkg::*;
 #(
-  parameter int unsigned STREAMS = 1
+    parameter int unsigned STREAMS = 1
 ) (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // apb4
-  input  logic                  apb_psel,
-  input  logic                  apb_penable,
-  input  logic                  apb_pwrite,
-  input  logic [APB_ADDR_W-1:0] apb_paddr,
-  input  logic [APB_DATA_W-1:0] apb_pwdata,
-  input  logic [           3:0] apb_pstrb,
-  output logic [APB_DATA_W-1:0] apb_prdata,
-  output logic                  apb_pready,
-  output logic                  apb_pslverr,
+    // apb4
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
 
-  // code table register bus
-  output logic                  hif_ct_reg_valid,
-  output logic                  hif_ct_reg_write,
-  output logic [APB_ADDR_W-1:0] hif_ct_reg_addr,
-  output logic [APB_DATA_W-1:0] hif_ct_reg_wdata,
-  input  logic                  ct_hif_reg_ready,
-  input  logic [APB_DATA_W-1:0] ct_hif_reg_rdata,
-  input  logic                  ct_hif_reg_error,
+    // code table register bus
+    output logic                  hif_ct_reg_valid,
+    output logic                  hif_ct_reg_write,
+    output logic [APB_ADDR_W-1:0] hif_ct_reg_addr,
+    output logic [APB_DATA_W-1:0] hif_ct_reg_wdata,
+    input  logic                  ct_hif_reg_ready,
+    input  logic [APB_DATA_W-1:0] ct_hif_reg_rdata,
+    input  logic                  ct_hif_reg_error,
 
-  // statistics register bus
-  output logic                  hif_stats_reg_valid,
-  output logic                  hif_stats_reg_write,
-  output logic [APB_ADDR_W-1:0] hif_stats_reg_addr,
-  output logic [APB_DATA_W-1:0] hif_stats_reg_wdata,
-  input  logic                  stats_hif_reg_ready,
-  input  logic [APB_DATA_W-1:0] stats_hif_reg_rdata,
-  input  logic                  stats_hif_reg_error,
+    // statistics register bus
+    output logic                  hif_stats_reg_valid,
+    output logic                  hif_stats_reg_write,
+    output logic [APB_ADDR_W-1:0] hif_stats_reg_addr,
+    output logic [APB_DATA_W-1:0] hif_stats_reg_wdata,
+    input  logic                  stats_hif_reg_ready,
+    input  logic [APB_DATA_W-1:0] stats_hif_reg_rdata,
+    input  logic                  stats_hif_reg_error,
 
-  // state from the rest of the unit
-  input logic                  status_busy,
-  input logic [    JOBS_W-1:0] status_jobs,
-  input logic [RING_IDX_W-1:0] sq_head,
-  input logic [RING_IDX_W-1:0] cq_tail,
-  input logic                  cq_phase,
-  input logic                  fetch_error_set,
-  input logic                  cpl_error_set,
-  input logic                  cpl_int_set,
-  input logic                  abort_ignored_inc,
-  input logic [   STREAMS-1:0] nand_fault,
-  input logic [   STREAMS-1:0] nand_caught,
+    // state from the rest of the unit
+    input logic                  status_busy,
+    input logic [    JOBS_W-1:0] status_jobs,
+    input logic [RING_IDX_W-1:0] sq_head,
+    input logic [RING_IDX_W-1:0] cq_tail,
+    input logic                  cq_phase,
+    input logic                  fetch_error_set,
+    input logic                  cpl_error_set,
+    input logic                  cpl_int_set,
+    input logic                  abort_ignored_inc,
+    input logic [   STREAMS-1:0] nand_fault,
+    input logic [   STREAMS-1:0] nand_caught,
 
-  // configuration
-  output logic                  ctrl_enable,
-  output logic                  fatal,
-  output logic [    BASE_W-1:0] sq_base,
-  output logic [RING_IDX_W-1:0] sq_mask,
-  output logic [RING_IDX_W-1:0] sq_tail,
-  output logic                  sq_clear,
-  output logic [    BASE_W-1:0] cq_base,
-  output logic [RING_IDX_W-1:0] cq_mask,
-  output logic [RING_IDX_W-1:0] cq_head,
-  output logic                  cq_clear,
-  output logic                  abort_valid,
-  output logic [     TAG_W-1:0] abort_tag,
-  output logic [NAND_TIMEOUT_W-1:0] nand_timeout,
-  output logic [   STREAMS-1:0] nand_fault_clear,
+    // configuration
+    output logic                      ctrl_enable,
+    output logic                      fatal,
+    output logic [        BASE_W-1:0] sq_base,
+    output logic [    RING_IDX_W-1:0] sq_mask,
+    output logic [    RING_IDX_W-1:0] sq_tail,
+    output logic                      sq_clear,
+    output logic [        BASE_W-1:0] cq_base,
+    output logic [    RING_IDX_W-1:0] cq_mask,
+    output logic [    RING_IDX_W-1:0] cq_head,
+    output logic                      cq_clear,
+    output logic                      abort_valid,
+    output logic [         TAG_W-1:0] abort_tag,
+    output logic [NAND_TIMEOUT_W-1:0] nand_timeout,
+    output logic [       STREAMS-1:0] nand_fault_clear,
 
-  output page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
-  output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
-  output logic irq
+    output page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
+    output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+    output logic irq
 );
 
   // register offsets

@@ -2,41 +2,41 @@ module grl_hif_sva
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input logic [      TAGS-1:0] tag_busy,
-  input logic [    JOBS_W-1:0] jobs,
-  input logic                  admit,
-  input logic                  admit_pass,
-  input logic [     TAG_W-1:0] admit_tag,
-  input status_e               fail_status,
-  input logic                  cpl_accept,
-  input logic [     TAG_W-1:0] cpl_accept_tag,
-  input logic                  fail_valid,
-  input logic                  release_valid,
-  input logic [     TAG_W-1:0] release_tag,
-  input logic                  job_start_valid,
-  input logic                  job_valid,
-  input logic                  job_ready,
-  input logic [     TAG_W-1:0] job_tag,
-  input logic                  abort_valid,
-  input logic [     TAG_W-1:0] abort_tag,
-  input logic                  wr_cmd_accept,
-  input logic [     TAG_W-1:0] wr_cmd_tag,
-  input logic [OUT_BEAT_W-1:0] wr_cmd_beats,
-  input logic                  wr_done_valid,
-  input logic                  wr_beat_accept,
-  input logic                  wr_beat_last,
-  input logic [RING_IDX_W-1:0] sq_mask,
-  input logic [RING_IDX_W-1:0] sq_head,
-  input logic [RING_IDX_W-1:0] sq_tail,
-  input logic [RING_IDX_W-1:0] cq_mask,
-  input logic [RING_IDX_W-1:0] cq_head,
-  input logic [RING_IDX_W-1:0] cq_tail,
-  input logic                  enc_col_valid,
-  input logic                  enc_col_ready,
-  input logic [          18:0] offers
+    input logic    [      TAGS-1:0] tag_busy,
+    input logic    [    JOBS_W-1:0] jobs,
+    input logic                     admit,
+    input logic                     admit_pass,
+    input logic    [     TAG_W-1:0] admit_tag,
+    input status_e                  fail_status,
+    input logic                     cpl_accept,
+    input logic    [     TAG_W-1:0] cpl_accept_tag,
+    input logic                     fail_valid,
+    input logic                     release_valid,
+    input logic    [     TAG_W-1:0] release_tag,
+    input logic                     job_start_valid,
+    input logic                     job_valid,
+    input logic                     job_ready,
+    input logic    [     TAG_W-1:0] job_tag,
+    input logic                     abort_valid,
+    input logic    [     TAG_W-1:0] abort_tag,
+    input logic                     wr_cmd_accept,
+    input logic    [     TAG_W-1:0] wr_cmd_tag,
+    input logic    [OUT_BEAT_W-1:0] wr_cmd_beats,
+    input logic                     wr_done_valid,
+    input logic                     wr_beat_accept,
+    input logic                     wr_beat_last,
+    input logic    [RING_IDX_W-1:0] sq_mask,
+    input logic    [RING_IDX_W-1:0] sq_head,
+    input logic    [RING_IDX_W-1:0] sq_tail,
+    input logic    [RING_IDX_W-1:0] cq_mask,
+    input logic    [RING_IDX_W-1:0] cq_head,
+    input logic    [RING_IDX_W-1:0] cq_tail,
+    input logic                     enc_col_valid,
+    input logic                     enc_col_ready,
+    input logic    [          18:0] offers
 );
 
   localparam int unsigned CMD_W = 8;
@@ -98,13 +98,17 @@ module grl_hif_sva
   assign admit_mask   = admit_pass ? TAGS'(1) << admit_tag : '0;
   assign release_mask = release_valid ? TAGS'(1) << release_tag : '0;
 
+  // verilog_format: off
   busy_only_by_admission_and_release :
   assert property (@(posedge clk) disable iff (!rst_n)
     ##1 tag_busy == (($past(tag_busy) & ~$past(release_mask)) | $past(admit_mask)));
+  // verilog_format: on
 
+  // verilog_format: off
   freed_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     release_valid && !(admit_pass && admit_tag == release_tag) |=> !tag_busy[$past(release_tag)]);
+  // verilog_format: on
 
   held_tag_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -147,13 +151,17 @@ module grl_hif_sva
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({job_valid, job_ready}));
 
   // cover points of the test plan
+  // verilog_format: off
   cover_hif_sq_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
     sq_mask != '0 && $past(sq_head) == sq_mask && sq_head == '0);
+  // verilog_format: on
 
+  // verilog_format: off
   cover_hif_cq_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
     cq_mask != '0 && $past(cq_tail) == cq_mask && cq_tail == '0);
+  // verilog_format: on
 
   cover_hif_cq_full :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -2,44 +2,44 @@ module grl_hif_tags
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // admission
-  input  logic                   admit_valid,
-  input  logic      [ TAG_W-1:0] admit_tag,
-  input  tag_info_t              admit_info,
-  input  logic      [BASE_W-1:0] admit_buf_base,
-  output logic      [  TAGS-1:0] tag_busy,
-  output logic      [JOBS_W-1:0] jobs,
+    // admission
+    input  logic                   admit_valid,
+    input  logic      [ TAG_W-1:0] admit_tag,
+    input  tag_info_t              admit_info,
+    input  logic      [BASE_W-1:0] admit_buf_base,
+    output logic      [  TAGS-1:0] tag_busy,
+    output logic      [JOBS_W-1:0] jobs,
 
-  // sequencer handshakes
-  input logic             job_offer,
-  input logic             job_accept,
-  input logic [TAG_W-1:0] job_accept_tag,
-  input logic             cpl_accept,
-  input logic [TAG_W-1:0] cpl_accept_tag,
-  input logic             cpl_offer,
+    // sequencer handshakes
+    input logic             job_offer,
+    input logic             job_accept,
+    input logic [TAG_W-1:0] job_accept_tag,
+    input logic             cpl_accept,
+    input logic [TAG_W-1:0] cpl_accept_tag,
+    input logic             cpl_offer,
 
-  // completion entry written
-  input logic             release_valid,
-  input logic [TAG_W-1:0] release_tag,
+    // completion entry written
+    input logic             release_valid,
+    input logic [TAG_W-1:0] release_tag,
 
-  // abort
-  input  logic             abort_valid,
-  input  logic [TAG_W-1:0] abort_tag,
-  input  logic             enc_abort_taken,
-  output logic             abort_ignored,
-  output logic             hif_seq_abort_valid,
-  output logic [TAG_W-1:0] hif_seq_abort_tag,
+    // abort
+    input  logic             abort_valid,
+    input  logic [TAG_W-1:0] abort_tag,
+    input  logic             enc_abort_taken,
+    output logic             abort_ignored,
+    output logic             hif_seq_abort_valid,
+    output logic [TAG_W-1:0] hif_seq_abort_tag,
 
-  // per-tag reads, data one cycle after the enable
-  input  logic                   info_read,
-  input  logic      [ TAG_W-1:0] info_read_tag,
-  output tag_info_t              info_read_data,
-  input  logic                   buf_read,
-  input  logic      [ TAG_W-1:0] buf_read_tag,
-  output logic      [BASE_W-1:0] buf_read_data
+    // per-tag reads, data one cycle after the enable
+    input  logic                   info_read,
+    input  logic      [ TAG_W-1:0] info_read_tag,
+    output tag_info_t              info_read_data,
+    input  logic                   buf_read,
+    input  logic      [ TAG_W-1:0] buf_read_tag,
+    output logic      [BASE_W-1:0] buf_read_data
 );
 
   logic [TAGS-1:0] busy_q;
@@ -127,29 +127,29 @@ module grl_hif_tags
   end
 
   grl_ram_1r1w #(
-    .WIDTH($bits(tag_info_t)),
-    .DEPTH(TAGS)
+      .WIDTH($bits(tag_info_t)),
+      .DEPTH(TAGS)
   ) u_info_ram (
-    .clk         (clk),
-    .write_enable(admit_valid),
-    .write_addr  (admit_tag),
-    .write_data  (admit_info),
-    .read_enable (info_read),
-    .read_addr   (info_read_tag),
-    .read_data   (info_read_data)
+      .clk         (clk),
+      .write_enable(admit_valid),
+      .write_addr  (admit_tag),
+      .write_data  (admit_info),
+      .read_enable (info_read),
+      .read_addr   (info_read_tag),
+      .read_data   (info_read_data)
   );
 
   grl_ram_1r1w #(
-    .WIDTH(BASE_W),
-    .DEPTH(TAGS)
+      .WIDTH(BASE_W),
+      .DEPTH(TAGS)
   ) u_buf_ram (
-    .clk         (clk),
-    .write_enable(admit_valid),
-    .write_addr  (admit_tag),
-    .write_data  (admit_buf_base),
-    .read_enable (buf_read),
-    .read_addr   (buf_read_tag),
-    .read_data   (buf_read_data)
+      .clk         (clk),
+      .write_enable(admit_valid),
+      .write_addr  (admit_tag),
+      .write_data  (admit_buf_base),
+      .read_enable (buf_read),
+      .read_addr   (buf_read_tag),
+      .read_data   (buf_read_data)
   );
 
   assign tag_busy = busy_q;

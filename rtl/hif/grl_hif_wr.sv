@@ -2,30 +2,30 @@ module grl_hif_wr
   import grl_pkg::*;
   import grl_hif_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // commands from the dispatcher
-  input  logic    disp_hif_wr_cmd_valid,
-  input  wr_cmd_t disp_hif_wr_cmd,
-  output logic    hif_disp_wr_cmd_ready,
+    // commands from the dispatcher
+    input  logic    disp_hif_wr_cmd_valid,
+    input  wr_cmd_t disp_hif_wr_cmd,
+    output logic    hif_disp_wr_cmd_ready,
 
-  // buffer address of the tag, one cycle after the read
-  output logic              buf_read,
-  output logic [ TAG_W-1:0] buf_read_tag,
-  input  logic [BASE_W-1:0] buf_read_data,
+    // buffer address of the tag, one cycle after the read
+    output logic              buf_read,
+    output logic [ TAG_W-1:0] buf_read_tag,
+    input  logic [BASE_W-1:0] buf_read_data,
 
-  // bursts
-  output logic                  aw_valid,
-  output logic [AXI_ADDR_W-1:0] aw_addr,
-  output logic [ AXI_LEN_W-1:0] aw_len,
-  input  logic                  aw_ready,
-  input  logic                  b_valid,
-  input  logic [           1:0] b_resp,
+    // bursts
+    output logic                  aw_valid,
+    output logic [AXI_ADDR_W-1:0] aw_addr,
+    output logic [ AXI_LEN_W-1:0] aw_len,
+    input  logic                  aw_ready,
+    input  logic                  b_valid,
+    input  logic [           1:0] b_resp,
 
-  output logic     hif_wr_done_valid,
-  output wr_done_t hif_wr_done,
-  output logic     busy
+    output logic     hif_wr_done_valid,
+    output wr_done_t hif_wr_done,
+    output logic     busy
 );
 
   localparam int unsigned PAGE_IDX_W = $clog2(PAGE_BEATS_4K);
@@ -132,18 +132,18 @@ module grl_hif_wr
   assign track_push.cmd_last = last_q;
 
   grl_fifo #(
-    .WIDTH($bits(wr_track_t)),
-    .DEPTH(AXI_OUTSTANDING)
+      .WIDTH($bits(wr_track_t)),
+      .DEPTH(AXI_OUTSTANDING)
   ) u_track (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(grant),
-    .push_ready(track_push_ready),
-    .push_data (track_push),
-    .pop_valid (track_valid),
-    .pop_ready (b_valid),
-    .pop_data  (track_head),
-    .count     (track_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(grant),
+      .push_ready(track_push_ready),
+      .push_data (track_push),
+      .pop_valid (track_valid),
+      .pop_ready (b_valid),
+      .pop_data  (track_head),
+      .count     (track_count)
   );
 
   // done after the last response of a command, with any error of its bursts

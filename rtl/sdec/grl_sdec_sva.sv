@@ -69,7 +69,7 @@ module grl_sdec_sva
     input logic [POST_READ_COPIES-1:0]                  bank_read,
     input logic [POST_READ_COPIES-1:0][      COL_W-1:0] bank_read_col,
     input logic [POST_READ_COPIES-1:0][SDEC_BANK_W-1:0] post_bank,
-    input logic [  NB_MAX/16-1:0][SDEC_BANK_W-1:0]      rotation_bank,
+    input logic [       NB_MAX/16-1:0][SDEC_BANK_W-1:0] rotation_bank,
     input logic                                         b1_valid,
     input logic [             K_W-1:0]                  b1_k,
     input logic [             K_W-1:0]                  b1_edge_k,
@@ -241,10 +241,12 @@ module grl_sdec_sva
     post_read && scoreboard[post_read_col] |-> post_write && post_write_col == post_read_col);
 
   // the bank array takes a write a cycle late, so the next cycle's read must not meet it
+  // verilog_format: off
   read_misses_staged_write :
   assert property (@(posedge clk) disable iff (!rst_n)
     post_read && $past(post_write) && $past(post_write_col) == post_read_col
     |-> post_write && post_write_col == post_read_col);
+  // verilog_format: on
 
   write_has_scoreboard_entry :
   assert property (@(posedge clk) disable iff (!rst_n) post_write |-> scoreboard[post_write_col]);
@@ -268,9 +270,11 @@ module grl_sdec_sva
   message_fifo_pops_written_entries :
   assert property (@(posedge clk) disable iff (!rst_n) msg_pop |-> msg_filled_q != '0);
 
+  // verilog_format: off
   message_fifo_pops_landed_entries :
   assert property (@(posedge clk) disable iff (!rst_n)
     msg_pop && $past(msg_write) |-> msg_filled_q > MSG_COUNT_W'(1));
+  // verilog_format: on
 
   open_layers_within_limit :
   assert property (@(posedge clk) disable iff (!rst_n) open_layers <= OPEN_W'(OPEN_LAYERS_MAX));
@@ -292,13 +296,17 @@ module grl_sdec_sva
     sign_write && sign_read |-> sign_write_index != sign_read_index);
 
   // both arrays take a write a cycle late
+  // verilog_format: off
   row_state_not_read_while_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
     row_read && $past(commit) |-> $past(commit_row) != row_read_row);
+  // verilog_format: on
 
+  // verilog_format: off
   edge_signs_not_read_while_staged :
   assert property (@(posedge clk) disable iff (!rst_n)
     sign_read && $past(sign_write) |-> $past(sign_write_index) != sign_read_index);
+  // verilog_format: on
 
   // squash: nothing of the squashed work is written until the next decode starts
   logic ended_q;
@@ -328,19 +336,16 @@ module grl_sdec_sva
       head_valid |-> bank_read[copy] && bank_read_col[copy] == head_col);
 
     post_bank_copy_is_core_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      post_bank[copy] == core_bank);
+    assert property (@(posedge clk) disable iff (!rst_n) post_bank[copy] == core_bank);
   end
 
   for (genvar group = 0; group < NB_MAX / 16; group++) begin : g_rotation_copy
     rotation_bank_copy_is_core_bank :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      rotation_bank[group] == core_bank);
+    assert property (@(posedge clk) disable iff (!rst_n) rotation_bank[group] == core_bank);
   end
 
   pop_count_is_edge_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    b1_valid |-> b1_k == b1_edge_k);
+  assert property (@(posedge clk) disable iff (!rst_n) b1_valid |-> b1_k == b1_edge_k);
 
   // the load select of every slice picks the load's data for a bank write
   for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_load_select
@@ -372,8 +377,7 @@ module grl_sdec_sva
     !core_idle |-> core_copy == bank_copy[core_bank]);
 
   edge_read_copy_is_core_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    edge_read |=> edge_read_copy == core_copy);
+  assert property (@(posedge clk) disable iff (!rst_n) edge_read |=> edge_read_copy == core_copy);
 
   code_setup_is_copy_record :
   assert property (@(posedge clk) disable iff (!rst_n)

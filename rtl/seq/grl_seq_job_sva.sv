@@ -2,35 +2,35 @@ module grl_seq_job_sva
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  parameter  int unsigned STREAMS = 1,
-  localparam int unsigned COUNT_W = OUTSTANDING_W + 1,
-  localparam int unsigned WAIT_W  = 32,
-  localparam int unsigned TIME_W  = 64
+    parameter  int unsigned STREAMS = 1,
+    localparam int unsigned COUNT_W = OUTSTANDING_W + 1,
+    localparam int unsigned WAIT_W  = 32,
+    localparam int unsigned TIME_W  = 64
 ) (
-  input logic                       clk,
-  input logic                       rst_n,
-  input logic                       job_take,
-  input logic        [   TAG_W-1:0] job_tag,
-  input logic        [BUDGET_W-1:0] job_budget,
-  input logic        [ STREAMS-1:0] sense_valid,
-  input logic        [ STREAMS-1:0] sense_take,
-  input sense_req_t  [ STREAMS-1:0] sense,
-  input logic        [ STREAMS-1:0] done_valid,
-  input sense_done_t [ STREAMS-1:0] done,
-  input logic                       decode_valid,
-  input decode_res_t                decode,
-  input logic                       check_valid,
-  input logic        [   TAG_W-1:0] check_tag,
-  input logic                       outbuf_valid,
-  input logic                       outbuf_take,
-  input outbuf_cmd_t                outbuf,
-  input logic                       wr_done_valid,
-  input logic        [   TAG_W-1:0] wr_done_tag,
-  input logic        [    TAGS-1:0] tag_busy,
-  input seq_entry_t  [    TAGS-1:0] entry,
-  input logic                       cpl_valid,
-  input logic                       cpl_take,
-  input logic        [   TAG_W-1:0] cpl_tag
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       job_take,
+    input logic        [   TAG_W-1:0] job_tag,
+    input logic        [BUDGET_W-1:0] job_budget,
+    input logic        [ STREAMS-1:0] sense_valid,
+    input logic        [ STREAMS-1:0] sense_take,
+    input sense_req_t  [ STREAMS-1:0] sense,
+    input logic        [ STREAMS-1:0] done_valid,
+    input sense_done_t [ STREAMS-1:0] done,
+    input logic                       decode_valid,
+    input decode_res_t                decode,
+    input logic                       check_valid,
+    input logic        [   TAG_W-1:0] check_tag,
+    input logic                       outbuf_valid,
+    input logic                       outbuf_take,
+    input outbuf_cmd_t                outbuf,
+    input logic                       wr_done_valid,
+    input logic        [   TAG_W-1:0] wr_done_tag,
+    input logic        [    TAGS-1:0] tag_busy,
+    input seq_entry_t  [    TAGS-1:0] entry,
+    input logic                       cpl_valid,
+    input logic                       cpl_take,
+    input logic        [   TAG_W-1:0] cpl_tag
 );
 
   // groups of the widest soft read that a stream can merge
