@@ -58,15 +58,16 @@ NAND->| soft merge,   |       +---v-------+  +-----+ CRC-32C    |
 
 ## Building and testing
 
-The test command is `make lint coverage formal elab mutants`, which `.ci/run` calls after installing what it needs. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Verible, ccache and Python 3 with NumPy, galois and crc32c.
+The test command is `make ci`, which `.ci/run` calls after installing what it needs. It runs the five CI phases (`make lint`, `make coverage`, `make formal`, `make elab`, `make mutants`) side by side, each with its own log in `build/ci`, closes with each phase's verdict and wall time, and fails if any phase fails or does not run. It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with Yices, Verible, ccache and Python 3 with NumPy, galois and crc32c.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models |
+| `make ci` | the five CI phases side by side (`scripts/ci.sh`); `CI_PHASES` picks some of them |
+| `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models; every RTL file in Verible's default format (`verible-verilog-format --verify`) |
 | `make coverage` | every unit and top-level test in one run with line, branch and cover-point counters, a closing count, and the figures per unit; fails on a failed test, a missed figure or a missing report line |
 | `make test` | the same test list without counters, with a closing count (outside CI) |
 | `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the job path (tags and completions, code table flips, hard decoder banks, output buffers), the soft decoder's bank control and the soft core's issue and layer control, with their cover tasks (`dv/formal`) |
-| `make formal-seq` | the sequencer's bounded job check and its cover task (outside CI, 12 minutes on a loaded machine) |
+| `make formal-seq` | the sequencer's job proofs by `abc pdr` (completions, held resources, budget, sense gaps) and their bounded check, outside CI; fails while the `abc pdr` tasks are undecided |
 | `make formal-planted` | each deliberate test bug of `dv/formal/planted.tsv` on a copy, its proof expected to fail (outside CI) |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets (see below) |
 | `make elab-plants` | the elaboration on copies of the RTL holding a loop through a decoder core, a loop between the sequencer and the combiner, and a latch, each of which must be reported (deliberate test bugs, outside CI) |
@@ -84,6 +85,7 @@ The test command is `make lint coverage formal elab mutants`, which `.ci/run` ca
 | `make pnr`, `make pnr PNR_UNIT=grl_code_table` | the layout of every unit, or of the units named, each in `build/pnr/<module>`, then the checks of `make pnr-report` without writing the readme (outside CI) |
 | `make pnr-report PNR_UNIT=...` | reads the runs' reports into the unit layout table of the measured results (`scripts/pnr_report.py`) and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation |
 | `make pnr-test PNR_UNIT=...` | the unit's own test at its layout sizes |
+| `make pnr-synth PNR_UNIT=...` | the flow's synthesis alone at each unit's layout setting, in `build/pnr-synth/<module>`, with the cell count (outside CI) |
 | `make gl-reset PNR_UNIT=...` | the routed netlist in Icarus Verilog with the platform's cell models, every flop and macro unknown at the start and every input held at zero; fails if a control output (valid, ready, error or any other one-bit output) is unknown in the 32 cycles after reset |
 
 ### Test runs
@@ -123,7 +125,7 @@ CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB and must finish w
 
 ## Formal proofs
 
-`make formal` runs the SymbiYosys tasks of `dv/formal` and fails on anything but a pass; the sequencer's tasks run apart, with `make formal-seq`. The job-path proofs of the host interface, the code table, the hard decoder and the output buffers are unbounded (`abc pdr`). The sequencer's properties are checked to a bound only, because `abc pdr` did not decide them even with the table entries of unused tags cut to free values. Each task has a cover task that reaches the case its properties are about. Sizes are set through module parameters of the harness or the unit, at the smallest size at which requests meet. The properties and the harnesses' assumptions are listed in the verification document's section "Formal", and each property is asserted again in the unit's bound checker in every simulation.
+`make formal` runs the SymbiYosys tasks of `dv/formal` and fails on anything but a pass; the sequencer's tasks run apart, with `make formal-seq`. The job-path proofs of the host interface, the code table, the hard decoder and the output buffers are unbounded (`abc pdr`). The sequencer is checked on a copy of `grl_pkg` with 2 tags and one stream. Of its properties only the in-flight rule of its completions and the arithmetic of the completion-time bound are proved. The held-resource, budget and sense-gap properties are checked to a bound only, because `abc pdr` did not decide them in 7 to 21 minutes, so those tasks run apart with `make formal-seq`. Each task has a cover task that reaches the case its properties are about. Sizes are set through module parameters of the harness or the unit, at the smallest size at which requests meet. The properties and the harnesses' assumptions are listed in the verification document's section "Formal", and each property is asserted again in the unit's bound checker in every simulation.
 
 | proof (task) | what is proved | size | depth | time |
 |---|---|---|---|---|
@@ -131,7 +133,12 @@ CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB and must finish w
 | `ct_flip prove` | the active bank changes only at the tail recorded with the flip; a second flip refused while one is pending; no write into the active bank, a pending flip's bank or a bank with a job in flight | 64 tags, 2 banks | unbounded | 54 s |
 | `hdec_own prove` | each hard decoder bank has one owner from its first column to free; the core, the drain and the loads use a bank only in its own state; a report names the owner | 2 banks, datapath cut | unbounded | 53 s |
 | `disp_obuf prove` | each output buffer has one owner from allocation to free; the write engine reads and names only the buffer it writes out; a write done frees at most one buffer | 2 buffers | unbounded | 34 s |
-| `seq_job bmc` (`make formal-seq`, outside CI) | a completion taken only for a job in flight and once per acceptance; no completion offered while a sense is outstanding, a decode or check is awaited, or an output buffer or payload write is held; senses taken never above the budget | 2 tags in use, the other 62 table entries free, one stream | bounded, 13 cycles from reset (not a proof) | 357 s |
+| `seq_job own` (`make formal-seq`, outside CI) | a completion offered only for a job in flight, so once per acceptance (decided in under a minute); no completion offered while a sense is outstanding, a decode or check is awaited, or an output buffer or payload write is held (undecided) | 2 tags, one stream | undecided, not a proof | stopped after 21 min |
+| `seq_job budget` (`make formal-seq`, outside CI) | senses taken never above the budget | 2 tags, one stream | undecided, not a proof | stopped after 21 min |
+| `seq_job timed` (`make formal-seq`, outside CI) | with every answer within the harness's waits, each sense within `SENSE_TIME` (24) cycles of the acceptance or of the sense before, and the completion within `FINISH_TIME` (41) of the last | 2 tags, one stream | undecided, not a proof | stopped after 7 min |
+| `seq_job total` | with the sense-gap and budget bounds as assumptions, the completion within (budget + 1) x `SENSE_TIME` + `FINISH_TIME` cycles of the acceptance (809 at a budget of 31) | 2 tags, one stream | unbounded (k-induction at depth 2), conditional on the undecided tasks | 3 s |
+| `seq_job bounded` (`make formal-seq`, outside CI) | the ownership and budget properties | 2 tags, one stream | bounded, 19 cycles from reset (not a proof) | 12.5 min |
+| `seq_job cover`, `seq_job cover_timed` | both jobs with senses out at step 8, a completion at 11, a completion with more than one sense of its budget spent at 13, a first retry at 14 | 2 tags, one stream | 24 | 15 and 13 s |
 | `sdec_banks prove` | a bank is loaded only while free, decoded and drained at most once per load and freed once per load after its done report, a decode starts only on a queued bank with its code copy, and a stop leaves every bank in a defined state (`grl_sdec_banks`) | 2 banks | unbounded | 10 s (2 s CPU) |
 | `sdec_issue hazard` | a column with a posterior write in flight is read only with that write forwarded (`grl_sdec_issue`) | 2 columns, FIFO of 2 words | unbounded | 16 s (3 s CPU) |
 | `sdec_issue limits` | issue keeps to the FIFO depth and the open-layer limit (`grl_sdec_issue`) | 2 columns, FIFO of 2 words | unbounded | 7 s (1 s CPU) |
@@ -143,7 +150,7 @@ CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB and must finish w
 | `sdec_slots writes` | posterior writes land in issue order, each of a column in flight (`grl_sdec_slots`) | FIFO of 2 words | unbounded | 237 s (53 s CPU) |
 | cover tasks | the properties' antecedents are reached | as above | 16, 12, 24, 16 and 14 | 6, 7, 56, 2 and 356 s |
 
-The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 25 on 8 cores). The whole `make formal` took 310 s, 260 s of it in the job-path tasks, so their aim of about 4 minutes is just missed. The sequencer check is left out of it for its time.
+The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 25 on 8 cores). The whole `make formal` took 310 s, 260 s of it in the job-path tasks, so their aim of about 4 minutes is just missed. The sequencer's `abc pdr` tasks and its bounded check are left out of it for their time.
 
 Each proof has a cover task that reaches its antecedent. The issue and slot proofs each assume what the others prove, and the issue proofs take edge lists of up to 4 edges in rows of up to 2 and iteration limits up to 2. The same properties run as bound assertions (`grl_sdec_banks_sva`, `grl_sdec_layers_sva`) in the soft decoder's unit and top-level tests.
 
@@ -155,7 +162,7 @@ Deliberate test bugs of the proofs are kept apart from `dv/mutants/mutants.tsv`,
 | F02 | a flip records the submission head instead of the tail | `ct_flip prove` | `flip_at_point` |
 | F03 | the hard decoder drains the wrong bank when only bank 1 waits | `hdec_own prove` | `drain_reads_draining_bank` |
 | F04 | the output buffer's write command takes the tag of the previous buffer | `disp_obuf prove` | `command_names_owner` |
-| F05 | the sequencer completes a draining job with a sense outstanding | `seq_job bmc` | `completion_holds_nothing` |
+| F05 | the sequencer completes a draining job with a sense outstanding | `seq_job own` | `completion_holds_nothing` |
 | F06 | `grl_sdec_banks` queues a loading bank on the last column of any bank's load | `sdec_banks prove` | `load_into_loading` |
 | F07 | `grl_sdec_issue` takes any write that lands in a read's cycle as forwarded, whatever its column | `sdec_issue hazard` | `read_waits_for_write` |
 | F08 | `grl_sdec_issue` also issues a layer's first edge at the open-layer limit | `sdec_issue limits` | `issue_within_open_layers` |
@@ -165,8 +172,10 @@ Deliberate test bugs of the proofs are kept apart from `dv/mutants/mutants.tsv`,
 | F12 | `grl_sdec_slots` leaves the slots, the FIFO pointers and phase B as they are at a squash | `sdec_slots squash` | `write_of_live_edge` |
 | F13 | `grl_sdec_slots` takes the B3 edge from B1 instead of B2 | `sdec_slots writes` | `write_in_issue_order` |
 | F14 | `grl_sdec_slots` moves a finished layer only when both slots are free | `sdec_slots layers_deep` | `finished_layer_kept` |
+| F15 | the sequencer starts a soft read with two senses of the budget left | `seq_job budget` | `senses_within_budget` |
+| F16 | the sequencer's copy of the dispatcher's busy flags never falls once raised | `seq_job timed` | not caught: `abc pdr` ran out its 900 s, because the bug breaks `finish_in_time` only about 65 cycles after a job's last sense |
 
-In one run of `make formal-planted` each failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run.
+In one run of `make formal-planted` each failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run. In the sequencer's run F05 failed in 5 s and F15 in 114 s. F16 was not caught, so it is not counted as shown.
 
 ## Measured results
 
@@ -235,13 +244,15 @@ Targets missed or not yet measured:
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run. The flow repairs hold after clock tree synthesis, which has been run on three units alone (see the layout items below) but not on a whole build.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
 - CI takes 66.7 minutes on a clean clone (CI time above), against an aim of 30 minutes and a ceiling of 60 set for this release. The tests with coverage (28 minutes) and the mutants (23 minutes) take most of it.
-- Three deliberate test bugs are waived, one more than the target allows. M46 changes the reset value of the combiner's latched LLR table, which every soft group overwrites at its first beat before it is used. Its sequential proof (`dv/mutants/comb_table.sby`, with the sense queue cut to four entries) passed on the RTL before the NAND time-out and fails on this release with a counterexample seven cycles after reset that has not been analysed, so M46 is waived again. The harness gives the new time-out ports free values, which may reach a state the sequencer never drives.
+- M46's equivalence proof takes the sequencer's sense order as given (a group's senses back to back in position order from its center, none after a fault ends the group) and the time-out registers' write rules (a non-zero limit, a clear refused while a caught job remains). The sequencer's bound checker asserts that order in every simulation (`group_contiguous`) and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
 - M13 (a loop over the job table's tags run one past the end) was killed in earlier releases only through the simulator wrapping a write past the end of an array. With the loop no longer unrolled it survives, and it is now proved equivalent in the mutant run.
 - Only the sequencer (at 16 tags) has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: code table setup -86.8 ps and hold +38.0 ps, statistics setup +368.1 ps and hold +28.9 ps. Detailed routing of the code table and the statistics unit was not run. On three cores of the shared machine the sequencer took 40 minutes to global routing and about two hours of detailed routing (five passes, the last with no violation), about 2 hours 50 minutes in all.
-- The code table fails setup at the slow corner after global routing, by 86.8 ps (total negative slack -9,040 ps), on the record lookup from `hif_ct_rec_ref` to `ct_hif_rec`. The lookup is combinational, so a unit run leaves it the 500 ps between the two port budgets of 40% of the cycle, and most of that goes to buffering across a die that the four RAM macros make 213 microns wide. In the whole build the path starts and ends at host-interface flops, which the unit run cannot see. Registering the lookup in the code table needs a matching cycle in the host interface's admission stage. The run was stopped before detailed routing to keep within the machine's memory.
-- The checker (116,833 cells before placement), the hard decoder (229,850) and the soft decoder core (659,184) have no reduced size that their tests take. Their size lies in the 512 lanes, and their tests' vectors are built on 512-lane codes. The checker's test built at 256 lanes (`make pnr-test PNR_UNIT=grl_chk PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8"`) stops on an assertion. The decoders' tests were not built at a reduced size. These units must be laid out whole, on a machine with far more memory than a run gets here (the sequencer, 29,173 cells, took about 10 GB in detailed routing).
+- The code table's record lookup is registered (`ct_hif_rec` answers the `hif_ct_rec_ref` of the cycle before) and admission has a check stage after the descriptor register, so the lookup path that failed the code table's layout by -86.8 ps after global routing is gone. Synthesis of the code table alone gives setup +90.8 ps at the slow corner (`make synth-unit-grl_code_table`), its worst path now from the input `hif_ct_job_start_bank` through the write refusal to the output `ct_client_load_ready`, a path through the unit that the port budgets leave 500 ps; placement cost the old lookup path about 127 ps, so this path may fail in layout. The code table's second layout run stopped after global routing, before its timing report, and was not repeated (CODE_TABLE_LAYOUT).
+- Admission keeps one descriptor per cycle. A descriptor whose record was read in the bank that a flip has just left sends its code again and waits two cycles. The host interface's worst setup path at synthesis is now from the input `ct_hif_active_bank` through the admission decision to the output `hif_ct_job_start_valid`, +176.6 ps (`make synth-unit-grl_hif`, +216.6 ps before).
+- The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` still gives 0 for a width that is not a multiple of 1,024 bits, with no elaboration check.
+- The soft decoder core's test passes at 64 and at 32 lanes (`make pnr-test PNR_UNIT=grl_sdec`), but the core has 104,613 cells at 64 lanes and 358,196 at 32, where its bank slices fall under the macro threshold and are built as flops. A size under 40,000 cells would need its bank slicing or the code limits (`NB_MAX`, `EDGE_MAX`) reduced, which the test codes use in full. It has not been laid out.
 - The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
-- The encoder, combiner, dispatcher and host interface have not been synthesized at their layout settings or laid out.
+- The encoder (236,317 cells after the flow's synthesis), the combiner (102,922), the dispatcher at two streams and two soft cores (127,884; 68,472 at one of each) and the host interface in the enterprise build (98,421; 72,525 at 16 tags) are past the 40,000-cell limit (`make pnr-synth`). At 256 lanes their tests failed before their vectors were built at the package's lane count (the encoder's with 976 errors, the combiner's with 7,057, the dispatcher's on the assertion `buffer_write_into_filling_buffer`), and the host interface's test at 16 tags stops on the assertion `jobs_count_busy_tags`. None of them has been laid out.
 - The gate-level reset test (`make gl-reset`) has run on the sequencer only, the one routed unit. With reset held off, a hand-edited copy of its testbench left the control outputs unknown. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
 
 Not built:
@@ -254,11 +265,11 @@ Weaknesses found:
 - The first recovery set does not separate the options (the model recovers it whole with 3 senses and without retries). The second set (`uc3-stress`) does. Its miscorrections come from pages that hold another codeword of the code, because the plant's noise at these rates never brings a decode to a wrong codeword. Its LLR tables follow the plant's symmetric Gaussian model, so no table has sides of different strength.
 - The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
-- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the host interface's completion path with two tags in use and queues of two, the sequencer with two tags in use, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
-- The sequencer's job properties (one completion per job, nothing held at completion, senses within the budget) are checked only to 13 cycles from reset, enough for one job of one sense, and outside CI (`make formal-seq`). `abc pdr` did not decide them in 15 minutes even with the entries of the 62 unused tags cut to free values, and each `smtbmc` cycle past 13 took over a minute. The bound on a job's completion time, derived from its budget with bounded NAND and decoder answers, is not proved.
+- The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the host interface's completion path with two tags in use and queues of two, the sequencer at 2 tags and one stream, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
+- The sequencer's held-resource, budget and sense-gap properties are undecided by `abc pdr` after 7 to 21 minutes at 2 tags and one stream (`make formal-seq`, outside CI), so they are checked to 19 cycles only (`seq_job bounded`), and the completion-time bound of `seq_job total` rests on them. Only the in-flight rule of the completions is proved. The deliberate test bug F16 is not caught, for the same reason. The bound checker asserts every one of these properties in every simulation, with the completion-time bound taken from the longest waits seen since reset.
 - The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. A run of that proof with sequencer completions allowed one cycle after the job's acceptance found an abort, held while its job was still offered, reaching the sequencer after the job's completion had been taken and without being counted as ignored. The sequencer takes at least four cycles from acceptance to its completion offer, so this cannot happen in the product; the proof assumes at least three.
 - The hard decoder proof cuts the bank arrays, the edge lists and the syndrome weight to free values, so it covers the bank table and the core's and drain's control, not the decisions.
-- The sequencer check sees the decoder bank and the output buffer only through the dispatcher's busy flag, which it assumes raised from a sense's data to the decode report, from a converged report to the check, and while the buffer or the payload write is held.
+- The sequencer proofs see the decoder bank and the output buffer only through the dispatcher's busy flag, which they assume raised from the done of a group's last sense to its decode report, from a converged or soft report to its check, and while the buffer or payload write is held. A read cut short by the time-out or with a failed sense may end without a decode report. The time bound takes the flag to fall as the last of these ends.
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - The sequencer unit test accepts, for a job that was in flight while its stream was in fault and had no sense cut, either its normal completion or the NAND_ERROR completion of a job stopped before its next sense, because the test does not follow the sequencer's picks. Jobs with a cut sense are checked exactly, and the top-level time-out tests check every job against the time-out rules of the reference model.
 - The time-out tests see a stream enter fault at the ports only through a withdrawn request, the data channel held ready from the fifth cycle after the limit, `NAND_FAULT` reads and the interrupt. When the stall is an outstanding request with data ready already high, the bound of four cycles after the limit is checked through the interrupt, which the testbench allows eight cycles because the specification does not fix its path.
@@ -270,3 +281,6 @@ Weaknesses found:
 - The top-level abort tests reach the stages after the last sense (decoding, draining, checked) by timing, and cannot observe the stage inside the block.
 - The dispatcher drains an information column at Z = 512 in two cycles, so the default code drains in about 136 cycles; this is hidden behind the other bank's decode.
 - The host interface unit test runs the client build only and has no encode cases; the encode path is tested at the top level.
+- Erased bits, saturated channel values of the wrong sign, shortened codes and columns shared by consecutive layers cannot be seen at the block's ports, so they have no cover point. Their top-level tests (`test-top-soft-erasure-*`, `test-top-soft-saturated-*`, `test-top-soft-conflict-*`, and the shortened code in the soft tests) stop with an error when their case is not built. A cover point in the soft decoder's bound checker would show them reached.
+- Outside the time-out tests no top-level test checks a job's completion against a bound from its budget; the others check only the limit of each wait. The 64 tags in flight are tested at the top level in the enterprise build only (`test-top-tags`), and the 99% recovery rate only outside CI (`make uc3-enterprise`); the CI slices check that every page equals the model.
+- Testbench files are not checked against Verible's format, their module names mix three patterns (`tb_*`, `tb_grl_*`, `grl_*_tb`), and six testbench modules are over 900 lines.
