@@ -2,11 +2,20 @@
 # stock openroad flow layout of one unit, from synthesis to the finished design, at the setting
 # syn/config.mk gives it: the build's file list in GRL_LAYOUT_BUILD_<module>, unit parameters in
 # GRL_LAYOUT_<module>, package size constants in GRL_LAYOUT_PKG_<module>, which go into a copy
-# of grl_pkg in the run's folder
+# of grl_pkg in the run's folder. PNR_STOP=synth runs the flow's synthesis alone, in
+# build/pnr-synth/<module>, and prints the cell count.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 unit=$1
-work=build/pnr/$unit
+stop=${PNR_STOP:-}
+case $stop in
+  "") work=build/pnr/$unit ;;
+  synth) work=build/pnr-synth/$unit ;;
+  *)
+    echo "pnr $unit: FAIL, unknown PNR_STOP=$stop"
+    exit 1
+    ;;
+esac
 
 setting() {
   make --no-print-directory -s -f syn/config.mk -f <(printf 'show:\n\t@echo $(%s)\n' "$1") show
@@ -31,6 +40,23 @@ flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn
 if [ -n "$sizes" ]; then
   scripts/sized_files.py "$work/sized" "rtl/$build.f" $sizes
   flow+=(GRL_FILES="$PWD/$work/sized/$build.f")
+fi
+
+# synthesis alone
+if [ "$stop" = synth ]; then
+  if ! "${flow[@]}" synth >"$work/flow.log" 2>&1; then
+    tail -30 "$work/flow.log"
+    echo "pnr $unit: FAIL, synthesis, see $work/flow.log"
+    exit 1
+  fi
+  stat=$work/reports/asap7/$unit/base/synth_stat.txt
+  cells=$(awk '$3 == "cells" { print $1; exit }' "$stat" 2>/dev/null || true)
+  if [ -z "$cells" ]; then
+    echo "pnr $unit: FAIL, no cell count in $stat"
+    exit 1
+  fi
+  echo "pnr $unit: synthesized at $(cat "$work/size.txt"), $cells cells"
+  exit 0
 fi
 
 if ! "${flow[@]}" finish >"$work/flow.log" 2>&1; then

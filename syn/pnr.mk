@@ -22,3 +22,8 @@ gl-reset:
 .PHONY: pnr-test
 pnr-test:
 	@status=0; for unit in $(PNR_UNIT); do scripts/pnr_test.sh $$unit || status=1; done; exit $$status
+
+# the flow's synthesis alone at the layout setting, into build/pnr-synth/<module>, with the cell count
+.PHONY: pnr-synth
+pnr-synth:
+	@status=0; for unit in $(PNR_UNIT); do PNR_STOP=synth scripts/pnr.sh $$unit || status=1; done; exit $$status
