@@ -44,8 +44,9 @@ export SYNTH_NETLIST_FILES ?=
 # about 40,000 cells are built at a reduced size, and a unit whose enterprise setting
 # changes its logic is built at that setting
 
-# the dispatcher has 127,884 cells at two streams and two soft cores (make pnr-synth), most of
-# them in its 512-lane column buffers, and its test fails at 256 lanes, so it has no reduced size
+# the dispatcher has 127,884 cells at two streams and two soft cores (make pnr-synth) and 68,472
+# at one of each, most of them in its 512-lane column buffers, and its test fails at 256 lanes,
+# so it has no reduced size
 GRL_LAYOUT_grl_disp = -G STREAMS=2 -G CORES=2
 
 # the host interface takes the build's own parameter, which only the build's file list sets.
