@@ -64,3 +64,6 @@ GRL_LAYOUT_grl_stats = -G STREAMS=1
 GRL_LAYOUT_PKG_grl_chk = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_hdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_sdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
+
+# the encoder takes its size from the lanes, and its test passes at 64 lanes (make pnr-test)
+GRL_LAYOUT_PKG_grl_enc = Z_MAX=64 Z_HALF=32 SHIFT_W=6

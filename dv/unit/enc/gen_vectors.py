@@ -10,22 +10,23 @@ import numpy as np
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from grl_model import encoder, image  # noqa: E402
-from grl_model.code import Code  # noqa: E402
+from grl_model import encoder, image, sizes  # noqa: E402
 from grl_model.crc import bits_to_int  # noqa: E402
 
 CODES_DIR = os.path.join(ROOT, "dv", "tests", "cases", "codes")
 SLOTS_MAX = 8
 SLOT_WORDS = 8 + 256
-Z_MAX = 512
 SEED = 11
 NO_DROP = 0xFFFFFFFF
 CYCLE_JOBS = 10
 
 
+Z_MAX, Z_HALF = sizes.lanes()
+
+
 def lanes_hex(lanes):
     value = int.from_bytes(np.packbits(lanes, bitorder="little").tobytes(), "little")
-    return f"{value:0128x}\n"
+    return f"{value:0{Z_MAX // 4}x}\n"
 
 
 def job_columns(code, info, rng):
@@ -57,7 +58,12 @@ def main():
     names = sorted(os.path.basename(path)[:-5] for path in glob.glob(os.path.join(CODES_DIR, "*.json")))
     if not 0 < len(names) <= SLOTS_MAX:
         sys.exit(f"{len(names)} codes in {CODES_DIR}, the testbench takes 1 to {SLOTS_MAX}")
-    codes = [Code.load(os.path.join(CODES_DIR, name + ".json")) for name in names]
+    # the codes are carried over to the lane counts of the package the test is built with, and
+    # the codeword check reads them from the vector folder
+    codes = [sizes.load(os.path.join(CODES_DIR, name + ".json"), Z_HALF) for name in names]
+    os.makedirs(os.path.join(args.out_dir, "codes"), exist_ok=True)
+    for name, code in zip(names, codes):
+        code.save(os.path.join(args.out_dir, "codes", name + ".json"))
     slots = [(name, i % 2, i // 2) for i, name in enumerate(names)]
     default_slot = names.index("default")
 

@@ -106,6 +106,16 @@ module tb_enc;
     return rec_decode(words);
   endfunction
 
+  // list words keep the table layout at every lane count, the shift field is cut to SHIFT_W
+  function automatic edge_t edge_of(logic [31:0] word);
+    edge_t entry;
+    entry.last  = word[19];
+    entry.row   = word[18:16];
+    entry.col   = word[15:9];
+    entry.shift = SHIFT_W'(word[8:0]);
+    return entry;
+  endfunction
+
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
@@ -208,7 +218,7 @@ module tb_enc;
           ct_enc_beat.first <= (e == 0);
           ct_enc_beat.last <= (e == edges - 1);
           ct_enc_beat.index <= EDGE_IDX_W'(e);
-          ct_enc_beat.edge_entry <= edge_t'(code_mem[slot*SLOT_WORDS+8+e][19:0]);
+          ct_enc_beat.edge_entry <= edge_of(code_mem[slot*SLOT_WORDS+8+e]);
           ct_enc_rec <= rec;
           @(posedge clk);
         end
@@ -238,9 +248,9 @@ module tb_enc;
 
   function automatic logic [Z_MAX-1:0] stored_column(int j, int col, logic [CRC_BITS-1:0] crc);
     code_rec_t rec = record_of(job_slot[j]);
-    int z = rec.z512 ? 512 : 256;
+    int z = rec.z512 ? Z_MAX : Z_HALF;
     int info_cols = int'(rec.n_cols) - int'(rec.m_rows);
-    int shorten = int'(rec.shorten) * 256;
+    int shorten = int'(rec.shorten) * Z_HALF;
     logic [Z_MAX-1:0] bits = '0;
     if (col >= job_first_col[j]) bits = col_mem[job_col_base[j]+col-job_first_col[j]];
     for (int lane = 0; lane < Z_MAX; lane++) begin
@@ -259,8 +269,8 @@ module tb_enc;
     if (dump_fd[job_slot[j]] == 0) return;
     for (int col = int'(rec.n_cols) - 1; col >= 0; col--) begin
       bits = (col >= info_cols) ? parity_seen[col-info_cols] : stored_column(j, col, crc_seen);
-      if (rec.z512) $fwrite(dump_fd[job_slot[j]], "%0128x", bits);
-      else $fwrite(dump_fd[job_slot[j]], "%064x", bits[Z_HALF-1:0]);
+      if (rec.z512) $fwrite(dump_fd[job_slot[j]], "%h", bits);
+      else $fwrite(dump_fd[job_slot[j]], "%h", bits[Z_HALF-1:0]);
     end
     $fwrite(dump_fd[job_slot[j]], "\n");
   endtask

@@ -28,7 +28,7 @@ test-enc:
 		status=$$?; grep -v 'Verilog \$$finish' $(ENC_TB_BUILD)/test.log | tail -n 30; \
 		test $$status -eq 0 && grep -qx PASS $(ENC_TB_BUILD)/test.log
 	while read -r file code; do \
-		$(PYTHON) dv/model/hc_check.py --code dv/tests/cases/codes/$$code.json \
+		$(PYTHON) dv/model/hc_check.py --code $(ENC_TB_VECTOR_DIR)/codes/$$code.json \
 			$(ENC_TB_BUILD)/codewords/$$file || exit 1; \
 	done < $(ENC_TB_VECTOR_DIR)/dumps.txt
 	@echo "PASS test-enc"
