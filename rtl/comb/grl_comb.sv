@@ -37,6 +37,8 @@ module grl_comb
   localparam int unsigned HALF_POS_W = COL_W + 1;
   localparam int unsigned GROUP_W = 16;
   localparam int unsigned GROUPS = NAND_BEAT_W / GROUP_W;
+  // the beat's adder tree takes 16 group counts, a narrower beat pads the rest with zeros
+  localparam int unsigned SUM_GROUPS = 16;
   localparam int unsigned GROUP_ONES_W = $clog2(GROUP_W + 1);
   localparam int unsigned BEAT_ONES_W = $clog2(NAND_BEAT_W + 1);
   localparam int unsigned ONES_W = $bits(comb_seq_done.ones);
@@ -109,7 +111,7 @@ module grl_comb
   endfunction
 
   function automatic logic [BEAT_ONES_W-1:0] sum_groups(
-      input logic [GROUPS-1:0][GROUP_ONES_W-1:0] counts);
+      input logic [SUM_GROUPS-1:0][GROUP_ONES_W-1:0] counts);
     logic [7:0][  GROUP_ONES_W:0] level1;
     logic [3:0][GROUP_ONES_W+1:0] level2;
     logic [1:0][GROUP_ONES_W+2:0] level3;
@@ -547,7 +549,7 @@ module grl_comb
     end
     if (valid_s2) begin
       done_meta_s3 <= done_meta_s2;
-      beat_ones_s3 <= sum_groups(group_ones_s2);
+      beat_ones_s3 <= sum_groups((SUM_GROUPS * GROUP_ONES_W)'(group_ones_s2));
     end
     if (valid_s3) begin
       done_meta_s4 <= done_meta_s3;

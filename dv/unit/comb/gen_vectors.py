@@ -10,9 +10,11 @@ import numpy as np
 ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from grl_model import mapper  # noqa: E402
+from grl_model import mapper, sizes  # noqa: E402
 
-BEAT_BITS = 256
+Z_MAX, Z_HALF = sizes.lanes()
+# a beat is half of the larger circulant, so S counts in beats
+BEAT_BITS = sizes.package_constant("NAND_BEAT_W")
 LLR_BITS = 5
 SEED = 11
 # (z512, base columns, S / 256): Z = 512 with S mod 512 of 0 and 256, Z = 256, short and long pages
@@ -21,7 +23,7 @@ SHAPES = [(1, 72, 0), (1, 72, 1), (1, 20, 5), (1, 12, 4), (1, 8, 3), (0, 40, 0),
 
 def beat_hex(bits):
     """One beat as hex, lane 0 in the least significant bit."""
-    return f"{int(''.join(str(int(b)) for b in bits[::-1]), 2):064x}"
+    return f"{int(''.join(str(int(b)) for b in bits[::-1]), 2):0{BEAT_BITS // 4}x}"
 
 
 def llr_hex(values):
@@ -60,7 +62,7 @@ def main():
     lines = []
     for index in range(args.groups):
         z512, n_cols, shorten = SHAPES[index % len(SHAPES)]
-        z = 512 if z512 else 256
+        z = Z_MAX if z512 else Z_HALF
         code = SimpleNamespace(n=n_cols * z, shorten=shorten * BEAT_BITS)
         positions = code.n - code.shorten
         beats = positions // BEAT_BITS

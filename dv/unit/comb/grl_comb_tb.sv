@@ -60,7 +60,7 @@ module grl_comb_tb;
     bit cut_last;
 
     function int first_col_index();
-      return (int'(sense.geom.shorten) * 256) / (sense.geom.z512 ? 512 : 256);
+      return (int'(sense.geom.shorten) * Z_HALF) / (sense.geom.z512 ? Z_MAX : Z_HALF);
     endfunction
 
     function bit fault_of(int b);
@@ -380,11 +380,11 @@ module grl_comb_tb;
   endtask
 
   function automatic int z_of(sense_c s);
-    return s.sense.geom.z512 ? 512 : 256;
+    return s.sense.geom.z512 ? Z_MAX : Z_HALF;
   endfunction
 
   function automatic int s_of(sense_c s);
-    return int'(s.sense.geom.shorten) * 256;
+    return int'(s.sense.geom.shorten) * Z_HALF;
   endfunction
 
   // reference column: page bits or the model's llrs, and the shortening rule
@@ -402,13 +402,13 @@ module grl_comb_tb;
       if (n >= shorten_bits) begin
         int p = n - shorten_bits;
         if (s.group != null) begin
-          hard[lane] = s.group.sense_beat[0][p/256][p%256];
-          llr[lane]  = s.group.llr_beat[p/256][LLR_W*(p%256)+:LLR_W];
+          hard[lane] = s.group.sense_beat[0][p/NAND_BEAT_W][p%NAND_BEAT_W];
+          llr[lane]  = s.group.llr_beat[p/NAND_BEAT_W][LLR_W*(p%NAND_BEAT_W)+:LLR_W];
         end else begin
-          hard[lane] = s.beat[p/256][p%256];
+          hard[lane] = s.beat[p/NAND_BEAT_W][p%NAND_BEAT_W];
           llr[lane]  = hard[lane] ? LLR_ONE : LLR_ZERO;
         end
-        if (s.fault_of(p / 256)) error = 1'b1;
+        if (s.fault_of(p / NAND_BEAT_W)) error = 1'b1;
       end else begin
         llr[lane] = LLR_ZERO;
       end
@@ -631,7 +631,7 @@ module grl_comb_tb;
     s = col_q[0];
     expected_column(s, s.next_col, hard, llr, error, first, last);
     // columns from the cut on carry the error flag and no defined data
-    if (s.cut && ((s.next_col + 1) * z_of(s) - 1 - s_of(s)) / 256 >= s.served) begin
+    if (s.cut && ((s.next_col + 1) * z_of(s) - 1 - s_of(s)) / NAND_BEAT_W >= s.served) begin
       error = 1'b1;
       hard = comb_disp_col.hard;
       llr = comb_disp_col.llr;
