@@ -156,11 +156,11 @@ module grl_disp_env
   int g_shorten[GEOMS] = '{0, 1, 3, 0, 3, 0};
 
   function automatic int g_z(int g);
-    return g_z512[g] ? 512 : 256;
+    return g_z512[g] ? Z_MAX : Z_HALF;
   endfunction
 
   function automatic int info_bits(int g);
-    return (g_cols[g] - g_rows[g]) * g_z(g) - g_shorten[g] * 256;
+    return (g_cols[g] - g_rows[g]) * g_z(g) - g_shorten[g] * Z_HALF;
   endfunction
 
   // jobs, one decode each, by tag
@@ -313,7 +313,7 @@ module grl_disp_env
 
   function automatic bit payload_bit(int t, int p);
     int g = j_geom[t];
-    int n = g_shorten[g] * 256 + p;
+    int n = g_shorten[g] * Z_HALF + p;
     int c = n / g_z(g);
     int lane = n % g_z(g);
     return j_drained[t][c][lane];
@@ -365,7 +365,7 @@ module grl_disp_env
     j_iw[t] = $urandom_range(1, 8000);
     j_fw[t] = j_conv[t] ? 0 : $urandom_range(1, 8000);
     j_corr[t] = $urandom_range(0, 65535);
-    j_first_col[t] = g_shorten[g] * 256 / g_z(g);
+    j_first_col[t] = g_shorten[g] * Z_HALF / g_z(g);
     j_load_next[t] = j_first_col[t];
     j_drain_exp[t] = 0;
     j_write[t] = 0;
