@@ -504,10 +504,14 @@ task automatic case_cq_full();
   int unsigned sent = 0;
   $display("case: completion ring full");
   rings(5, 1, 64'h0000_0001_0010_0000, 64'h0000_0002_0010_0000);
+  // a build with fewer tags posts as many jobs as it has tags
   for (int unsigned i = 0; i < 24; i++) begin
     logic  bank;
     desc_t desc;
-    make_kind(free_tag(), (i % 5 == 4) ? 9 : 0, desc, bank);
+    int    tag;
+    tag = free_tag();
+    if (tag < 0) break;
+    make_kind(tag, (i % 5 == 4) ? 9 : 0, desc, bank);
     post(desc, bank, 1);
   end
   ring_doorbell();
@@ -522,7 +526,7 @@ endtask
 // every tag in flight
 task automatic case_all_tags();
   logic [31:0] status;
-  $display("case: 64 tags in flight");
+  $display("case: %0d tags in flight", TAGS);
   rings(7, 7, 64'h0000_0001_0020_0000, 64'h0000_0002_0020_0000);
   seq_hold = 1;
   job_ready_pct = 100;
@@ -536,8 +540,8 @@ task automatic case_all_tags();
   for (int unsigned i = 0; i < 400 && exp_jobs.size() != 0; i++) wait_cycles(10);
   if (exp_jobs.size() != 0) fail("not every tag admitted");
   rd(A_STATUS, status);
-  if (status != 32'h0000_4000) fail($sformatf("status with 64 jobs: %h", status));
-  rd_check(A_SQ_HEAD, 64);
+  if (status != TAGS << 8) fail($sformatf("status with %0d jobs: %h", TAGS, status));
+  rd_check(A_SQ_HEAD, TAGS);
   seq_hold = 0;
   job_ready_pct = 60;
   settle();
@@ -834,7 +838,7 @@ always @(posedge clk) begin
       cov_pay_page_split++;
     end
     if (dut.u_cpl.queue_valid && dut.u_cpl.cq_full) cov_cq_full_wait++;
-    if (dut.jobs == 64) cov_slots_full++;
+    if (dut.jobs == TAGS) cov_slots_full++;
   end else begin
     reads_open  = 0;
     writes_open = 0;
