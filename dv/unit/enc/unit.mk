@@ -7,7 +7,7 @@ ENC_TB_FILES := -f rtl/common.f rtl/chk/grl_chk_crc_net.sv -f rtl/enc/enc.f \
 ENC_TB_VECTOR_DIR := $(ENC_TB_BUILD)/vectors$(if $(UNIT_SEED),-seed$(UNIT_SEED))
 ENC_TB_VECTORS := $(ENC_TB_VECTOR_DIR)/jobs.hex
 
-$(ENC_TB_VECTORS): dv/unit/enc/gen_vectors.py $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
+$(ENC_TB_VECTORS): dv/unit/enc/gen_vectors.py rtl/common/grl_pkg.sv $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
 	mkdir -p $(ENC_TB_BUILD)
 	$(PYTHON) dv/unit/enc/gen_vectors.py $(ENC_TB_VECTOR_DIR) $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 
