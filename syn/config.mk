@@ -69,7 +69,8 @@ GRL_LAYOUT_PKG_grl_sdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_enc = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 
 # the combiner's beat is half of the larger circulant, so its lanes and its NAND beat are
-# reduced together, and its test passes at 64 lanes (make pnr-test)
+# reduced together, and its test passes at 64 lanes (make pnr-test), where the flow's
+# synthesis gives 20,968 cells
 GRL_LAYOUT_PKG_grl_comb = Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32
 
 # the dispatcher writes one half column to each output buffer word and sends each word as
