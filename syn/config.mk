@@ -65,10 +65,9 @@ GRL_LAYOUT_PKG_grl_chk = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_hdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_sdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 
-# the encoder takes its size from the lanes, and its test passes at 128 lanes (make
-# pnr-test); at 64 lanes the crc fills the smaller column, the encoder's crc tail slice is
-# empty and the flow's synthesis front end stops on it
-GRL_LAYOUT_PKG_grl_enc = Z_MAX=128 Z_HALF=64 SHIFT_W=7
+# the encoder takes its size from the lanes, and its test passes at 64 lanes (make
+# pnr-test), where the flow's synthesis gives 28,186 cells (57,128 at 128 lanes)
+GRL_LAYOUT_PKG_grl_enc = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 
 # the combiner's beat is half of the larger circulant, so its lanes and its NAND beat are
 # reduced together, and its test passes at 64 lanes (make pnr-test), where the flow's

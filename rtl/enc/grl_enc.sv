@@ -84,7 +84,6 @@ module grl_enc
   logic [CRC_BITS-1:0] crc_tail;
   logic [CRC_BITS-1:0] crc_next;
   logic [Z_HALF-1:0] half_bits;
-  logic [TAIL_W-1:0] tail_bits;
   logic tail_s1;
   logic [Z_MAX-1:0] bits_crc;
 
@@ -271,8 +270,6 @@ module grl_enc
   // crc-32c over the payload, the field itself is replaced
   assign crc_base = first_s1 ? CRC_INIT : crc_q;
   assign half_bits = (mode_s1 == CRC_UPPER) ? bits_s1[Z_MAX-1:Z_HALF] : bits_s1[Z_HALF-1:0];
-  assign tail_bits = (mode_s1 == CRC_TAIL_LOWER) ? bits_s1[TAIL_W-1:0]
-                                                 : bits_s1[Z_HALF+TAIL_W-1:Z_HALF];
   assign crc_tail_in = (mode_s1 == CRC_TAIL_FULL) ? crc_half : crc_base;
 
   grl_chk_crc_net #(
@@ -295,15 +292,26 @@ module grl_enc
       .crc_out(crc_full)
   );
 
-  grl_chk_crc_net #(
-      .DATA_W(TAIL_W),
-      .CRC_W (CRC_BITS),
-      .POLY  (CRC_POLY)
-  ) u_crc_tail (
-      .crc_in (crc_tail_in),
-      .data   (tail_bits),
-      .crc_out(crc_tail)
-  );
+  // at Z_HALF equal to the crc width the last column holds the crc alone, so the tail adds
+  // no payload and its net is left out
+  if (TAIL_W > 0) begin : g_crc_tail
+    logic [TAIL_W-1:0] tail_bits;
+
+    assign tail_bits = (mode_s1 == CRC_TAIL_LOWER) ? bits_s1[TAIL_W-1:0]
+                                                   : bits_s1[Z_HALF+TAIL_W-1:Z_HALF];
+
+    grl_chk_crc_net #(
+        .DATA_W(TAIL_W),
+        .CRC_W (CRC_BITS),
+        .POLY  (CRC_POLY)
+    ) u_crc_tail (
+        .crc_in (crc_tail_in),
+        .data   (tail_bits),
+        .crc_out(crc_tail)
+    );
+  end else begin : g_crc_tail_empty
+    assign crc_tail = crc_tail_in;
+  end
 
   assign tail_s1 = (mode_s1 == CRC_TAIL_LOWER) || (mode_s1 == CRC_TAIL_UPPER)
       || (mode_s1 == CRC_TAIL_FULL);
