@@ -81,5 +81,6 @@ GRL_LAYOUT_PKG_grl_disp = Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32
 
 # the host interface's tag width must be cut with its tags, because tags past TAGS would be
 # admitted without a busy flag; its test passes at 16 tags at the client setting (make
-# pnr-test), and at TAG_W=4 the descriptor's fields above the tag sit 2 bits lower
+# pnr-test), and at TAG_W=4 the descriptor's fields above the tag sit 2 bits lower; the
+# flow's synthesis of the enterprise build gives 71,504 cells at this size, still above 40,000
 GRL_LAYOUT_PKG_grl_hif = TAGS=16 TAG_W=4
