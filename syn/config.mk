@@ -75,3 +75,23 @@ GRL_LAYOUT_grl_stats = -G STREAMS=1
 GRL_LAYOUT_PKG_grl_chk = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_hdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_sdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
+
+# the encoder takes its size from the lanes, and its test passes at 64 lanes (make
+# pnr-test), where the flow's synthesis gives 28,186 cells (57,128 at 128 lanes)
+GRL_LAYOUT_PKG_grl_enc = Z_MAX=64 Z_HALF=32 SHIFT_W=6
+
+# the combiner's beat is half of the larger circulant, so its lanes and its NAND beat are
+# reduced together, and its test passes at 64 lanes (make pnr-test), where the flow's
+# synthesis gives 20,968 cells
+GRL_LAYOUT_PKG_grl_comb = Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32
+
+# the dispatcher writes one half column to each output buffer word and sends each word as
+# one bus beat, so its lanes and its bus width are reduced together, and its test passes at
+# 64 lanes (make pnr-test), where the flow's synthesis gives 20,492 cells
+GRL_LAYOUT_PKG_grl_disp = Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32
+
+# the host interface's tag width must be cut with its tags, because tags past TAGS would be
+# admitted without a busy flag; its test passes at 16 tags at the client setting (make
+# pnr-test), and at TAG_W=4 the descriptor's fields above the tag sit 2 bits lower; the
+# flow's synthesis of the enterprise build gives 71,504 cells at this size, still above 40,000
+GRL_LAYOUT_PKG_grl_hif = TAGS=16 TAG_W=4
