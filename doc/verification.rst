@@ -542,7 +542,7 @@ The run takes about two hours on this machine with four tests side by side (``TE
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 45 deliberate test bugs, half on control lines: 30 drawn once across the units, then rows for each unit or soft-read change when its tests first passed (``dv/mutants/README.rst``). ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. Its results are given in the README.
+``dv/mutants/mutants.tsv`` holds 57 deliberate test bugs, half on control lines: 30 drawn once across the units, then rows for each unit or soft-read change when its tests first passed (``dv/mutants/README.rst``). ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. Its results are given in the README.
 
 Formal
 ------

@@ -44,20 +44,13 @@ export SYNTH_NETLIST_FILES ?=
 # about 40,000 cells are built at a reduced size, and a unit whose enterprise setting
 # changes its logic is built at that setting
 
-# the dispatcher has 127,884 cells at two streams and two soft cores (make pnr-synth) and 68,472
-# at one of each, most of them in its 512-lane column buffers, and its test fails at 256 lanes,
-# so it has no reduced size
+# the dispatcher has 127,884 cells at two streams and two soft cores (make pnr-synth), most of
+# them in its column buffers, so it is also reduced in lanes (below)
 GRL_LAYOUT_grl_disp = -G STREAMS=2 -G CORES=2
 
-# the host interface takes the build's own parameter, which only the build's file list sets.
-# there it has 98,421 cells, and 72,525 at 16 tags, a size its test fails on an assertion. The
-# rest (the 32-entry descriptor fifo among it) has no size constant in grl_pkg, so no reduced
-# size brings it under 40,000 cells
+# the host interface takes the build's own parameter, which only the build's file list sets;
+# there it has 98,421 cells (make pnr-synth)
 GRL_LAYOUT_BUILD_grl_hif = enterprise
-
-# the encoder (236,317 cells) and the combiner (102,922) take no parameters and are the same
-# in both builds, and their tests fail at 256 lanes, so neither has a reduced size (make pnr-test
-# PNR_UNIT=grl_enc PNR_SIZES="Z_MAX=256 Z_HALF=128 SHIFT_W=8", and so on)
 
 # the sequencer has 108,927 cells with 64 tags, and its test passes at 16 (make pnr-test)
 GRL_LAYOUT_grl_seq = -G STREAMS=2
