@@ -252,7 +252,8 @@ Targets missed or not yet measured:
 - The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` still gives 0 for a width that is not a multiple of 1,024 bits, with no elaboration check.
 - The soft decoder core's test passes at 64 and at 32 lanes (`make pnr-test PNR_UNIT=grl_sdec`), but the core has 104,613 cells at 64 lanes and 358,196 at 32, where its bank slices fall under the macro threshold and are built as flops. A size under 40,000 cells would need its bank slicing or the code limits (`NB_MAX`, `EDGE_MAX`) reduced, which the test codes use in full. It has not been laid out.
 - The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
-- The encoder (236,317 cells after the flow's synthesis), the combiner (102,922), the dispatcher at two streams and two soft cores (127,884; 68,472 at one of each) and the host interface in the enterprise build (98,421; 72,525 at 16 tags) are past the 40,000-cell limit (`make pnr-synth`). At 256 lanes their tests failed before their vectors were built at the package's lane count (the encoder's with 976 errors, the combiner's with 7,057, the dispatcher's on the assertion `buffer_write_into_filling_buffer`), and the host interface's test at 16 tags stops on the assertion `jobs_count_busy_tags`. None of them has been laid out.
+- The encoder, the combiner and the dispatcher (236,317, 102,922 and 127,884 cells at full size, `make pnr-synth`) are built for layout at 64 lanes, where the flow's synthesis gives 28,186, 20,968 and 20,492 cells, and their unit tests pass there (`make pnr-test`). The combiner's NAND beat (`NAND_BEAT_W=32`) and the dispatcher's bus (`AXI_DATA_W=32`) are reduced with the lanes, because a beat holds half a column in each; a top-level build at reduced lanes that keeps the 256-bit beat and bus is not correct, and no elaboration check refuses it. Two widths derived by hand were fixed on the way (the combiner's ones count over a fixed 16 groups, the encoder's CRC tail slice, which is empty at 64 lanes), each leaving the logic at 512 lanes unchanged. None of the three has been laid out.
+- The host interface (98,421 cells in the enterprise build) passes its unit test at 16 tags with a 4-bit tag, but has 71,504 cells there, still past the 40,000-cell limit, and its 256-bit descriptor is 2 bits shorter at that tag width, so its layout at that size would not have the specified descriptor layout. Its unit test runs the client build only. It has not been laid out.
 - The gate-level reset test (`make gl-reset`) has run on the sequencer only, the one routed unit. With reset held off, a hand-edited copy of its testbench left the control outputs unknown. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
 
 Not built:
