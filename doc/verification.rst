@@ -450,7 +450,7 @@ Verilator's line coverage places a point on every block of statements and on eve
 Exclusions
 ~~~~~~~~~~
 
-Lines that cannot run by design are listed in ``dv/coverage/exclusions.txt``, one a line, with the file, the line or line range and the reason. They are default arms of cases that already name every value of their state, and constant functions that the simulator evaluates during elaboration. A point is excluded when the line it is reported on lies in the range. An excluded point that is hit counts as covered and is reported, because its reason is then wrong.
+Points that cannot run by design are listed in ``dv/coverage/exclusions.txt``, one rule a line, with the module, then either a function or the signal that a case statement's default arm assigns, and the reason. They are default arms of cases that already name every value of their state, and constant functions that the simulator evaluates during elaboration. A rule that matches no place, more than one place or no coverage point fails the report. An excluded point that is hit counts as covered and is reported, because its reason is then wrong.
 
 Cover points
 ~~~~~~~~~~~~
@@ -460,7 +460,7 @@ The scenarios of the test plan that can be seen at a unit's ports are ``cover pr
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` over the 99 targets of the test list. The unit tests and the top-level tests were run apart, on trees a few minutes apart, so the soft decoder's figure counts a few points of an earlier version of its files as missed. The run was made before the RAM wrappers' read-hold change and the host interface's write skid entry. Every one of the 45 cover points of that run was hit. The five ``cover_tb_`` points and the soft read corner tests were added after it. The five points were each hit in an instrumented run (``COVERAGE=1``) of ``test-top-desc-client``, ``test-top-tmo-accept-client`` and ``test-top-enc-errors-client``, and none of them in the two tests that do not reach its case. They have not been through a whole ``make coverage`` run.
+The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 124 tests of the list. Every one of the 50 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -477,19 +477,19 @@ The figures below were measured by ``make coverage`` over the 99 targets of the 
      - 126
      - 99.2 %
    * - ``rtl/comb``
-     - 88
+     - 106
      - 0
-     - 88
+     - 106
      - 100 %
    * - ``rtl/common``
-     - 89
+     - 109
      - 10
-     - 89
+     - 109
      - 100 %
    * - ``rtl/ct``
-     - 84
+     - 85
      - 2
-     - 83
+     - 84
      - 98.8 %
    * - ``rtl/disp``
      - 242
@@ -507,19 +507,19 @@ The figures below were measured by ``make coverage`` over the 99 targets of the 
      - 326
      - 99.4 %
    * - ``rtl/hif``
-     - 454
+     - 485
      - 0
-     - 452
-     - 99.6 %
+     - 484
+     - 99.8 %
    * - ``rtl/sdec``
-     - 719
+     - 471
      - 2
-     - 704
+     - 461
      - 97.9 %
    * - ``rtl/seq``
-     - 179
+     - 190
      - 0
-     - 179
+     - 190
      - 100 %
    * - ``rtl/stats``
      - 97
@@ -532,12 +532,12 @@ The figures below were measured by ``make coverage`` over the 99 targets of the 
      - 1
      - 100 %
    * - whole design
-     - 2,592
+     - 2,425
      - 31
-     - 2,569
-     - 99.1 %
+     - 2,408
+     - 99.3 %
 
-The run takes about two hours on this machine with four tests side by side (``TEST_PARALLEL=4``, ``JOBS=2``): about 25 minutes to build the two top-level simulators with coverage, about 35 for the unit tests, which build their own simulators, and about 52 for the top-level tests.
+The run took 1,912 s with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases.
 
 Mutants
 -------

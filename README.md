@@ -98,7 +98,7 @@ The long runs keep their full size in CI: the 2,000 random soft codewords run as
 
 ### Coverage
 
-The figure counts the lines and branch arms of the shipped RTL, every file under `rtl/` except the bound checkers (`*_sva.sv` and `rtl/bind/`), summed over instances, builds and tests. Each unit must reach 90%, as must the whole. The bound checkers are given in a table of their own and are not part of the target. Every cover point of the test plan (`dv/coverage/points.txt`) must be hit. The report is `build/coverage/report/summary.txt`, with the points that were missed in `uncovered-<unit>.txt` beside it.
+The figure counts the lines and branch arms of the shipped RTL, every file under `rtl/` except the bound checkers (`*_sva.sv` and `rtl/bind/`), summed over instances, builds and tests. Each unit must reach 90%, as must the whole. The bound checkers are given in a table of their own and are not part of the target. Every cover point of the test plan (`dv/coverage/points.txt`, 50 points) must be hit. The report is `build/coverage/report/summary.txt`, with the points that were missed in `uncovered-<unit>.txt` beside it.
 
 Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, each with its reason. A rule names a module and either a function (constant functions evaluated during elaboration) or the default arm of a case statement by the signal the arm assigns, so it follows its code when lines move. A rule that matches no place, more than one place or no coverage point fails the report, and an excluded point that was hit is reported.
 
@@ -110,16 +110,18 @@ Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, e
 
 ### CI time
 
-CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. One run of `.ci/run` on a clean clone of this release, with an empty HOME, took 66.7 minutes. A layout run (three threads) shared the machine for most of it, so the figures are somewhat above those of an idle machine.
+CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. `make ci` starts the phases together in three lanes, because they share no files. The coverage run holds five tests at a time (`TEST_PARALLEL=5`), the mutant phase three rows with four compile jobs each (`MUTANT_JOBS=3`, `MUTANT_BUILD_JOBS=4`), and the third lane runs lint, formal and elaboration one after another, the elaboration two runs at a time (`ELAB_PARALLEL=2`).
 
-| phase | make target | minutes |
-|---|---|---|
-| set-up (Python environment) | | 1 |
-| lint | `make lint` | 3 |
-| tests with coverage, 118 tests, `TEST_PARALLEL=6` | `make coverage` | 28 |
-| formal, 43 tasks | `make formal` | 5 |
-| elaboration, the three cores alone and both builds around them | `make elab` | 9 |
-| mutants, 57 rows, four at a time | `make mutants` | 23 |
+One run of `.ci/run` on a clean clone of this release, with an empty HOME, took 35.0 minutes (2,101 s), of which `make ci` took 2,082 s. Two unit layouts of two threads each shared the machine for all of it, so the figures are somewhat above those of an idle machine. The third lane was the longest.
+
+| phase | make target | lane | minutes |
+|---|---|---|---|
+| set-up (Python environment) | | | 0.3 |
+| lint, both builds with either RAM body, and Verible's format | `make lint` | 3 | 6.2 |
+| formal, 46 tasks | `make formal` | 3 | 10.8 |
+| elaboration, the three cores alone and both builds around them | `make elab` | 3 | 17.8 |
+| tests with coverage, 124 tests | `make coverage` | 1 | 32.0 |
+| mutants, 57 rows | `make mutants` | 2 | 26.9 |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
@@ -198,14 +200,14 @@ In one run of `make formal-planted` each failed with the assertion listed, F01 t
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | one clean-clone CI run of this release: lint 0 findings in both builds with either RAM body, 118 of 118 tests pass, 43 of 43 formal tasks pass, elaboration passes for the three cores alone and both builds around them; `make elab-plants` reports all three planted bugs (run once, outside CI) | `make lint coverage formal elab` |
+| lint, tests, formal, elaboration | pass | one clean-clone CI run of this release: lint 0 findings in both builds with either RAM body and every RTL file in Verible's format, 124 of 124 tests pass, 46 of 46 formal tasks pass, elaboration passes for the three cores alone and both builds around them; `make elab-plants` reports all three planted bugs (run once in an earlier release, outside CI) | `make ci` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | one clean-clone CI run of this release: 99.3% (2,382 of 2,398 points, 31 excluded), every unit 98.3% or more (chk 99.2, comb 100, common 100, ct 98.8, disp 100, enc 98.9, hdec 99.4, hif 99.6, sdec 98.3, seq 100, stats 100); bound checkers apart, 96.3% or more; 45 of 45 cover points hit | `make coverage` |
-| deliberate test bugs killed | 30, at most two waived | one clean-clone CI run of this release, 57 rows: 49 killed, 4 proved equivalent (loop bounds past an array), M13 survived and M46 not proved (see Known issues), M07 and M27 waived. M13 is now listed as a loop bound past an array, proved equivalent by `scripts/mutants.py run seq --ids M13`, and M46 is waived again, so three rows are waived | `make mutants` |
+| line and branch coverage of the RTL | 90% | one clean-clone CI run of this release: 99.3% (2,408 of 2,425 points, 31 excluded), every unit 97.9% or more (chk 99.2, comb 100, common 100, ct 98.8, disp 100, enc 98.9, hdec 99.4, hif 99.8, sdec 97.9, seq 100, stats 100); bound checkers apart, 96.3% or more; 50 of 50 cover points hit | `make coverage` |
+| deliberate test bugs killed | 30, at most two waived | one clean-clone CI run of this release, 57 rows: 49 killed, 6 proved equivalent (five loop bounds past an array, and M46, whose sequential proof shows that the reset value of the combiner's LLR table is never read), M07 and M27 waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
-| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +601.9 ps (with the time-out; +587.0 ps before it), enc +268.7 ps, stats +686.8 ps, hif +216.6 ps (with the time-out, same worst path from the encoder's port; +226.6 ps before it), disp +29.1 ps, seq +218.0 ps (with the time-out, on its new path from `comb_seq_cutting` to `seq_hif_caught` through the unit, whose register-to-register paths keep +1,202.2 ps; +388.5 ps before it), code table +40.6 ps, chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
+| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +601.9 ps (with the time-out; +587.0 ps before it), enc +268.7 ps, stats +686.8 ps, hif +176.6 ps (with the admission stage after the registered code table lookup, worst path from the input `ct_hif_active_bank` to the output `hif_ct_job_start_valid`; +216.6 ps before it), disp +29.1 ps, seq +218.0 ps (with the time-out, on its new path from `comb_seq_cutting` to `seq_hif_caught` through the unit, whose register-to-register paths keep +1,202.2 ps; +388.5 ps before it), code table +90.8 ps (with its record lookup registered, worst path from the input `hif_ct_job_start_bank` to the output `ct_client_load_ready`; +40.6 ps before), chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
 The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included.
 
@@ -213,7 +215,7 @@ The worst setup paths of both builds are inside the combiner, from its beat coun
 
 Layout runs one unit at a time through the stock OpenROAD flow, from synthesis to the finished design, with the configuration and constraints of synthesis (`syn/config.mk`, `syn/constraints.sdc`): a 2,500 ps clock, separate minimum and maximum delays on every port, and the slow (WC) and fast (BC) corners. The figures are read from the routed design with extracted parasitics and propagated clocks, and the slacks include the recovery and removal checks of the reset. Only the top's `rst_n` is a false path, because its release reaches the flops through the reset synchronizer. A unit laid out alone takes `rst_n` from that synchronizer, so its reset is timed like any other input.
 
-Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg` in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
+Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size where its test passes at one, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg` in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
 
 The settings and the sizes after synthesis are:
 
@@ -222,19 +224,21 @@ The settings and the sizes after synthesis are:
 | `grl_stats` | one stream, the client setting | 32,044 (41,162 at two streams) |
 | `grl_seq` | two streams, 16 tags | 29,173 (108,927 at 64 tags) |
 | `grl_code_table` | whole | 34,679, 4 of them RAM macros |
-| `grl_chk` | whole | 116,833 |
-| `grl_hdec` | whole | 229,850 (`make synth-unit-grl_hdec`) |
-| `grl_sdec` | whole, one core | 659,184 (`make synth-sdec`) |
-| `grl_disp` | two streams, two soft cores | not measured |
-| `grl_hif` | the enterprise build | not measured |
-| `grl_enc`, `grl_comb` | whole | not measured |
+| `grl_chk` | 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6`) | 15,444 (116,833 at 512 lanes) |
+| `grl_hdec` | 64 lanes | 32,726 (229,850 at 512 lanes, `make synth-unit-grl_hdec`) |
+| `grl_sdec` | 64 lanes, one core | 104,613 (659,184 at 512 lanes, `make synth-sdec`; 358,196 at 32 lanes) |
+| `grl_enc` | 64 lanes | 28,186 (236,317 at 512 lanes) |
+| `grl_comb` | 64 lanes, 32-bit NAND beat (`NAND_BEAT_W=32`) | 20,968 (102,922 at 512 lanes) |
+| `grl_disp` | two streams, two soft cores, 64 lanes, 32-bit bus (`AXI_DATA_W=32`) | 20,492 (127,884 at 512 lanes) |
+| `grl_hif` | the enterprise build, 16 tags, 4-bit tag | 71,504 (98,421 at 64 tags) |
 
-The sequencer's own test passes at 16 tags for both stream counts (`make pnr-test PNR_UNIT=grl_seq`).
+The sizes after synthesis are those of the flow's synthesis alone (`make pnr-synth`), except where a make target is named. Each unit's own test passes at its setting (`make pnr-test PNR_UNIT=<module>`), the sequencer's at 16 tags for both stream counts. The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes its shifts modulo the smaller circulant size.
 
-The table is written by `make pnr-report` from the finished runs. `make gl-reset PNR_UNIT=grl_seq` passes on the routed sequencer, whose 5 control outputs are known in every one of the 32 cycles after reset.
+The table is written by `make pnr-report` from the finished runs; the two rows come from runs in two checkouts, each read by `scripts/pnr_report.py`. `make gl-reset` passes on the routed sequencer, whose 5 control outputs are known in every one of the 32 cycles after reset, and on the routed checker, whose 3 control outputs are.
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
+| `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 15,633 | 2 | 2,661 | +1,040.1 ps | -2.2 ps | +1,279.8 ps | +24.2 ps | 0 | 0 |
 | `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 32,190 | 0 | 3,946 | +297.6 ps | +41.7 ps | +969.4 ps | +36.7 ps | 0 | 0 |
 
 ## Known issues
@@ -243,10 +247,10 @@ Targets missed or not yet measured:
 
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run. The flow repairs hold after clock tree synthesis, which has been run on three units alone (see the layout items below) but not on a whole build.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
-- CI takes 66.7 minutes on a clean clone (CI time above), against an aim of 30 minutes and a ceiling of 60 set for this release. The tests with coverage (28 minutes) and the mutants (23 minutes) take most of it.
+- CI takes 35.0 minutes on a clean clone (CI time above), against an aim of 30 minutes; the ceiling of 60 is met. The lane of lint, formal and elaboration (34.7 minutes) was the longest, ahead of the coverage run (32.0), so running the elaboration beside formal is the next step.
 - M46's equivalence proof takes the sequencer's sense order as given (a group's senses back to back in position order from its center, none after a fault ends the group) and the time-out registers' write rules (a non-zero limit, a clear refused while a caught job remains). The sequencer's bound checker asserts that order in every simulation (`group_contiguous`) and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
 - M13 (a loop over the job table's tags run one past the end) was killed in earlier releases only through the simulator wrapping a write past the end of an array. With the loop no longer unrolled it survives, and it is now proved equivalent in the mutant run.
-- Only the sequencer (at 16 tags) has finished layout (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The code table and the statistics unit (at one stream) were taken through global routing, where the flow's worst slack over both corners was: code table setup -86.8 ps and hold +38.0 ps, statistics setup +368.1 ps and hold +28.9 ps. Detailed routing of the code table and the statistics unit was not run. On three cores of the shared machine the sequencer took 40 minutes to global routing and about two hours of detailed routing (five passes, the last with no violation), about 2 hours 50 minutes in all.
+- Only the sequencer (at 16 tags) has finished layout with no negative slack (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The checker (at 64 lanes) is routed with no router violation and no unrouted net, but fails hold at the slow corner by 2.2 ps on the path from the input `ct_chk_beat` to the write data of its edge-list RAM macro, which the flow's hold repair left; a register between the port and the macro would remove it. The statistics unit (at one stream) reached detailed routing (after global routing setup +368.1 ps and hold +28.9 ps; after clock tree synthesis hold repaired to +0.006 ps), and its router was killed by the machine running out of memory in its second pass, with 2,032 violations left at 80% of that pass, when a CI run started beside it. The code table's run after the lookup change is described in its own item. On three cores of the shared machine the sequencer took about 2 hours 50 minutes, the checker (two cores) about 1 hour 40 minutes.
 - The code table's record lookup is registered (`ct_hif_rec` answers the `hif_ct_rec_ref` of the cycle before) and admission has a check stage after the descriptor register, so the lookup path that failed the code table's layout by -86.8 ps after global routing is gone. Synthesis of the code table alone gives setup +90.8 ps at the slow corner (`make synth-unit-grl_code_table`), its worst path now from the input `hif_ct_job_start_bank` through the write refusal to the output `ct_client_load_ready`, a path through the unit that the port budgets leave 500 ps; placement cost the old lookup path about 127 ps, so this path may fail in layout. The code table's second layout run stopped after global routing, before its timing report, and was not repeated (CODE_TABLE_LAYOUT).
 - Admission keeps one descriptor per cycle. A descriptor whose record was read in the bank that a flip has just left sends its code again and waits two cycles. The host interface's worst setup path at synthesis is now from the input `ct_hif_active_bank` through the admission decision to the output `hif_ct_job_start_valid`, +176.6 ps (`make synth-unit-grl_hif`, +216.6 ps before).
 - The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` still gives 0 for a width that is not a multiple of 1,024 bits, with no elaboration check.
