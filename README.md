@@ -66,7 +66,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 | `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models; every RTL file in Verible's default format (`verible-verilog-format --verify`) |
 | `make coverage` | every unit and top-level test in one run with line, branch and cover-point counters, a closing count, and the figures per unit; fails on a failed test, a missed figure or a missing report line |
 | `make test` | the same test list without counters, with a closing count (outside CI) |
-| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the job path (tags and completions, code table flips, hard decoder banks, output buffers), the soft decoder's bank control and the soft core's issue and layer control, with their cover tasks (`dv/formal`) |
+| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the job path (tags and completions, code table flips, hard decoder banks, output buffers), the soft decoder's bank control and the soft core's issue and layer control, the sequencer's completion-time bound from its sense-gap and budget bounds, with their cover tasks (`dv/formal`) |
 | `make formal-seq` | the sequencer's job proofs by `abc pdr` (completions, held resources, budget, sense gaps) and their bounded check, outside CI; fails while the `abc pdr` tasks are undecided |
 | `make formal-planted` | each deliberate test bug of `dv/formal/planted.tsv` on a copy, its proof expected to fail (outside CI) |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets (see below) |
@@ -152,7 +152,7 @@ One run of `.ci/run` on a clean clone of this release, with an empty HOME, took 
 | `sdec_slots writes` | posterior writes land in issue order, each of a column in flight (`grl_sdec_slots`) | FIFO of 2 words | unbounded | 237 s (53 s CPU) |
 | cover tasks | the properties' antecedents are reached | as above | 16, 12, 24, 16 and 14 | 6, 7, 56, 2 and 356 s |
 
-The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 25 on 8 cores). The whole `make formal` took 310 s, 260 s of it in the job-path tasks, so their aim of about 4 minutes is just missed. The sequencer's `abc pdr` tasks and its bounded check are left out of it for their time.
+The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 25 on 8 cores). The whole `make formal` took 310 s then, 260 s of it in the job-path tasks, and 645 s with 46 tasks in the clean-clone CI run beside the other phases. The sequencer's `abc pdr` tasks and its bounded check are left out of it for their time.
 
 Each proof has a cover task that reaches its antecedent. The issue and slot proofs each assume what the others prove, and the issue proofs take edge lists of up to 4 edges in rows of up to 2 and iteration limits up to 2. The same properties run as bound assertions (`grl_sdec_banks_sva`, `grl_sdec_layers_sva`) in the soft decoder's unit and top-level tests.
 
