@@ -19,10 +19,6 @@ module grl_chk_weight
   } meta_t;
 
   localparam int unsigned STAGES = 4;
-  // the shared popcount counts whole 1024-bit blocks, so a smaller syndrome is padded with zeros
-  localparam int unsigned POPCOUNT_BLOCK = 1024;
-  localparam int unsigned POPCOUNT_BITS = (SYN_W + POPCOUNT_BLOCK - 1) / POPCOUNT_BLOCK
-      * POPCOUNT_BLOCK;
 
   logic [STAGES-2:0] valid_s;
   meta_t [STAGES-1:0] meta_s;
@@ -32,13 +28,13 @@ module grl_chk_weight
   chk_verdict_t verdict_q;
 
   grl_popcount #(
-      .BITS   (POPCOUNT_BITS),
+      .BITS   (SYN_W),
       .COUNT_W(SYN_WEIGHT_W)
   ) u_popcount (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),
-      .in_bits  (POPCOUNT_BITS'(in_syndrome)),
+      .in_bits  (in_syndrome),
       .out_valid(weight_valid),
       .out_count(weight)
   );

@@ -44,7 +44,6 @@ module grl_comb
   localparam int unsigned ONES_W = $bits(comb_seq_done.ones);
   localparam int unsigned AGREE_W = REGION_W - 1;
   localparam int unsigned REGION_ADDR_W = $clog2(PAGE_BEATS_MAX);
-  localparam int unsigned POPCOUNT_BITS = 1024;
   localparam logic [LLR_W-1:0] LLR_HARD_ONE = LLR_W'(-15);
   localparam logic [LLR_W-1:0] LLR_HARD_ZERO = LLR_W'(15);
 
@@ -561,16 +560,15 @@ module grl_comb
     end
   end
 
-  // the shared popcount takes whole 1024-bit blocks, so each mask is padded with zeros
   for (genvar region_index = 0; region_index < REGIONS; region_index++) begin : g_region_count
     grl_popcount #(
-        .BITS   (POPCOUNT_BITS),
+        .BITS   (NAND_BEAT_W),
         .COUNT_W(BEAT_ONES_W)
     ) u_region_count (
         .clk      (clk),
         .rst_n    (rst_n),
         .in_valid (valid_s1),
-        .in_bits  ({(POPCOUNT_BITS - NAND_BEAT_W)'(0), region_mask_s1[region_index]}),
+        .in_bits  (region_mask_s1[region_index]),
         // verilator lint_off PINCONNECTEMPTY
         // the counts run in step with valid_s5
         .out_valid(),

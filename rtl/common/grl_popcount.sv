@@ -2,12 +2,14 @@ module grl_popcount #(
     parameter int unsigned BITS = 4096,
     parameter int unsigned COUNT_W = $clog2(BITS + 1),
     localparam int unsigned LEAF = 16,
-    localparam int unsigned LEAVES = BITS / LEAF,
-    localparam int unsigned LEAF_W = $clog2(LEAF + 1),
     localparam int unsigned GROUP = 8,
+    localparam int unsigned BLOCK_BITS = LEAF * GROUP * GROUP,
+    localparam int unsigned BLOCKS = (BITS + BLOCK_BITS - 1) / BLOCK_BITS,
+    localparam int unsigned PADDED_BITS = BLOCKS * BLOCK_BITS,
+    localparam int unsigned LEAVES = PADDED_BITS / LEAF,
+    localparam int unsigned LEAF_W = $clog2(LEAF + 1),
     localparam int unsigned GROUPS = LEAVES / GROUP,
     localparam int unsigned GROUP_W = $clog2(LEAF * GROUP + 1),
-    localparam int unsigned BLOCKS = GROUPS / GROUP,
     localparam int unsigned BLOCK_W = $clog2(LEAF * GROUP * GROUP + 1)
 ) (
     input  logic               clk,
@@ -18,6 +20,7 @@ module grl_popcount #(
     output logic [COUNT_W-1:0] out_count
 );
 
+  logic [PADDED_BITS-1:0] padded_bits;
   logic valid_s1;
   logic valid_s2;
   logic valid_s3;
@@ -45,12 +48,15 @@ module grl_popcount #(
     end
   end
 
+  // the tree takes whole 1024-bit blocks, so a narrower input is padded with zeros
+  assign padded_bits = PADDED_BITS'(in_bits);
+
   // each stage adds at most 16 bits or eight counts
   always_comb begin
     for (int leaf = 0; leaf < LEAVES; leaf++) begin
       leaf_count[leaf] = '0;
       for (int bit_index = 0; bit_index < LEAF; bit_index++) begin
-        leaf_count[leaf] = leaf_count[leaf] + LEAF_W'(in_bits[leaf*LEAF+bit_index]);
+        leaf_count[leaf] = leaf_count[leaf] + LEAF_W'(padded_bits[leaf*LEAF+bit_index]);
       end
     end
     for (int group = 0; group < GROUPS; group++) begin

@@ -524,20 +524,15 @@ module grl_hdec_core
       .busy            (write_busy)
   );
 
-  // syndrome weight after each pass; the shared popcount counts whole 1024-bit blocks, so a
-  // smaller syndrome is padded with zeros
-  localparam int unsigned POPCOUNT_BLOCK = 1024;
-  localparam int unsigned POPCOUNT_BITS = (M_MAX * Z_MAX + POPCOUNT_BLOCK - 1) / POPCOUNT_BLOCK
-      * POPCOUNT_BLOCK;
-
+  // syndrome weight after each pass
   grl_popcount #(
-      .BITS   (POPCOUNT_BITS),
+      .BITS   (M_MAX * Z_MAX),
       .COUNT_W(SYN_WEIGHT_W)
   ) u_weight (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (weight_start),
-      .in_bits  (POPCOUNT_BITS'(syndrome)),
+      .in_bits  (syndrome),
       .out_valid(weight_valid),
       .out_count(weight)
   );

@@ -253,7 +253,7 @@ Targets missed or not yet measured:
 - Only the sequencer (at 16 tags) has finished layout with no negative slack (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The checker (at 64 lanes) is routed with no router violation and no unrouted net, but fails hold at the slow corner by 2.2 ps on the path from the input `ct_chk_beat` to the write data of its edge-list RAM macro, which the flow's hold repair left; a register between the port and the macro would remove it. The statistics unit (at one stream) reached detailed routing (after global routing setup +368.1 ps and hold +28.9 ps; after clock tree synthesis hold repaired to +0.006 ps), and its router was killed by the machine running out of memory in its second pass, with 2,032 violations left at 80% of that pass, when a CI run started beside it. The code table's run after the lookup change is described in its own item. On three cores of the shared machine the sequencer took about 2 hours 50 minutes, the checker (two cores) about 1 hour 40 minutes.
 - The code table's record lookup is registered (`ct_hif_rec` answers the `hif_ct_rec_ref` of the cycle before) and admission has a check stage after the descriptor register, so the lookup path that failed the code table's layout by -86.8 ps after global routing is gone. Synthesis of the code table alone gives setup +90.8 ps at the slow corner (`make synth-unit-grl_code_table`), its worst path now from the input `hif_ct_job_start_bank` through the write refusal to the output `ct_client_load_ready`, a path through the unit that the port budgets leave 500 ps; placement cost the old lookup path about 127 ps, so this path may fail in layout. A second layout of the code table (`make pnr PNR_UNIT=grl_code_table`) was in global routing when this release was made. Its report after clock tree synthesis gives setup +8.65 ps at the slow corner on that path from `hif_ct_job_start_bank` to `ct_client_load_ready`, with no negative setup slack anywhere, and a hold slack of -103.1 ps from the input `client_ct_load_req` to the load address register in the same report. The run had not reached the repair after global routing, so whether that hold path is met is not known. The lookup path is not among the worst. The path through the write refusal should be cut by a register before the code table is laid out again.
 - Admission keeps one descriptor per cycle. A descriptor whose record was read in the bank that a flip has just left sends its code again and waits two cycles. The host interface's worst setup path at synthesis is now from the input `ct_hif_active_bank` through the admission decision to the output `hif_ct_job_start_valid`, +176.6 ps (`make synth-unit-grl_hif`, +216.6 ps before).
-- The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` still gives 0 for a width that is not a multiple of 1,024 bits, with no elaboration check.
+- The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, because the shared popcount counted whole 1,024-bit blocks only, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` now pads its own input to whole 1,024-bit blocks, so its users pass their own width.
 - The soft decoder core's test passes at 64 and at 32 lanes (`make pnr-test PNR_UNIT=grl_sdec`), but the core has 104,613 cells at 64 lanes and 358,196 at 32, where its bank slices fall under the macro threshold and are built as flops. A size under 40,000 cells would need its bank slicing or the code limits (`NB_MAX`, `EDGE_MAX`) reduced, which the test codes use in full. It has not been laid out.
 - The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
 - The encoder, the combiner and the dispatcher (236,317, 102,922 and 127,884 cells at full size, `make pnr-synth`) are built for layout at 64 lanes, where the flow's synthesis gives 28,186, 20,968 and 20,492 cells, and their unit tests pass there (`make pnr-test`). The combiner's NAND beat (`NAND_BEAT_W=32`) and the dispatcher's bus (`AXI_DATA_W=32`) are reduced with the lanes, because a beat holds half a column in each; a top-level build at reduced lanes that keeps the 256-bit beat and bus is not correct, and no elaboration check refuses it. Two widths derived by hand were fixed on the way (the combiner's ones count over a fixed 16 groups, the encoder's CRC tail slice, which is empty at 64 lanes), each leaving the logic at 512 lanes unchanged. None of the three has been laid out.
