@@ -8,9 +8,9 @@ phases=${CI_PHASES:-lint coverage formal elab mutants}
 make_flags=${CI_MAKE_FLAGS:-}
 
 # share of the 8 cores
-# The coverage run holds five tests at a time and the mutants three rows. Lint, formal and
-# elaboration take one or two cores each, so they run one after another in the remaining lane.
-# A mutant row's simulator build gets four compile jobs rather than one a core, to keep the
+# The coverage run holds five tests at a time and the mutants three rows. Elaboration takes two
+# cores in a lane of its own, and lint and formal run one after another in the last lane. A
+# mutant row's simulator build gets four compile jobs rather than one a core, to keep the
 # compilers of both simulation phases within the machine's memory.
 export TEST_PARALLEL=${TEST_PARALLEL:-5}
 export MUTANT_JOBS=${MUTANT_JOBS:-3}
@@ -37,10 +37,10 @@ run_phase() {
 start=$(date +%s)
 run_phase coverage &
 JOBS=${MUTANT_BUILD_JOBS:-4} run_phase mutants &
+run_phase elab &
 {
   run_phase lint
   run_phase formal
-  run_phase elab
 } &
 wait
 
