@@ -27,3 +27,17 @@ pnr-test:
 .PHONY: pnr-synth
 pnr-synth:
 	@status=0; for unit in $(PNR_UNIT); do PNR_STOP=synth scripts/pnr.sh $$unit || status=1; done; exit $$status
+
+# the unit's own test at its layout sizes on its netlist, by default the routed one
+# (PNR_NETLIST names another netlist of the flow, for one unit)
+GL_NETLIST_ARG = $(if $(PNR_NETLIST),--netlist $(PNR_NETLIST))
+
+.PHONY: gl-test gl-test-planted
+gl-test:
+	@status=0; for unit in $(PNR_UNIT); do $(PYTHON) scripts/gl_test.py $$unit $(GL_NETLIST_ARG) || status=1; done; \
+	exit $$status
+
+# a deliberate test bug: a copy of the netlist with one gate swapped, which the unit test must fail
+gl-test-planted:
+	@status=0; for unit in $(PNR_UNIT); do $(PYTHON) scripts/gl_test.py $$unit --planted $(GL_NETLIST_ARG) || status=1; \
+	done; exit $$status
