@@ -16,7 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # by hierarchical name, each rebuilt from the netlist's flops of that register
 UNITS = {
     "grl_chk": ("test-chk", "CHK_TB_FILES", {}, {}),
-    "grl_comb": ("test-comb", "COMB_TB_FILES", {}, {"queue_count": "u_sense_queue.count_q", "beat_q": "beat_q"}),
+    "grl_comb": ("test-comb", "COMB_TB_FILES", {}, {"queue_count": "u_sense_queue.count", "beat_q": "beat_q"}),
     "grl_seq": ("test-seq", "SEQ_FILES", {"dv/unit/seq/tb_seq_top.sv": "dv/gl/seq/tb_seq_top.sv"}, {}),
 }
 
