@@ -16,6 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # by hierarchical name, each rebuilt from the netlist's flops of that register
 UNITS = {
     "grl_chk": ("test-chk", "CHK_TB_FILES", {}, {}),
+    "grl_hdec": ("test-hdec", "HDEC_TB_FILES", {}, {}),
     "grl_comb": ("test-comb", "COMB_TB_FILES", {}, {"queue_count": "u_sense_queue.count", "beat_q": "beat_q"}),
     "grl_seq": ("test-seq", "SEQ_FILES", {"dv/unit/seq/tb_seq_top.sv": "dv/gl/seq/tb_seq_top.sv"}, {}),
 }
@@ -268,7 +269,7 @@ def main():
         status = None
     (work / "test.log").write_text(output)
     seconds = time.time() - started
-    logs = sorted(tree.glob("build/**/sim.log"))
+    logs = sorted(path for path in tree.glob("build/**/*.log") if path.name != "build.log")
     sim_text = "".join(path.read_text(errors="replace") for path in logs)
     counted = re.findall(r"^gl-test cycles (\d+)$", sim_text, re.M)
     cycles = counted[-1] if counted else "unknown"
