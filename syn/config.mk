@@ -33,6 +33,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
+
+# hold repair may buffer every port-fed flop (syn/hold_repair.tcl)
+export GRL_MAX_BUFFER_PERCENT ?= 50
+export PRE_CTS_TCL = $(GRL_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(GRL_ROOT)/syn/hold_repair.tcl
 export PLACE_DENSITY = 0.5
 
 # a whole build is synthesized in parts: the cores alone, then the rest with the
