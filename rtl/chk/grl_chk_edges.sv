@@ -62,6 +62,10 @@ module grl_chk_edges
   code_ref_t load_code_q;
   logic load_stale_q;
   logic beat_take;
+  logic beat_take_s1;
+  logic beat_last_s1;
+  logic [EDGE_IDX_W-1:0] beat_index_s1;
+  edge_t beat_entry_s1;
   edge_t pair_low_q;
 
   logic ram_write;
@@ -77,7 +81,7 @@ module grl_chk_edges
 
   assign lookup_hit  = |hit;
   assign lookup_copy = hit[1];
-  assign load_busy   = (load_state_q != LOAD_IDLE);
+  assign load_busy   = (load_state_q != LOAD_IDLE) || beat_take_s1;
 
   // the copy the last codeword used is kept, an empty copy is filled first
   always_comb begin
@@ -167,17 +171,36 @@ module grl_chk_edges
     end
   end
 
-  // edges are stored in pairs, one slot per word
-  always_ff @(posedge clk) begin
-    if (beat_take && !ct_chk_beat.index[0]) begin
-      pair_low_q <= ct_chk_beat.edge_entry;
+  // beat register
+  // Beats are registered before the ram because the flow does not repair the hold time of a
+  // port that drives a macro. The load stays busy until its last write is done.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_take_s1 <= 1'b0;
+    end else begin
+      beat_take_s1 <= beat_take;
     end
   end
 
-  assign ram_write = beat_take && (ct_chk_beat.index[0] || ct_chk_beat.last);
-  assign ram_write_addr = {load_copy_q, ct_chk_beat.index[EDGE_IDX_W-1:1]};
-  assign ram_write_data = ct_chk_beat.index[0] ? {ct_chk_beat.edge_entry, pair_low_q}
-                                               : {edge_t'(0), ct_chk_beat.edge_entry};
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
+      beat_last_s1  <= ct_chk_beat.last;
+      beat_index_s1 <= ct_chk_beat.index;
+      beat_entry_s1 <= ct_chk_beat.edge_entry;
+    end
+  end
+
+  // edges are stored in pairs, one slot per word
+  always_ff @(posedge clk) begin
+    if (beat_take_s1 && !beat_index_s1[0]) begin
+      pair_low_q <= beat_entry_s1;
+    end
+  end
+
+  assign ram_write = beat_take_s1 && (beat_index_s1[0] || beat_last_s1);
+  assign ram_write_addr = {load_copy_q, beat_index_s1[EDGE_IDX_W-1:1]};
+  assign ram_write_data = beat_index_s1[0] ? {beat_entry_s1, pair_low_q}
+                                           : {edge_t'(0), beat_entry_s1};
 
   grl_ram_1r1w #(
       .WIDTH(PAIR_W),
