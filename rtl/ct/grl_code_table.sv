@@ -91,6 +91,7 @@ module grl_code_table
   logic data_is_record;
   logic write_blocked;
   logic refused;
+  logic edge_access;
   logic needs_ram;
   logic ram_free;
   logic regs_load_hold;
@@ -176,9 +177,12 @@ module grl_code_table
   end
 
   // a ram access waits while a load reads the same bank, and holds off new loads meanwhile
-  assign needs_ram = (reg_sel == REG_DATA) && data_is_edge && !refused;
+  // Every edge access holds the loads, a refused write among them, so the load grant does not
+  // wait for the refusal and its job start input.
+  assign edge_access = (reg_sel == REG_DATA) && data_is_edge;
+  assign needs_ram = edge_access && !refused;
   assign ram_free = !load_ram_enable[bank_q];
-  assign regs_load_hold = request && needs_ram;
+  assign regs_load_hold = request && edge_access;
   assign go = request && (!needs_ram || ram_free);
   assign flip_accept = go && (reg_sel == REG_CTRL) && hif_ct_reg_write && hif_ct_reg_wdata[FLIP_BIT]
       && !refused;
