@@ -31,6 +31,8 @@ module grl_ct_bind;
       .count_q               (count_q),
       .bank_q                (bank_q),
       .data_accept           (data_accept),
+      .regs_ram_use_s1       (regs_ram_use_s1),
+      .load_ram_enable       (load_ram_enable),
       .record_q              (record_q)
   );
 

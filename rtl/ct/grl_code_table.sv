@@ -103,6 +103,7 @@ module grl_code_table
   logic reg_error_q;
   logic [APB_DATA_W-1:0] reg_rdata_q;
   logic ram_read_s1;
+  logic ram_read_s2;
   logic inval_valid_q;
   logic inval_bank_q;
   ct_ctrl_reg_t ctrl_value;
@@ -117,6 +118,10 @@ module grl_code_table
   logic [CT_BANKS-1:0][RAM_ADDR_W-1:0] ram_addr;
   logic [CT_BANKS-1:0][EDGE_W-1:0] ram_read_data;
   logic [CT_BANKS-1:0] regs_ram_use;
+  logic [CT_BANKS-1:0] regs_ram_use_s1;
+  logic regs_ram_write_s1;
+  logic [RAM_ADDR_W-1:0] regs_ram_addr_s1;
+  logic [EDGE_W-1:0] regs_ram_wdata_s1;
   code_rec_t hif_rec_q;
 
   // loads
@@ -160,7 +165,7 @@ module grl_code_table
 
   // register decode
   assign reg_sel = reg_sel_e'(hif_ct_reg_addr[3:2]);
-  assign request = hif_ct_reg_valid && !reg_ready_q && !ram_read_s1;
+  assign request = hif_ct_reg_valid && !reg_ready_q && !ram_read_s1 && !ram_read_s2;
   assign data_is_edge = index_q[CT_ADDR_W-1];
   assign data_is_record = (index_q[CT_ADDR_W-1:REC_INDEX_W] == '0);
   assign write_blocked = (bank_q == active_q) || pending_q || (count_q[bank_q] != '0)
@@ -225,11 +230,13 @@ module grl_code_table
       reg_error_q <= 1'b0;
       reg_rdata_q <= '0;
       ram_read_s1 <= 1'b0;
+      ram_read_s2 <= 1'b0;
     end else begin
       ram_read_s1 <= go && needs_ram && !hif_ct_reg_write;
-      reg_ready_q <= ram_read_s1 || (go && !(needs_ram && !hif_ct_reg_write));
+      ram_read_s2 <= ram_read_s1;
+      reg_ready_q <= ram_read_s2 || (go && !(needs_ram && !hif_ct_reg_write));
       reg_error_q <= go && refused;
-      if (ram_read_s1) begin
+      if (ram_read_s2) begin
         reg_rdata_q <= APB_DATA_W'(ram_read_data[bank_q]);
       end else if (go) begin
         reg_rdata_q <= read_value;
@@ -299,11 +306,32 @@ module grl_code_table
     end
   end
 
+  // register access to the rams
+  // The access is registered before it reaches the ram macros, because the flow does not
+  // repair the hold time of a port that drives a macro. The load hold of the access cycle
+  // keeps the next cycle free of loads in that bank.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_ram_use_s1   <= '0;
+      regs_ram_write_s1 <= 1'b0;
+    end else begin
+      regs_ram_use_s1   <= regs_ram_use;
+      regs_ram_write_s1 <= go && needs_ram && hif_ct_reg_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (go && needs_ram) begin
+      regs_ram_addr_s1  <= index_q[RAM_ADDR_W-1:0];
+      regs_ram_wdata_s1 <= hif_ct_reg_wdata[EDGE_W-1:0];
+    end
+  end
+
   // edge list rams
   for (genvar bank = 0; bank < CT_BANKS; bank++) begin : g_bank
-    assign ram_enable[bank] = load_ram_enable[bank] || regs_ram_use[bank];
-    assign ram_write[bank]  = regs_ram_use[bank] && hif_ct_reg_write;
-    assign ram_addr[bank]   = regs_ram_use[bank] ? index_q[RAM_ADDR_W-1:0] : load_ram_addr;
+    assign ram_enable[bank] = load_ram_enable[bank] || regs_ram_use_s1[bank];
+    assign ram_write[bank]  = regs_ram_use_s1[bank] && regs_ram_write_s1;
+    assign ram_addr[bank]   = regs_ram_use_s1[bank] ? regs_ram_addr_s1 : load_ram_addr;
 
     grl_ram_1rw #(
         .WIDTH(EDGE_W),
@@ -313,7 +341,7 @@ module grl_code_table
         .enable    (ram_enable[bank]),
         .write     (ram_write[bank]),
         .addr      (ram_addr[bank]),
-        .write_data(hif_ct_reg_wdata[EDGE_W-1:0]),
+        .write_data(regs_ram_wdata_s1),
         .read_data (ram_read_data[bank])
     );
   end

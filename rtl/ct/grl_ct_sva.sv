@@ -37,6 +37,8 @@ module grl_ct_sva
     input logic [CT_BANKS-1:0][COUNT_W-1:0] count_q,
     input logic                             bank_q,
     input logic                             data_accept,
+    input logic [CT_BANKS-1:0]              regs_ram_use_s1,
+    input logic [CT_BANKS-1:0]              load_ram_enable,
 
     input logic [CT_BANKS-1:0][CT_CODES-1:0][CT_REC_WORDS-1:0][CT_WORD_W-1:0] record_q
 );
@@ -159,6 +161,9 @@ module grl_ct_sva
 
   reg_not_starved :
   assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WAIT_W'(REG_WAIT_MAX));
+
+  register_ram_access_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) (regs_ram_use_s1 & load_ram_enable) == '0);
 
   grl_hs_sva #(
       .WIDTH(1 + APB_ADDR_W + APB_DATA_W)
