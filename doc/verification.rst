@@ -106,6 +106,16 @@ A unit test is run on another seed with two make variables, for example ``make t
      - soft reads of hand-made sense pages on which every sense agrees, with up to 200 bits at the largest channel value of the wrong sign
    * - ``test-top-soft-conflict-*``
      - soft reads and hard reads of the column-conflict code, whose columns sit in two and three consecutive layers, beside the default code
+   * - ``test-top-tags-full-*``
+     - every tag in flight in both builds, with hard, retry, soft and (second wave) encode jobs, a completion ring of 8 entries that the host drains only in short bursts, and AXI latency of up to 48 cycles with backpressure. ``STATUS`` must show 64 jobs while the streams are held and 57 once the ring is full, and a second wave of 64 jobs takes each tag as soon as its job has completed
+   * - ``test-top-soft-abort-mix-*``
+     - soft reads aborted while waiting, with senses outstanding, merging, decoding, writing and after completion, while a code-table flip is pending and then taken, beside traffic on every stream; soft groups caught by the NAND time-out with an abort 6 cycles before and 2, 45 and 200 cycles after it; and a flip back while a caught and an aborted job hold the old bank. ``CT_COUNT``, ``ABORT_IGNORED`` and the refused writes to the referenced bank are checked, and the jobs behind each flip point decode with the new bank's code
+   * - ``test-top-stats-clear-*``
+     - statistics snapshots and clears while jobs run: a snapshot with clear taken while a whole round waits on held streams, which must equal the model exactly; aborted hard and soft decodes among hard traffic; a clear and a snapshot written while a round completes, held to the range from zero to the round's own counts; and an exact clear once the block is quiet
+   * - ``test-top-rings-edge-*``
+     - rings whose bases lie just below a 4 KiB boundary, with 80 jobs submitted in chunks of uneven length so that fetch bursts start at every place of a 64-entry ring, then rings of 2 entries and of 4,096 entries, each with the index and phase of ``CQ_TAIL`` and ``SQ_HEAD`` checked
+   * - ``test-top-abort-storm-*``
+     - 64 tags in flight with hard, retry, soft and encode jobs, and every odd tag aborted back to back in random order. Each aborted job must end ABORTED or exactly as the model says, with its payload whole or absent, and every tag then runs a clean job. ``ABORT_IGNORED`` is not checked here, because the testbench compares it one job at a time
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``

@@ -214,3 +214,17 @@ $(eval $(call TOP_TEST,test-top-stats-live-client,client,stats_live))
 $(eval $(call TOP_TEST,test-top-stats-live-enterprise,enterprise,stats_live))
 $(eval $(call TOP_TEST,test-top-stats-reset-client,client,stats_reset))
 $(eval $(call TOP_TEST,test-top-stats-reset-enterprise,enterprise,stats_reset))
+
+# interactions: every tag under a slow host, soft aborts beside flips and time-outs, statistics
+# snapshots and clears while jobs run, rings at 4 KiB boundaries and at both size limits, and
+# half the tags aborted at once
+$(eval $(call TOP_TEST,test-top-tags-full-client,client,tags_full))
+$(eval $(call TOP_TEST,test-top-tags-full-enterprise,enterprise,tags_full))
+$(eval $(call TOP_TEST,test-top-soft-abort-mix-client,client,soft_abort_mix))
+$(eval $(call TOP_TEST,test-top-soft-abort-mix-enterprise,enterprise,soft_abort_mix))
+$(eval $(call TOP_TEST,test-top-stats-clear-client,client,stats_clear))
+$(eval $(call TOP_TEST,test-top-stats-clear-enterprise,enterprise,stats_clear))
+$(eval $(call TOP_TEST,test-top-rings-edge-client,client,rings_edge))
+$(eval $(call TOP_TEST,test-top-rings-edge-enterprise,enterprise,rings_edge))
+$(eval $(call TOP_TEST,test-top-abort-storm-client,client,abort_storm))
+$(eval $(call TOP_TEST,test-top-abort-storm-enterprise,enterprise,abort_storm))
