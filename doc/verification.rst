@@ -116,6 +116,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - rings whose bases lie just below a 4 KiB boundary, with 80 jobs submitted in chunks of uneven length so that fetch bursts start at every place of a 64-entry ring, then rings of 2 entries and of 4,096 entries, each with the index and phase of ``CQ_TAIL`` and ``SQ_HEAD`` checked
    * - ``test-top-abort-storm-*``
      - 64 tags in flight with hard, retry, soft and encode jobs, and every odd tag aborted back to back in random order. Each aborted job must end ABORTED or exactly as the model says, with its payload whole or absent, and every tag then runs a clean job. ``ABORT_IGNORED`` is not checked here, because the testbench compares it one job at a time
+   * - ``test-top-cq-full-abort-*``
+     - aborts while the completion ring of 4 entries is full: of 8 finished jobs whose completions sit in the ring or wait in the block, each ending ABORTED with its payload whole or as the model says, the last one also checked for its one increment of ``ABORT_IGNORED`` after the host drains the ring; and of soft and hard jobs decoding behind the full ring, which must end ABORTED with every sense of their flow requested
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``

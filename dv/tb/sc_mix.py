@@ -421,10 +421,60 @@ def sc_abort_storm(sc):
     write_encodes(sc)
 
 
+def sc_cq_full_abort(sc):
+    """Aborts while the completion ring is full: of jobs whose payload is written and whose
+    completion waits in the block or sits in the ring, and of jobs still decoding, which must
+    end ABORTED. The last abort of a finished job is checked for its one outcome after the host
+    has drained the ring."""
+    sc.setup(standard_codes(), cq_n=2)
+    sc.cmd("cfg_axi", 80, 10, 10)
+    sc.cmd("consumer", 0)
+    done = [sc.read_job("z256", [("ok",)], stream=0) for _ in range(8)]
+    sc.submit(done[0], done[-1])
+    for j in done:
+        sc.wait_job(j, "w", sc.jobs[j]["beats"])
+    sc.cmd("wait_cycles", 400)
+    # three entries fill the ring, and their tags are free
+    sc.apbr(REG_STATUS, 5 << 8, 0x7F07)
+    for j in done:
+        sc.allow(j, ABORTED)
+        if j == done[-1]:
+            sc.cmd("ignored_mark")
+        sc.cmd("abort", sc.jobs[j]["tag"])
+
+    # jobs behind the full ring aborted while decoding
+    running = []
+    for n in range(3):
+        if n < 2:
+            j = start_soft(sc, "z256", want=OK, senses=7 if sc.enterprise else 3, stream=0)
+        else:
+            j = sc.read_job("z256", [("fail",), ("ok",)], stream=0)
+        running.append(j)
+        sc.override(j, ABORTED, ABORT_FIELDS)
+        sc.submit(j)
+        sc.wait_job(j, "nlast", len(sc.jobs[j]["senses"]))
+        sc.cmd("wait_cycles", 30)
+        sc.cmd("abort", sc.jobs[j]["tag"])
+        sc.cmd("wait_cycles", 2000)
+    sc.cmd("consumer", 1)
+    sc.wait_all()
+    sc.cmd("expect_ignored", done[-1])
+    for j in running:
+        sc.cmd("expect_reqs", j, len(sc.jobs[j]["senses"]))
+    sc.apbr(REG_STATUS, 0, 0x7F07)
+    sc.apbr(REG_CT_COUNT, 0)
+    first = sc.next_job
+    for j in done + running:
+        sc.read_job("z256", [("fail",), ("ok",)], tag=sc.jobs[j]["tag"])
+    sc.submit(first, sc.next_job - 1)
+    sc.wait_all()
+
+
 MIX_SCENARIOS = {
     "tags_full": sc_tags_full,
     "soft_abort_mix": sc_soft_abort_mix,
     "stats_clear": sc_stats_clear,
     "rings_edge": sc_rings_edge,
     "abort_storm": sc_abort_storm,
+    "cq_full_abort": sc_cq_full_abort,
 }
