@@ -118,6 +118,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - 64 tags in flight with hard, retry, soft and encode jobs, and every odd tag aborted back to back in random order. Each aborted job must end ABORTED or exactly as the model says, with its payload whole or absent, and every tag then runs a clean job. ``ABORT_IGNORED`` is not checked here, because the testbench compares it one job at a time
    * - ``test-top-cq-full-abort-*``
      - aborts while the completion ring of 4 entries is full: of 8 finished jobs whose completions sit in the ring or wait in the block, each ending ABORTED with its payload whole or as the model says, the last one also checked for its one increment of ``ABORT_IGNORED`` after the host drains the ring; and of soft and hard jobs decoding behind the full ring, which must end ABORTED with every sense of their flow requested
+   * - ``test-top-tmo-crowd-*``
+     - a NAND time-out on stream 0 with 40 hard and soft jobs queued behind the caught one and the host not consuming, so that the completion ring of 8 entries is full when the stream enters fault. Every queued job must end NAND_ERROR, refused or caught at its first sense, the clear must wait for all of them, and in the enterprise build 12 jobs on stream 1 complete model-exact meanwhile. Every tag is then reused, and the jobs of ``test-top-tmo-*`` that need both hard banks, both output buffers and every soft core follow
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``

@@ -88,7 +88,6 @@ def sc_tags_full(sc):
             sc.wait_job(j - TAGS, "done", 1, 400000)
         sc.submit(start, start + 7)
         slow_host(sc, 1, 800, 100)
-        sc.cmd("consumer", 1)
     sc.wait_all(1_000_000)
     sc.apbr(REG_STATUS, 0, 0x7F07)
     sc.apbr(REG_CT_COUNT, 0)
@@ -96,7 +95,7 @@ def sc_tags_full(sc):
     write_encodes(sc)
 
 
-def aborted_soft(sc, stage, what, count, delay=0, stream=0, bank=None, ignored=True):
+def aborted_soft(sc, stage, what, count, delay=0, stream=0, bank=None):
     """A start-at-soft job aborted after a given progress; it must end ABORTED with its whole
     group sensed, since a group once started is sensed whole."""
     senses = 7 if sc.enterprise else 3
@@ -112,8 +111,7 @@ def aborted_soft(sc, stage, what, count, delay=0, stream=0, bank=None, ignored=T
         sc.cmd("wait_cycles", delay)
     sc.cmd("abort", sc.jobs[j]["tag"])
     sc.wait_job(j, "done", 1)
-    if ignored:
-        sc.cmd("expect_ignored", j)
+    sc.cmd("expect_ignored", j)
     sc.cmd("expect_reqs", j, senses)
     return j
 
@@ -470,6 +468,48 @@ def sc_cq_full_abort(sc):
     sc.wait_all()
 
 
+def sc_tmo_crowd(sc):
+    """A NAND time-out with 40 jobs queued behind the caught one on its stream and the host not
+    consuming: every queued job is refused or caught at its first sense, the clear waits for
+    all of them, and in the enterprise build the other stream's traffic completes model-exact
+    meanwhile. Every tag is reused afterwards."""
+    tmo_setup(sc, cq_n=3)
+    stream = 0
+    die(sc, stream, DIE_STOP, 0, 9)
+    caught = sc.read_job("z256", [("ok",)], stream=stream)
+    sc.time_out(caught, 0)
+    sc.submit(caught)
+    sc.wait_job(caught, "nbeat", 9)
+    sc.cmd("consumer", 0)
+    crowd_first = sc.next_job
+    for n in range(40):
+        if n % 4 == 1:
+            j = start_soft(sc, "z256", want=OK, senses=7 if sc.enterprise and n % 8 == 1 else 3,
+                           stream=stream)
+        else:
+            j = sc.read_job("z256", [("fail",), ("ok",)] if n % 4 == 2 else [("ok",)],
+                            stream=stream)
+        sc.time_out_any(j, 0, 0)
+    crowd_last = sc.next_job - 1
+    if sc.enterprise:
+        other_first, other_last = background(sc, 12, 1)
+    sc.submit(crowd_first, crowd_last)
+    if sc.enterprise:
+        sc.submit(other_first, other_last)
+    sc.cmd("wait_fault", stream, 4 * sc.limit + 20000)
+    sc.cmd("wait_cycles", 500)
+    sc.cmd("consumer", 1)
+    recover(sc, stream)
+    sc.wait_all()
+    reuse_first = sc.next_job
+    for j in range(crowd_first, crowd_last + 1):
+        sc.read_job("z256", [("ok",)], stream=stream, tag=sc.jobs[j]["tag"])
+    sc.submit(reuse_first, sc.next_job - 1)
+    sc.wait_all()
+    leak_check(sc)
+    finish(sc, {stream: 1})
+
+
 MIX_SCENARIOS = {
     "tags_full": sc_tags_full,
     "soft_abort_mix": sc_soft_abort_mix,
@@ -477,4 +517,5 @@ MIX_SCENARIOS = {
     "rings_edge": sc_rings_edge,
     "abort_storm": sc_abort_storm,
     "cq_full_abort": sc_cq_full_abort,
+    "tmo_crowd": sc_tmo_crowd,
 }

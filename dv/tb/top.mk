@@ -215,9 +215,9 @@ $(eval $(call TOP_TEST,test-top-stats-live-enterprise,enterprise,stats_live))
 $(eval $(call TOP_TEST,test-top-stats-reset-client,client,stats_reset))
 $(eval $(call TOP_TEST,test-top-stats-reset-enterprise,enterprise,stats_reset))
 
-# interactions: every tag under a slow host, soft aborts beside flips and time-outs, statistics
-# snapshots and clears while jobs run, rings at 4 KiB boundaries and at both size limits, and
-# half the tags aborted at once, aborts behind a full completion ring
+# mixed interactions: every tag under a slow host, soft aborts beside flips and time-outs,
+# statistics clears during traffic, rings at 4 KiB boundaries and both size limits, an abort
+# storm, aborts behind a full completion ring, a time-out with a queue of jobs behind it
 $(eval $(call TOP_TEST,test-top-tags-full-client,client,tags_full))
 $(eval $(call TOP_TEST,test-top-tags-full-enterprise,enterprise,tags_full))
 $(eval $(call TOP_TEST,test-top-soft-abort-mix-client,client,soft_abort_mix))
@@ -230,7 +230,10 @@ $(eval $(call TOP_TEST,test-top-abort-storm-client,client,abort_storm))
 $(eval $(call TOP_TEST,test-top-abort-storm-enterprise,enterprise,abort_storm))
 $(eval $(call TOP_TEST,test-top-cq-full-abort-client,client,cq_full_abort))
 $(eval $(call TOP_TEST,test-top-cq-full-abort-enterprise,enterprise,cq_full_abort))
+$(eval $(call TOP_TEST,test-top-tmo-crowd-client,client,tmo_crowd))
+$(eval $(call TOP_TEST,test-top-tmo-crowd-enterprise,enterprise,tmo_crowd))
+
 # these run two to four minutes on a loaded machine, so their wall-clock limit is raised
-MIX_TESTS := $(foreach t,tags-full soft-abort-mix stats-clear rings-edge abort-storm cq-full-abort,\
-	test-top-$(t)-client test-top-$(t)-enterprise)
+MIX_TESTS := $(foreach t,tags-full soft-abort-mix stats-clear rings-edge abort-storm \
+	cq-full-abort tmo-crowd,test-top-$(t)-client test-top-$(t)-enterprise)
 $(MIX_TESTS): export SIM_TIMEOUT := 1200
