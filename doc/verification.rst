@@ -120,6 +120,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - aborts while the completion ring of 4 entries is full: of 8 finished jobs whose completions sit in the ring or wait in the block, each ending ABORTED with its payload whole or as the model says, the last one also checked for its one increment of ``ABORT_IGNORED`` after the host drains the ring; and of soft and hard jobs decoding behind the full ring, which must end ABORTED with every sense of their flow requested
    * - ``test-top-tmo-crowd-*``
      - a NAND time-out on stream 0 with 40 hard and soft jobs queued behind the caught one and the host not consuming, so that the completion ring of 8 entries fills as the queued jobs end. Every queued job must end NAND_ERROR, refused or caught at its first sense, the clear must wait for all of them, and in the enterprise build 12 jobs on stream 1 complete model-exact meanwhile. Every tag is then reused, and the jobs of ``test-top-tmo-*`` that need both hard banks, both output buffers and every soft core follow
+   * - ``test-top-tags-reset-*``
+     - reset with 64 hard, retry, soft and encode jobs submitted, 7 of them in the full completion ring of 8 entries and the other 57 in flight, registers read at their reset values, then a wave of 64 jobs on every tag, model-exact. The testbench fails on any write to the payload buffer of a job from before the reset and on any completion of such a job
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``

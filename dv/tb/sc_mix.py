@@ -510,6 +510,35 @@ def sc_tmo_crowd(sc):
     finish(sc, {stream: 1})
 
 
+def sc_tags_reset(sc):
+    """Reset with 64 jobs submitted, 7 of them in the full completion ring and the others in
+    flight, then a full wave of jobs on every tag: nothing of the jobs from before the reset is
+    written or completed after it."""
+    sc.setup(standard_codes(), sq_n=8, cq_n=3)
+    sc.cmd("cfg_axi", 60, 24, 20)
+    for s in range(sc.streams):
+        sc.cmd("cfg_nand", s, 30, 20, 80)
+    sc.cmd("consumer", 0)
+    for n in range(TAGS):
+        mixed_job(sc, n, tag=n)
+    sc.submit(0, TAGS - 1)
+    sc.cmd("wait_cycles", 30000)
+    sc.apbr(REG_CQ_TAIL, 0x1_0007, 0x1_0FFF)
+    sc.cmd("reset", 4, 1)
+    for reg in (REG_CTRL, REG_STATUS, REG_SQ_HEAD, REG_CQ_TAIL, REG_CT_COUNT):
+        sc.apbr(reg, 0)
+    sc.setup(standard_codes(), sq_n=8, cq_n=3)
+    sc.cmd("consumer", 1)
+    first = sc.next_job
+    for n in range(TAGS):
+        mixed_job(sc, n + 2)
+    sc.submit(first, sc.next_job - 1)
+    sc.wait_all()
+    sc.apbr(REG_STATUS, 0, 0x7F07)
+    sc.apbr(REG_CT_COUNT, 0)
+    write_encodes(sc)
+
+
 MIX_SCENARIOS = {
     "tags_full": sc_tags_full,
     "soft_abort_mix": sc_soft_abort_mix,
@@ -518,4 +547,5 @@ MIX_SCENARIOS = {
     "abort_storm": sc_abort_storm,
     "cq_full_abort": sc_cq_full_abort,
     "tmo_crowd": sc_tmo_crowd,
+    "tags_reset": sc_tags_reset,
 }

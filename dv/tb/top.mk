@@ -217,7 +217,8 @@ $(eval $(call TOP_TEST,test-top-stats-reset-enterprise,enterprise,stats_reset))
 
 # mixed interactions: every tag under a slow host, soft aborts beside flips and time-outs,
 # statistics clears during traffic, rings at 4 KiB boundaries and both size limits, an abort
-# storm, aborts behind a full completion ring, a time-out with a queue of jobs behind it
+# storm, aborts behind a full completion ring, a time-out with a queue of jobs behind it, reset
+# with the ring full and 57 tags in flight
 $(eval $(call TOP_TEST,test-top-tags-full-client,client,tags_full))
 $(eval $(call TOP_TEST,test-top-tags-full-enterprise,enterprise,tags_full))
 $(eval $(call TOP_TEST,test-top-soft-abort-mix-client,client,soft_abort_mix))
@@ -232,8 +233,10 @@ $(eval $(call TOP_TEST,test-top-cq-full-abort-client,client,cq_full_abort))
 $(eval $(call TOP_TEST,test-top-cq-full-abort-enterprise,enterprise,cq_full_abort))
 $(eval $(call TOP_TEST,test-top-tmo-crowd-client,client,tmo_crowd))
 $(eval $(call TOP_TEST,test-top-tmo-crowd-enterprise,enterprise,tmo_crowd))
+$(eval $(call TOP_TEST,test-top-tags-reset-client,client,tags_reset))
+$(eval $(call TOP_TEST,test-top-tags-reset-enterprise,enterprise,tags_reset))
 
 # these run two to four minutes on a loaded machine, so their wall-clock limit is raised
 MIX_TESTS := $(foreach t,tags-full soft-abort-mix stats-clear rings-edge abort-storm \
-	cq-full-abort tmo-crowd,test-top-$(t)-client test-top-$(t)-enterprise)
+	cq-full-abort tmo-crowd tags-reset,test-top-$(t)-client test-top-$(t)-enterprise)
 $(MIX_TESTS): export SIM_TIMEOUT := 1200
