@@ -106,6 +106,22 @@ A unit test is run on another seed with two make variables, for example ``make t
      - soft reads of hand-made sense pages on which every sense agrees, with up to 200 bits at the largest channel value of the wrong sign
    * - ``test-top-soft-conflict-*``
      - soft reads and hard reads of the column-conflict code, whose columns sit in two and three consecutive layers, beside the default code
+   * - ``test-top-tags-full-*``
+     - every tag in flight in both builds, with hard, retry, soft and (second wave) encode jobs, a completion ring of 8 entries that the host drains only in short bursts, and AXI latency of up to 48 cycles with backpressure. ``STATUS`` must show 64 jobs while the streams are held and 57 once the ring is full, and a second wave of 64 jobs takes each tag as soon as its job has completed
+   * - ``test-top-soft-abort-mix-*``
+     - soft reads aborted while waiting, with senses outstanding, merging, decoding, writing and after completion, while a code-table flip is pending and then taken, beside traffic on every stream; soft groups caught by the NAND time-out with an abort 6 cycles before and 2, 45 and 200 cycles after it; and a flip back while a caught and an aborted job hold the old bank. ``CT_COUNT``, ``ABORT_IGNORED`` and the refused writes to the referenced bank are checked, and the jobs behind each flip point decode with the new bank's code
+   * - ``test-top-stats-clear-*``
+     - statistics snapshots and clears while jobs run: a snapshot with clear taken while a whole round waits on held streams, which must equal the model exactly; aborted hard and soft decodes among hard traffic; a clear and a snapshot written while a round completes, held to the range from zero to the round's own counts; and an exact clear once the block is quiet
+   * - ``test-top-rings-edge-*``
+     - rings whose bases lie just below a 4 KiB boundary, with 80 jobs submitted in chunks of uneven length so that fetch bursts start at every place of a 64-entry ring, then rings of 2 entries and of 4,096 entries, each with the index and phase of ``CQ_TAIL`` and ``SQ_HEAD`` checked
+   * - ``test-top-abort-storm-*``
+     - 64 tags in flight with hard, retry, soft and encode jobs, and every odd tag aborted back to back in random order. Each aborted job must end ABORTED or exactly as the model says, with its payload whole or absent, and every tag then runs a clean job. ``ABORT_IGNORED`` is not checked here, because the testbench compares it one job at a time
+   * - ``test-top-cq-full-abort-*``
+     - aborts while the completion ring of 4 entries is full: of 8 finished jobs whose completions sit in the ring or wait in the block, each ending ABORTED with its payload whole or as the model says, the last one also checked for its one increment of ``ABORT_IGNORED`` after the host drains the ring; and of soft and hard jobs decoding behind the full ring, which must end ABORTED with every sense of their flow requested
+   * - ``test-top-tmo-crowd-*``
+     - a NAND time-out on stream 0 with 40 hard and soft jobs queued behind the caught one and the host not consuming, so that the completion ring of 8 entries fills as the queued jobs end. Every queued job must end NAND_ERROR, refused or caught at its first sense, the clear must wait for all of them, and in the enterprise build 12 jobs on stream 1 complete model-exact meanwhile. Every tag is then reused, and the jobs of ``test-top-tmo-*`` that need both hard banks, both output buffers and every soft core follow
+   * - ``test-top-tags-reset-*``
+     - reset with 64 hard, retry, soft and encode jobs submitted, 7 of them in the full completion ring of 8 entries and the other 57 in flight, registers read at their reset values, then a wave of 64 jobs on every tag, model-exact. The testbench fails on any write to the payload buffer of a job from before the reset and on any completion of such a job
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
