@@ -244,10 +244,10 @@ Host interface and errors
      - ``test-top-rings`` (rings of 4 entries, 29 jobs, the tail's index and phase after each wrap and after a size write), ``test-top-traffic-*`` (rings of 128 entries, 96 jobs)
      - ``cover_hif_sq_wrap``, ``cover_hif_cq_wrap``
    * - completion queue full
-     - ``test-top-rings`` (consumer stopped with 8 jobs), ``test-top-tmo-clear-*``
+     - ``test-top-rings`` (consumer stopped with 8 jobs), ``test-top-tmo-clear-*``, ``test-top-tags-full-*``, ``test-top-cq-full-abort-*``, ``test-top-tmo-crowd-*``
      - ``cover_hif_cq_full``, ``cover_seq_cpl_stall``
    * - 64 tags in flight
-     - ``test-top-tags`` (enterprise build only, 64 jobs held on the NAND, ``STATUS`` read at 64, a 65th descriptor waiting, tags reused). The client build has the same host interface and reaches it in ``test-hif``
+     - ``test-top-tags`` (enterprise build, 64 jobs held on the NAND, ``STATUS`` read at 64, a 65th descriptor waiting, tags reused), ``test-top-tags-full-*`` (both builds, completion ring of 8 entries drained in bursts, AXI latency up to 48 cycles), ``test-top-abort-storm-*``
      - ``cover_hif_all_tags_busy``
    * - out-of-order completion
      - ``test-top-traffic-*``, ``test-top-soft-mixed`` (mixed hard, retry and soft jobs on every stream)
@@ -325,7 +325,6 @@ These items have no cover point or a weaker check than the others, and are liste
 
 * Erasures, saturated wrong signs, shortening and shared columns are not visible at the block's ports, so their cover points would have to sit in the soft decoder's bound checker. The scenario generators require that each case is built, which the tests above show by failing otherwise.
 * The interface specification gives no completion bound for a job outside the time-out, so the tests outside ``test-top-tmo-*`` check only that every job completes within the limit of the wait that follows its submission.
-* The 64-tag case runs at the top level only in the enterprise build.
 * The recovery rate is checked only outside CI, on the whole set.
 
 Recovery sets
