@@ -309,6 +309,7 @@ module grl_seq_job_formal
         check_of_decode : assume (!tag_check[tag] || check_due_q[tag]);
         write_done_of_write : assume (!tag_wr_done[tag] || write_held_q[tag]);
         busy_while_held : assume (tag_busy[tag] || !held[tag]);
+        check_of_free_buffer : assume (!tag_check[tag] || !buffer_held_q[tag]);
       end
     end
   end
@@ -378,6 +379,165 @@ module grl_seq_job_formal
             || tag_wr_done[tag]);
         busy_in_time :
         assume (!(tag_busy[tag] && !held[tag] && busy_wait_q[tag] == WAIT_W'(BUSY_WAIT)));
+      end
+    end
+  end
+
+  // the sequencer's stages as each tag sees them
+  logic busy_seen_q;
+  logic [TAGS-1:0] busy_last_q;
+  logic [TAGS-1:0] held_last_q;
+  logic [TAGS-1:0] job_staged;
+  logic [TAGS-1:0] pick_staged;
+  logic [TAGS-1:0] sense_staged;
+  logic [TAGS-1:0] done_staged;
+  logic [TAGS-1:0] decode_staged;
+  logic [TAGS-1:0] check_staged;
+  logic [TAGS-1:0] write_staged;
+  logic [TAGS-1:0] cpl_staged;
+  logic [TAGS-1:0] cpl_offered;
+  logic [TAGS-1:0] command_staged;
+  logic [TAGS-1:0][OUTSTANDING_W:0] in_pipe;
+  logic [TAGS-1:0][31:0] in_table;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_last_q <= '1;
+      held_last_q <= '0;
+    end else begin
+      busy_last_q <= tag_busy;
+      held_last_q <= held;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      job_staged[tag] = u_seq.job_valid_s1 && u_seq.job_s1.tag == TAG_W'(tag);
+      pick_staged[tag] = u_seq.g_sense[0].u_sense.pick_valid_s1
+          && u_seq.g_sense[0].u_sense.pick_tag_s1 == TAG_W'(tag);
+      sense_staged[tag] = sense_valid && sense.req.tag == TAG_W'(tag);
+      done_staged[tag] = u_seq.done_valid_s1[0] && u_seq.done_s1[0].tag == TAG_W'(tag);
+      decode_staged[tag] = u_seq.decode_valid_s1 && u_seq.decode_s1.tag == TAG_W'(tag);
+      check_staged[tag] = u_seq.check_valid_s1 && u_seq.check_s1.tag == TAG_W'(tag);
+      write_staged[tag] = u_seq.wr_done_valid_s1 && u_seq.wr_done_s1.tag == TAG_W'(tag);
+      cpl_staged[tag] = u_seq.u_cpl.pick_valid_s1 && u_seq.u_cpl.pick_tag_s1 == TAG_W'(tag);
+      cpl_offered[tag] = tag_offered[tag];
+      command_staged[tag] = outbuf_valid && outbuf.tag == TAG_W'(tag);
+      in_pipe[tag] = (OUTSTANDING_W + 1)'(pick_staged[tag]) + (OUTSTANDING_W + 1)'(sense_staged[tag]);
+      in_table[tag] = 32'(outstanding_q[tag]) + 32'(in_pipe[tag]) + 32'(done_staged[tag]);
+    end
+  end
+
+  // invariants that make the job properties inductive
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_invariants
+    seq_entry_t entry;
+    logic quiet;
+
+    assign entry = u_seq.entry[tag];
+    assign quiet = !pick_staged[tag] && !sense_staged[tag] && !done_staged[tag]
+        && outstanding_q[tag] == '0 && entry.outstanding == '0;
+
+    always_comb begin
+      if (rst_n) begin
+        busy_copy : assert (u_seq.tag_busy_s1[tag] == busy_last_q[tag]);
+        busy_of_held : assert (busy_last_q[tag] || !held_last_q[tag]);
+        phase_legal : assert (entry.phase <= PHASE_CPL && entry.stream == '0);
+        idle_free :
+        assert (in_flight_q[tag] || (entry.phase == PHASE_FREE && !job_staged[tag] && quiet
+            && !held[tag] && !cpl_staged[tag] && !cpl_offered[tag] && !command_staged[tag]
+            && !entry.outbuf_pending && !entry.write_pending));
+        admit_staged :
+        assert (!job_staged[tag] || (entry.phase == PHASE_FREE && quiet && senses_q[tag] == '0
+            && u_seq.job_s1.budget == budget_q[tag] && !held[tag] && !cpl_staged[tag]
+            && !cpl_offered[tag] && !command_staged[tag]
+            && !entry.outbuf_pending && !entry.write_pending));
+        admitted :
+        assert (!in_flight_q[tag] || job_staged[tag] || (entry.phase != PHASE_FREE
+            && entry.used == senses_q[tag][BUDGET_W-1:0] && !senses_q[tag][BUDGET_W]
+            && entry.budget == budget_q[tag]));
+        picks_counted :
+        assert (job_staged[tag] || !in_flight_q[tag]
+            || 32'(entry.outstanding) == in_table[tag]);
+        picks_in_group : assert (in_pipe[tag] <= (OUTSTANDING_W + 1)'(entry.picked));
+        group_legal :
+        assert (entry.phase == PHASE_FREE || (entry.is_soft ? entry.group_size == GROUP_NARROW
+            : entry.group_size == GROUP_HARD));
+        sensing :
+        assert (entry.phase != PHASE_SENSE || entry.picked < entry.group_size);
+        no_picks :
+        assert (!(entry.phase inside {PHASE_FREE, PHASE_CHECK, PHASE_DECIDE, PHASE_CPL}) || quiet);
+        group_within_budget :
+        assert (entry.phase != PHASE_SENSE || job_staged[tag]
+            || 32'(entry.used) + 32'(in_pipe[tag]) + 32'(entry.group_size) - 32'(entry.picked)
+            <= 32'(entry.budget));
+        picks_within_budget :
+        assert (!in_flight_q[tag] || job_staged[tag]
+            || 32'(entry.used) + 32'(in_pipe[tag]) <= 32'(entry.budget));
+        decode_owed :
+        assert (!(entry.phase == PHASE_DECODE && entry.outstanding == '0 && !decode_staged[tag]
+            && entry.picked == entry.group_size) || decode_owed_q[tag]);
+        decode_cancelled :
+        assert (!(entry.phase == PHASE_DECODE && entry.picked != entry.group_size)
+            || (entry.picked == '0 && u_seq.abort_valid_s1 && u_seq.abort_tag_s1 == TAG_W'(tag)));
+        buffer_pending :
+        assert (buffer_held_q[tag] == (entry.outbuf_pending || command_staged[tag]
+            || check_staged[tag] && entry.phase inside {PHASE_CHECK, PHASE_DRAIN}));
+        one_buffer :
+        assert (2'(entry.outbuf_pending) + 2'(command_staged[tag]) + 2'(check_staged[tag]) <= 2'd1);
+        write_pending :
+        assert (entry.write_pending == (write_held_q[tag] || write_staged[tag]
+            || command_staged[tag] && outbuf.write) && !(write_held_q[tag] && write_staged[tag])
+            && (!command_staged[tag] || !(write_held_q[tag] || write_staged[tag])));
+        held_news :
+        assert (!held[tag] || held_last_q[tag] || done_staged[tag] || check_staged[tag]
+            || entry.write_pending);
+        picks_answered : assert (entry.outstanding <= entry.picked && entry.picked <= entry.group_size);
+        check_staged_phase :
+        assert (!check_staged[tag] || entry.phase inside {PHASE_CHECK, PHASE_DRAIN});
+        check_due_phase :
+        assert (!check_due_q[tag] || entry.phase inside {PHASE_CHECK, PHASE_DRAIN}
+            || decode_staged[tag] && entry.phase == PHASE_DECODE);
+        one_wait : assert (!(decode_owed_q[tag] && check_due_q[tag]));
+        decode_owed_phase :
+        assert (!decode_owed_q[tag] || entry.phase inside {PHASE_DECODE, PHASE_DRAIN});
+        last_taken :
+        assert (!last_taken_q[tag] || (outstanding_q[tag] != '0 && in_pipe[tag] == '0
+            && entry.phase inside {PHASE_DECODE, PHASE_DRAIN}));
+        last_awaited :
+        assert (!(entry.phase == PHASE_DECODE && outstanding_q[tag] != '0 && in_pipe[tag] == '0)
+            || last_taken_q[tag]);
+        failed_read :
+        assert (!read_failed_q[tag] || entry.nand_error
+            || done_staged[tag] && u_seq.done_s1[0].error);
+        pick_phase :
+        assert (!(pick_staged[tag] || sense_staged[tag])
+            || entry.phase inside {PHASE_SENSE, PHASE_DECODE, PHASE_DRAIN});
+        request_position :
+        assert (!sense_staged[tag] || (sense.req.group_size == entry.group_size
+            && sense.req.position == entry.picked - SENSE_POS_W'(1) - SENSE_POS_W'(pick_staged[tag])));
+        group_issued :
+        assert (entry.phase == PHASE_FREE
+            || 32'(entry.used) + 32'(in_pipe[tag]) >= 32'(entry.picked));
+        check_alone : assert (!check_due_q[tag] || quiet && !decode_open_q[tag]);
+        decode_open : assert (!decode_owed_q[tag] || decode_open_q[tag]);
+        decode_closed :
+        assert (!decode_open_q[tag] || !(entry.phase inside {PHASE_CHECK, PHASE_DECIDE})
+            && !(entry.phase inside {PHASE_SENSE, PHASE_DECODE} && 32'(entry.picked)
+            <= 32'(in_pipe[tag]) + 32'(outstanding_q[tag])));
+        decode_alone :
+        assert (!decode_owed_q[tag] || (outstanding_q[tag] == '0 && in_pipe[tag] == '0));
+        write_last :
+        assert (!(entry.write_pending || entry.outbuf_pending && entry.outbuf_write)
+            || (entry.phase == PHASE_DRAIN && quiet && !decode_owed_q[tag] && !check_due_q[tag]
+            && !check_staged[tag] && !decode_staged[tag] && !decode_open_q[tag]
+            && !(entry.write_pending && entry.outbuf_pending)
+            && (!entry.write_pending || buffer_held_q[tag] == command_staged[tag])));
+        one_completion :
+        assert (entry.phase != PHASE_CPL || cpl_staged[tag] != cpl_offered[tag]);
+        completing :
+        assert (!(entry.phase == PHASE_CPL || cpl_staged[tag] || cpl_offered[tag])
+            || (entry.phase == PHASE_CPL && quiet && !held[tag] && !entry.outbuf_pending
+            && !entry.write_pending && !command_staged[tag]));
       end
     end
   end

@@ -2,7 +2,6 @@
 own
 budget
 timed
-bounded
 total
 cover
 cover_timed
@@ -12,8 +11,8 @@ own: mode prove
 budget: mode prove
 timed: mode prove
 total: mode prove
-bounded: mode bmc
-bounded: depth 19
+own: depth 4
+budget: depth 4
 total: depth 2
 cover: mode cover
 cover: depth 24
@@ -21,26 +20,24 @@ cover_timed: mode cover
 cover_timed: depth 24
 
 [engines]
+own: smtbmc yices
 own: abc pdr
+budget: smtbmc yices
 budget: abc pdr
 timed: abc pdr
 total: smtbmc yices
-bounded: smtbmc yices
 cover: smtbmc yices
 cover_timed: smtbmc yices
 
 [script]
 own: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
-bounded: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 budget: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 cover: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal
 timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1
 cover_timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TIMED=1
 total: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TOTAL=1
 prep -top grl_seq_job_formal
-# the ownership and budget properties are proved apart, each with the other's assertions removed
 own: chformal -assert -remove c:*senses_within_budget*
-budget: chformal -assert -remove c:*completion*
 
 [files]
 grl_pkg.sv gen/grl_pkg_tags2.sv
