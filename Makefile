@@ -66,11 +66,11 @@ elab-plants:
 formal:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh
 
-# the sequencer's job proofs by abc pdr and their bounded checks, outside ci for their run time
+# the sequencer's job proofs and covers alone, as make formal runs them
 .PHONY: formal-seq
 formal-seq:
-	FORMAL_DIR=$(BUILD)/formal FORMAL_TIMEOUT=2400 dv/formal/run.sh seq_job:own seq_job:budget \
-		seq_job:timed seq_job:bounded
+	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh seq_job:own seq_job:budget seq_job:timed \
+		seq_job:total seq_job:cover seq_job:cover_timed
 
 # each deliberate test bug of dv/formal/planted.tsv on a copy, its proof expected to fail
 .PHONY: formal-planted

@@ -64,6 +64,19 @@ module grl_seq_job_formal
   localparam int unsigned GAP_W = $clog2(SENSE_TIME + FINISH_TIME + 2);
   localparam int unsigned WAIT_W = 4;
 
+  // largest sense gap in each step of a job, as the timed task's induction needs them
+  localparam int unsigned GAP_PICK = 20;
+  localparam int unsigned GAP_DECODE = 7;
+  localparam int unsigned GAP_CHECK = 10;
+  localparam int unsigned GAP_DECIDE = 11;
+  localparam int unsigned GAP_SOFT_DECODE = 20;
+  localparam int unsigned GAP_SOFT_CHECK = 24;
+  localparam int unsigned GAP_DRAIN_ANSWER = 36;
+  localparam int unsigned GAP_DRAIN_DECODE = 42;
+  localparam int unsigned GAP_DRAIN_CHECK = 46;
+  localparam int unsigned GAP_DRAIN_BUFFER = 52;
+  localparam int unsigned GAP_DRAIN_WRITE = 58;
+
   function automatic logic [AGE_W-1:0] time_bound(input logic [BUDGET_W-1:0] budget);
     return (AGE_W'(budget) + 1'b1) * AGE_W'(SENSE_TIME) + AGE_W'(FINISH_TIME);
   endfunction
@@ -309,6 +322,8 @@ module grl_seq_job_formal
         check_of_decode : assume (!tag_check[tag] || check_due_q[tag]);
         write_done_of_write : assume (!tag_wr_done[tag] || write_held_q[tag]);
         busy_while_held : assume (tag_busy[tag] || !held[tag]);
+        // the records follow one output buffer per tag, so a tag's next check waits for the
+        // command that frees or writes out its buffer
         check_of_free_buffer : assume (!tag_check[tag] || !buffer_held_q[tag]);
       end
     end
@@ -384,7 +399,6 @@ module grl_seq_job_formal
   end
 
   // the sequencer's stages as each tag sees them
-  logic busy_seen_q;
   logic [TAGS-1:0] busy_last_q;
   logic [TAGS-1:0] held_last_q;
   logic [TAGS-1:0] job_staged;
@@ -395,7 +409,6 @@ module grl_seq_job_formal
   logic [TAGS-1:0] check_staged;
   logic [TAGS-1:0] write_staged;
   logic [TAGS-1:0] cpl_staged;
-  logic [TAGS-1:0] cpl_offered;
   logic [TAGS-1:0] command_staged;
   logic [TAGS-1:0][OUTSTANDING_W:0] in_pipe;
   logic [TAGS-1:0][31:0] in_table;
@@ -421,14 +434,16 @@ module grl_seq_job_formal
       check_staged[tag] = u_seq.check_valid_s1 && u_seq.check_s1.tag == TAG_W'(tag);
       write_staged[tag] = u_seq.wr_done_valid_s1 && u_seq.wr_done_s1.tag == TAG_W'(tag);
       cpl_staged[tag] = u_seq.u_cpl.pick_valid_s1 && u_seq.u_cpl.pick_tag_s1 == TAG_W'(tag);
-      cpl_offered[tag] = tag_offered[tag];
       command_staged[tag] = outbuf_valid && outbuf.tag == TAG_W'(tag);
-      in_pipe[tag] = (OUTSTANDING_W + 1)'(pick_staged[tag]) + (OUTSTANDING_W + 1)'(sense_staged[tag]);
+      in_pipe[tag] = (OUTSTANDING_W + 1)'(pick_staged[tag])
+          + (OUTSTANDING_W + 1)'(sense_staged[tag]);
       in_table[tag] = 32'(outstanding_q[tag]) + 32'(in_pipe[tag]) + 32'(done_staged[tag]);
     end
   end
 
   // invariants that make the job properties inductive
+  // They relate the table entry of each tag to the harness records and to the sequencer's pick,
+  // request, input and completion stages, and hold in every task.
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_invariants
     seq_entry_t entry;
     logic quiet;
@@ -444,12 +459,12 @@ module grl_seq_job_formal
         phase_legal : assert (entry.phase <= PHASE_CPL && entry.stream == '0);
         idle_free :
         assert (in_flight_q[tag] || (entry.phase == PHASE_FREE && !job_staged[tag] && quiet
-            && !held[tag] && !cpl_staged[tag] && !cpl_offered[tag] && !command_staged[tag]
+            && !held[tag] && !cpl_staged[tag] && !tag_offered[tag] && !command_staged[tag]
             && !entry.outbuf_pending && !entry.write_pending));
         admit_staged :
         assert (!job_staged[tag] || (entry.phase == PHASE_FREE && quiet && senses_q[tag] == '0
             && u_seq.job_s1.budget == budget_q[tag] && !held[tag] && !cpl_staged[tag]
-            && !cpl_offered[tag] && !command_staged[tag]
+            && !tag_offered[tag] && !command_staged[tag]
             && !entry.outbuf_pending && !entry.write_pending));
         admitted :
         assert (!in_flight_q[tag] || job_staged[tag] || (entry.phase != PHASE_FREE
@@ -465,7 +480,8 @@ module grl_seq_job_formal
         sensing :
         assert (entry.phase != PHASE_SENSE || entry.picked < entry.group_size);
         no_picks :
-        assert (!(entry.phase inside {PHASE_FREE, PHASE_CHECK, PHASE_DECIDE, PHASE_CPL}) || quiet);
+        assert (!(entry.phase inside {PHASE_FREE, PHASE_CHECK, PHASE_DECIDE, PHASE_CPL})
+            || quiet);
         group_within_budget :
         assert (entry.phase != PHASE_SENSE || job_staged[tag]
             || 32'(entry.used) + 32'(in_pipe[tag]) + 32'(entry.group_size) - 32'(entry.picked)
@@ -483,7 +499,8 @@ module grl_seq_job_formal
         assert (buffer_held_q[tag] == (entry.outbuf_pending || command_staged[tag]
             || check_staged[tag] && entry.phase inside {PHASE_CHECK, PHASE_DRAIN}));
         one_buffer :
-        assert (2'(entry.outbuf_pending) + 2'(command_staged[tag]) + 2'(check_staged[tag]) <= 2'd1);
+        assert (2'(entry.outbuf_pending) + 2'(command_staged[tag]) + 2'(check_staged[tag])
+            <= 2'd1);
         write_pending :
         assert (entry.write_pending == (write_held_q[tag] || write_staged[tag]
             || command_staged[tag] && outbuf.write) && !(write_held_q[tag] && write_staged[tag])
@@ -491,12 +508,22 @@ module grl_seq_job_formal
         held_news :
         assert (!held[tag] || held_last_q[tag] || done_staged[tag] || check_staged[tag]
             || entry.write_pending);
-        picks_answered : assert (entry.outstanding <= entry.picked && entry.picked <= entry.group_size);
+        picks_answered :
+        assert (entry.outstanding <= entry.picked && entry.picked <= entry.group_size);
         check_staged_phase :
         assert (!check_staged[tag] || entry.phase inside {PHASE_CHECK, PHASE_DRAIN});
         check_due_phase :
         assert (!check_due_q[tag] || entry.phase inside {PHASE_CHECK, PHASE_DRAIN}
             || decode_staged[tag] && entry.phase == PHASE_DECODE);
+        stopped :
+        assert (!(entry.aborted || entry.nand_error)
+            || entry.phase inside {PHASE_FREE, PHASE_DRAIN, PHASE_CPL}
+            || entry.phase inside {PHASE_SENSE, PHASE_DECODE} && entry.outstanding != '0);
+        group_holds_stream :
+        assert (!(entry.phase == PHASE_SENSE && entry.picked != '0) || pick_staged[tag]);
+        checking : assert (entry.phase != PHASE_CHECK || entry.picked == entry.group_size);
+        check_awaited :
+        assert (entry.phase != PHASE_CHECK || check_due_q[tag] || check_staged[tag]);
         one_wait : assert (!(decode_owed_q[tag] && check_due_q[tag]));
         decode_owed_phase :
         assert (!decode_owed_q[tag] || entry.phase inside {PHASE_DECODE, PHASE_DRAIN});
@@ -514,7 +541,8 @@ module grl_seq_job_formal
             || entry.phase inside {PHASE_SENSE, PHASE_DECODE, PHASE_DRAIN});
         request_position :
         assert (!sense_staged[tag] || (sense.req.group_size == entry.group_size
-            && sense.req.position == entry.picked - SENSE_POS_W'(1) - SENSE_POS_W'(pick_staged[tag])));
+            && sense.req.position
+            == entry.picked - SENSE_POS_W'(1) - SENSE_POS_W'(pick_staged[tag])));
         group_issued :
         assert (entry.phase == PHASE_FREE
             || 32'(entry.used) + 32'(in_pipe[tag]) >= 32'(entry.picked));
@@ -533,11 +561,94 @@ module grl_seq_job_formal
             && !(entry.write_pending && entry.outbuf_pending)
             && (!entry.write_pending || buffer_held_q[tag] == command_staged[tag])));
         one_completion :
-        assert (entry.phase != PHASE_CPL || cpl_staged[tag] != cpl_offered[tag]);
+        assert (entry.phase != PHASE_CPL || cpl_staged[tag] != tag_offered[tag]);
         completing :
-        assert (!(entry.phase == PHASE_CPL || cpl_staged[tag] || cpl_offered[tag])
+        assert (!(entry.phase == PHASE_CPL || cpl_staged[tag] || tag_offered[tag])
             || (entry.phase == PHASE_CPL && quiet && !held[tag] && !entry.outbuf_pending
             && !entry.write_pending && !command_staged[tag]));
+      end
+    end
+  end
+
+  // every wait within its limit
+  always_comb begin
+    if (rst_n && TIMED) begin
+      sense_wait_kept : assert (sense_wait_q <= WAIT_W'(SENSE_WAIT));
+      outbuf_wait_kept : assert (outbuf_wait_q <= WAIT_W'(OUTBUF_WAIT));
+      cpl_wait_kept : assert (cpl_wait_q <= WAIT_W'(CPL_WAIT));
+    end
+  end
+
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_waits
+    always_comb begin
+      if (rst_n && TIMED) begin
+        nand_wait_kept : assert (nand_wait_q[tag] <= WAIT_W'(NAND_WAIT));
+        decode_wait_kept : assert (decode_wait_q[tag] <= WAIT_W'(DECODE_WAIT));
+        check_wait_kept : assert (check_wait_q[tag] <= WAIT_W'(CHECK_WAIT));
+        write_wait_kept : assert (write_wait_q[tag] <= WAIT_W'(WRITE_WAIT));
+        busy_wait_kept : assert (busy_wait_q[tag] <= WAIT_W'(BUSY_WAIT));
+      end
+    end
+  end
+
+  // sense gaps at each step of a read
+  for (genvar tag = 0; tag < TAGS; tag++) begin : g_gaps
+    seq_entry_t entry;
+    logic [GAP_W-1:0] gap;
+    logic reading;
+    logic draining;
+
+    assign entry = u_seq.entry[tag];
+    assign gap = gap_q[tag];
+    assign reading = in_flight_q[tag] && !job_staged[tag]
+        && entry.phase inside {PHASE_SENSE, PHASE_DECODE, PHASE_CHECK, PHASE_DECIDE};
+    assign draining = in_flight_q[tag] && !job_staged[tag] && entry.phase == PHASE_DRAIN;
+
+    always_comb begin
+      if (rst_n && TIMED) begin
+        gap_of_admit : assert (!job_staged[tag] || gap == '0);
+        gap_of_pick :
+        assert (!(reading && entry.phase == PHASE_SENSE && entry.picked == '0)
+            || gap <= GAP_W'(GAP_PICK));
+        gap_of_request :
+        assert (!(reading && in_pipe[tag] != '0) || gap <= GAP_W'(SENSE_TIME - 1));
+        gap_of_answer :
+        assert (!(reading && in_pipe[tag] == '0 && outstanding_q[tag] != '0)
+            || 32'(gap) + 32'(NAND_WAIT) - 32'(nand_wait_q[tag])
+            + (NAND_WAIT + 1) * (32'(outstanding_q[tag]) - 1)
+            < (NAND_WAIT + 1) * 32'(entry.group_size));
+        gap_of_answered :
+        assert (!(reading && in_pipe[tag] == '0 && outstanding_q[tag] == '0 && done_staged[tag])
+            || 32'(gap) <= (NAND_WAIT + 1) * 32'(entry.group_size));
+        gap_of_decode :
+        assert (!(reading && !entry.is_soft && entry.phase == PHASE_DECODE && in_pipe[tag] == '0
+            && outstanding_q[tag] == '0 && !done_staged[tag] && entry.picked != '0)
+            || gap <= GAP_W'(GAP_DECODE));
+        gap_of_check :
+        assert (!(reading && !entry.is_soft && entry.phase == PHASE_CHECK)
+            || gap <= GAP_W'(GAP_CHECK));
+        gap_of_decide :
+        assert (!(reading && entry.phase == PHASE_DECIDE) || gap <= GAP_W'(GAP_DECIDE));
+        gap_of_soft_decode :
+        assert (!(reading && entry.is_soft && entry.phase == PHASE_DECODE)
+            || gap <= GAP_W'(GAP_SOFT_DECODE));
+        gap_of_drain_answer :
+        assert (!(draining && (in_pipe[tag] != '0 || outstanding_q[tag] != '0
+            || done_staged[tag])) || gap <= GAP_W'(GAP_DRAIN_ANSWER));
+        gap_of_drain_decode :
+        assert (!(draining && (decode_owed_q[tag] || decode_staged[tag]))
+            || gap <= GAP_W'(GAP_DRAIN_DECODE));
+        gap_of_drain_check :
+        assert (!(draining && (check_due_q[tag] || check_staged[tag]))
+            || gap <= GAP_W'(GAP_DRAIN_CHECK));
+        gap_of_drain_buffer :
+        assert (!(draining && (entry.outbuf_pending || command_staged[tag]))
+            || gap <= GAP_W'(GAP_DRAIN_BUFFER));
+        gap_of_drain_write :
+        assert (!(draining && entry.write_pending) || gap <= GAP_W'(GAP_DRAIN_WRITE));
+        gap_of_soft_check :
+        assert (!(reading && entry.is_soft && entry.phase == PHASE_CHECK)
+            || gap <= GAP_W'(GAP_SOFT_CHECK));
       end
     end
   end

@@ -42,7 +42,8 @@ jobs=(
   "sdec_slots cover_layers_deep" "sdec_slots cover_squash" "sdec_slots cover_writes"
   "hif_job prove" "hif_job cover" "ct_flip prove" "ct_flip cover"
   "hdec_own prove" "hdec_own cover" "disp_obuf prove" "disp_obuf cover"
-  "seq_job total" "seq_job cover" "seq_job cover_timed"
+  "seq_job own" "seq_job budget" "seq_job timed" "seq_job total"
+  "seq_job cover" "seq_job cover_timed"
 )
 
 # jobs named on the command line, as file:task, replace the list

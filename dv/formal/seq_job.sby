@@ -13,6 +13,7 @@ timed: mode prove
 total: mode prove
 own: depth 4
 budget: depth 4
+timed: depth 12
 total: depth 2
 cover: mode cover
 cover: depth 24
@@ -24,7 +25,7 @@ own: smtbmc yices
 own: abc pdr
 budget: smtbmc yices
 budget: abc pdr
-timed: abc pdr
+timed: smtbmc yices
 total: smtbmc yices
 cover: smtbmc yices
 cover_timed: smtbmc yices
