@@ -157,97 +157,78 @@ module grl_seq_job_sva
   // longest waits seen since reset
   // The completion time bound is that of the formal proof, taken with the longest wait of each
   // neighbour seen so far instead of the proof's fixed numbers.
+  localparam int unsigned WAIT_NAND = 0;
+  localparam int unsigned WAIT_DECODE = 1;
+  localparam int unsigned WAIT_CHECK = 2;
+  localparam int unsigned WAIT_WRITE = 3;
+  localparam int unsigned WAIT_BUSY = 4;
+  localparam int unsigned WAITS = 5;
+
   logic [STREAMS-1:0][WAIT_W-1:0] sense_run_q;
   logic [WAIT_W-1:0] outbuf_run_q;
   logic [WAIT_W-1:0] cpl_run_q;
-  logic [TAGS-1:0][WAIT_W-1:0] nand_run_q;
-  logic [TAGS-1:0][WAIT_W-1:0] decode_run_q;
-  logic [TAGS-1:0][WAIT_W-1:0] check_run_q;
-  logic [TAGS-1:0][WAIT_W-1:0] write_run_q;
-  logic [TAGS-1:0][WAIT_W-1:0] busy_run_q;
   logic [WAIT_W-1:0] sense_max_q;
   logic [WAIT_W-1:0] outbuf_max_q;
   logic [WAIT_W-1:0] cpl_max_q;
-  logic [WAIT_W-1:0] nand_max_q;
-  logic [WAIT_W-1:0] decode_max_q;
-  logic [WAIT_W-1:0] check_max_q;
-  logic [WAIT_W-1:0] write_max_q;
-  logic [WAIT_W-1:0] busy_max_q;
+  logic [WAITS-1:0][TAGS-1:0] waiting;
+  logic [WAITS-1:0][TAGS-1:0][WAIT_W-1:0] wait_run_q;
+  logic [WAITS-1:0][WAIT_W-1:0] wait_max_q;
 
   function automatic logic [WAIT_W-1:0] longer(input logic [WAIT_W-1:0] run,
                                                input logic [WAIT_W-1:0] longest);
     return (run > longest) ? run : longest;
   endfunction
 
+  // per-tag answers awaited
+  always_comb begin
+    for (int unsigned tag = 0; tag < TAGS; tag++) begin
+      waiting[WAIT_NAND][tag] = outstanding_q[tag] != '0 && returned[tag] == '0;
+      waiting[WAIT_DECODE][tag] = decode_awaited[tag] && !decode_hit[tag];
+      waiting[WAIT_CHECK][tag] = check_due_q[tag] && !(check_valid && check_tag == TAG_W'(tag));
+      waiting[WAIT_WRITE][tag] = write_held_q[tag]
+          && !(wr_done_valid && wr_done_tag == TAG_W'(tag));
+      waiting[WAIT_BUSY][tag] = tag_busy[tag] && !held[tag];
+    end
+  end
+
+  for (genvar kind = 0; kind < WAITS; kind++) begin : g_wait
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_run_q[kind] <= '0;
+        wait_max_q[kind] <= '0;
+      end else begin
+        logic [WAIT_W-1:0] longest;
+        longest = wait_max_q[kind];
+        for (int unsigned tag = 0; tag < TAGS; tag++) begin
+          if (waiting[kind][tag]) begin
+            wait_run_q[kind][tag] <= wait_run_q[kind][tag] + 1'b1;
+            longest = longer(wait_run_q[kind][tag] + 1'b1, longest);
+          end else begin
+            wait_run_q[kind][tag] <= '0;
+          end
+        end
+        wait_max_q[kind] <= longest;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sense_run_q <= '0;
       outbuf_run_q <= '0;
       cpl_run_q <= '0;
-      nand_run_q <= '0;
-      decode_run_q <= '0;
-      check_run_q <= '0;
-      write_run_q <= '0;
-      busy_run_q <= '0;
       sense_max_q <= '0;
       outbuf_max_q <= '0;
       cpl_max_q <= '0;
-      nand_max_q <= '0;
-      decode_max_q <= '0;
-      check_max_q <= '0;
-      write_max_q <= '0;
-      busy_max_q <= '0;
     end else begin
       logic [WAIT_W-1:0] sense_max;
-      logic [WAIT_W-1:0] nand_max;
-      logic [WAIT_W-1:0] decode_max;
-      logic [WAIT_W-1:0] check_max;
-      logic [WAIT_W-1:0] write_max;
-      logic [WAIT_W-1:0] busy_max;
-      sense_max  = sense_max_q;
-      nand_max   = nand_max_q;
-      decode_max = decode_max_q;
-      check_max  = check_max_q;
-      write_max  = write_max_q;
-      busy_max   = busy_max_q;
+      sense_max = sense_max_q;
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         if (sense_valid[stream] && !sense_take[stream]) begin
           sense_run_q[stream] <= sense_run_q[stream] + 1'b1;
           sense_max = longer(sense_run_q[stream] + 1'b1, sense_max);
         end else begin
           sense_run_q[stream] <= '0;
-        end
-      end
-      for (int unsigned tag = 0; tag < TAGS; tag++) begin
-        if (outstanding_q[tag] != '0 && returned[tag] == '0) begin
-          nand_run_q[tag] <= nand_run_q[tag] + 1'b1;
-          nand_max = longer(nand_run_q[tag] + 1'b1, nand_max);
-        end else begin
-          nand_run_q[tag] <= '0;
-        end
-        if (decode_awaited[tag] && !decode_hit[tag]) begin
-          decode_run_q[tag] <= decode_run_q[tag] + 1'b1;
-          decode_max = longer(decode_run_q[tag] + 1'b1, decode_max);
-        end else begin
-          decode_run_q[tag] <= '0;
-        end
-        if (check_due_q[tag] && !(check_valid && check_tag == TAG_W'(tag))) begin
-          check_run_q[tag] <= check_run_q[tag] + 1'b1;
-          check_max = longer(check_run_q[tag] + 1'b1, check_max);
-        end else begin
-          check_run_q[tag] <= '0;
-        end
-        if (write_held_q[tag] && !(wr_done_valid && wr_done_tag == TAG_W'(tag))) begin
-          write_run_q[tag] <= write_run_q[tag] + 1'b1;
-          write_max = longer(write_run_q[tag] + 1'b1, write_max);
-        end else begin
-          write_run_q[tag] <= '0;
-        end
-        if (tag_busy[tag] && !held[tag]) begin
-          busy_run_q[tag] <= busy_run_q[tag] + 1'b1;
-          busy_max = longer(busy_run_q[tag] + 1'b1, busy_max);
-        end else begin
-          busy_run_q[tag] <= '0;
         end
       end
       if (outbuf_valid && !outbuf_take) begin
@@ -262,12 +243,7 @@ module grl_seq_job_sva
       end else begin
         cpl_run_q <= '0;
       end
-      sense_max_q  <= sense_max;
-      nand_max_q   <= nand_max;
-      decode_max_q <= decode_max;
-      check_max_q  <= check_max;
-      write_max_q  <= write_max;
-      busy_max_q   <= busy_max;
+      sense_max_q <= sense_max;
     end
   end
   /* verilator lint_on SYNCASYNCNET */
@@ -279,11 +255,13 @@ module grl_seq_job_sva
 
   assign sense_slot = TIME_W'(sense_max_q) + 1;
   assign sense_time = TIME_W'((TAGS - 1) * GROUP_MAX) * sense_slot + 2 * sense_slot
-      + TIME_W'(nand_max_q) + TIME_W'(decode_max_q) + TIME_W'(check_max_q) + 8;
-  assign finish_time = TIME_W'(GROUP_MAX) * (sense_slot + TIME_W'(nand_max_q))
-      + TIME_W'(decode_max_q) + TIME_W'(check_max_q) + TIME_W'(TAGS) * (TIME_W'(outbuf_max_q) + 1)
-      + TIME_W'(write_max_q) + TIME_W'(TAGS) * (TIME_W'(cpl_max_q) + 1) + TIME_W'(cpl_max_q)
-      + TIME_W'(busy_max_q) + 14;
+      + TIME_W'(wait_max_q[WAIT_NAND]) + TIME_W'(wait_max_q[WAIT_DECODE])
+      + TIME_W'(wait_max_q[WAIT_CHECK]) + 8;
+  assign finish_time = TIME_W'(GROUP_MAX) * (sense_slot + TIME_W'(wait_max_q[WAIT_NAND]))
+      + TIME_W'(wait_max_q[WAIT_DECODE]) + TIME_W'(wait_max_q[WAIT_CHECK])
+      + TIME_W'(TAGS) * (TIME_W'(outbuf_max_q) + 1) + TIME_W'(wait_max_q[WAIT_WRITE])
+      + TIME_W'(TAGS) * (TIME_W'(cpl_max_q) + 1) + TIME_W'(cpl_max_q)
+      + TIME_W'(wait_max_q[WAIT_BUSY]) + 14;
 
   completion_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> in_flight_q[cpl_tag]);
