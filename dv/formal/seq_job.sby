@@ -39,6 +39,10 @@ cover_timed: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv
 total: read_slang grl_pkg.sv grl_seq_pkg.sv grl_seq_rr.sv grl_seq_sense.sv grl_seq_table.sv grl_seq_outbuf.sv grl_seq_cpl.sv grl_seq.sv grl_seq_job_formal.sv --top grl_seq_job_formal -G TOTAL=1
 prep -top grl_seq_job_formal
 own: chformal -assert -remove c:*senses_within_budget*
+# the invariants are proved by the three tasks above and only slow the others down
+total: chformal -assert -remove c:*g_invariants*
+cover: chformal -assert -remove c:*g_invariants*
+cover_timed: chformal -assert -remove c:*g_invariants* c:*g_waits* c:*g_gaps* c:*_wait_kept*
 
 [files]
 grl_pkg.sv gen/grl_pkg_tags2.sv
