@@ -614,41 +614,29 @@ Formal
      - none
      - 34 s
    * - ``grl_seq``
-     - a completion is offered only for a job in flight, so at most once for each acceptance (``seq_job own``, where ``abc pdr`` reports this output proved while the task as a whole stays undecided)
+     - a completion is offered only for a job in flight, so at most once for each acceptance, and never while a sense of the job is outstanding, its decode or check is awaited, or its output buffer or payload write is held (``seq_job own``)
      - 2 tags, one stream
-     - ``abc pdr``
-     - none
-     - under 1 min
-   * - ``grl_seq``
-     - no completion is offered while a sense of the job is outstanding, its decode or check is awaited, or its output buffer or payload write is held (``seq_job own``)
-     - 2 tags, one stream
-     - ``abc pdr``, undecided
-     - not a proof
-     - stopped after 21 min
+     - ``smtbmc`` yices, k-induction
+     - 4
+     - 17 s
    * - ``grl_seq``
      - the senses taken by the combiner never exceed the job's budget (``seq_job budget``)
      - 2 tags, one stream
-     - ``abc pdr``, undecided
-     - not a proof
-     - stopped after 21 min
+     - ``smtbmc`` yices, k-induction
+     - 4
+     - 22 s
    * - ``grl_seq``
      - with answers within the stated waits, each sense is taken within ``SENSE_TIME`` cycles of the job's acceptance or its previous sense, and the completion within ``SENSE_TIME + FINISH_TIME`` cycles of the last (``seq_job timed``)
      - 2 tags, one stream
-     - ``abc pdr``, undecided
-     - not a proof
-     - stopped after 7 min
+     - ``smtbmc`` yices, k-induction
+     - 12
+     - 167 s
    * - ``grl_seq``
      - from the two bounds above and the budget bound, taken as assumptions, a job completes within ``(budget + 1) * SENSE_TIME + FINISH_TIME`` cycles of its acceptance (``seq_job total``)
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 2
-     - 3 s
-   * - ``grl_seq``
-     - the ownership and budget properties (``seq_job bounded``)
-     - 2 tags, one stream
-     - ``smtbmc`` yices, bounded
-     - 19
-     - 12.5 min
+     - 8 s
    * - ``grl_sdec_banks``
      - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
      - 2 banks
@@ -753,13 +741,34 @@ With ``G`` the largest group of a stream (3 senses with one stream, 7 with two) 
 * ``SENSE_TIME = (TAGS - 1) * G * S + 2 * S + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + 8``, the groups of the other tags ahead of the pick, the job's own pick and request stages, one read's answers, and the registers and decide step between them, and
 * ``FINISH_TIME = G * (S + NAND_WAIT) + DECODE_WAIT + CHECK_WAIT + TAGS * (OUTBUF_WAIT + 1) + WRITE_WAIT + BUSY_WAIT + TAGS * (CPL_WAIT + 1) + CPL_WAIT + 14``, a stopped group's answers, the decode and check still awaited, the buffer command and the completion behind those of the other tags, and the payload write.
 
-At the size of the proofs these are 24 and 41 cycles. The ``total`` task takes the two gap bounds of ``timed`` and the budget bound of ``budget`` as assumptions and proves by k-induction that the age of a job from its acceptance, less the cycles since its last sense, never exceeds its senses times ``SENSE_TIME``. A job of budget ``b`` therefore completes within ``(b + 1) * SENSE_TIME + FINISH_TIME`` cycles, 809 at the largest budget. The extra ``SENSE_TIME`` covers the last read's answers. A run on a copy without that term fails the induction step on ``completion_in_time``. It is not a row of the deliberate test bugs, because no change of the RTL can reach a task whose assumptions are all on the harness's own counters. The bound is not tight, and a shorter bound that still holds was not sought.
+At the size of the proofs these are 24 and 41 cycles. The ``total`` task takes the two gap bounds of ``timed`` and the budget bound of ``budget`` as assumptions and proves by k-induction that the age of a job from its acceptance, less the cycles since its last sense, never exceeds its senses times ``SENSE_TIME``. A job of budget ``b`` therefore completes within ``(b + 1) * SENSE_TIME + FINISH_TIME`` cycles, 809 at the largest budget. The extra ``SENSE_TIME`` covers the last read's answers. A run on a copy without that term fails the induction step on ``completion_in_time``. It is not a row of the deliberate test bugs, because no change of the RTL can reach a task whose assumptions are all on the harness's own counters. The bound is not tight, and a shorter bound that still holds was not sought. Since ``timed`` and ``budget`` prove these assumptions, the completion bound holds whenever the answers keep to the stated waits.
 
-None of the three ``abc pdr`` tasks decided its properties in the time it was given on the shared machine (a load of 15 to 19 on 8 cores): ``own`` proved the in-flight property within 1 minute but not the held resources in 21 minutes, ``budget`` ran 21 minutes and ``timed`` 7 minutes. These are therefore not proofs, and the completion time bound of ``total`` holds only as far as its assumptions do. ``make formal-seq`` runs the three with a limit of 40 minutes each and fails while they stay undecided, beside the bounded check ``bounded`` of the ownership and budget properties. A bounded check of the time bounds would need a depth past 65 cycles before it could fail, which was not run. ``make formal`` runs ``total`` and the two cover tasks, which take 30 s together. Two earlier runs of ``own`` proved all its properties in about 8 minutes each, with a harness in which every done event owed a decode report. The unit testbench showed that rule to be wrong for a group cut short by the time-out, and the rule that replaced it adds state, which is the likely cause. Invariants for k-induction, relating the table's counts to the sense stages and the harness's records, were not written.
+The four tasks are proved by k-induction. The harness asserts, beside each task's properties, invariants that rule out the unreachable states the induction step would otherwise start from. They are true properties of the design and hold in every task:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - group
+     - invariants
+   * - table and records
+     - a tag out of flight has a free entry with nothing staged, held or offered; an entry in flight has the harness's count of senses taken and the job's budget; the entry's outstanding count equals the senses out at the NAND plus the picks in the pick and request stages plus a done event in the input register
+   * - groups and budget
+     - the picks of a group never exceed its size, a group under way holds the pick stage, and the senses taken plus the picks in flight plus those of the group still to come never exceed the budget
+   * - read order
+     - a decode report is owed once every pick of a read is answered, a check is due only in the check step or while draining, a job in the check step awaits its check, a stopped job (aborted or with a NAND error) leaves its read steps at its next event, and the decode report, the check, the buffer command and the payload write of a job follow one another
+   * - completion
+     - the sequencer's copy of the busy flags is the dispatcher's flags of the cycle before, a job in the completion step has exactly one completion in the pick or offer stage, and nothing of it is outstanding, staged or held
+   * - waits (``timed``)
+     - every wait counter within its limit, and the cycles since the last sense within a limit for each step of a job (``GAP_PICK`` to ``GAP_DRAIN_WRITE``), which the induction needs because a job can wait in some steps for longer than the induction depth
+
+``own`` and ``budget`` also run ``abc pdr``, which is stopped once the induction passes. For a deliberate test bug the induction step fails with no trace from reset, and ``abc pdr`` finds the counterexample past the base case's 4 cycles. ``timed`` passes at a depth of 12 and fails the induction step at 8, and its base case of 12 cycles reaches its deliberate test bug. ``make formal`` runs all four with their two cover tasks. ``make formal-seq`` runs the same six tasks alone.
+
+The harness follows one output buffer per tag, so it assumes that a tag's next check comes only after the buffer command of its previous check was taken, which the bound checker asserts in every simulation (``check_of_free_buffer``). The sequencer keeps a single pending buffer command in the job's entry. A check that reaches the table in the cycle the buffer command of the tag's previous check is issued is marked pending and then cleared by the issue, so the second buffer would never be freed or written. A cover run of the harness without the assumption reaches this at step 21, with the dispatcher holding off the other tag's buffer command for 8 cycles while the job retries. The product's dispatcher takes every buffer command in the cycle it is offered, so there a pending command waits only behind those of the other tags, and a retry's second check comes only after a whole read. No proof covers the product's case.
 
 The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its sense-gap and completion time bounds use the formulas above with the longest wait of each answer seen since reset instead of the fixed waits, and ``TAGS`` of 64, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
 
-Each job-path proof task has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README: F01 to F04 for the host interface, code table, hard decoder and output buffer proofs, and F05, F15 and F16 for the sequencer's ownership, budget and time proofs. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal``, makes the reduced packages there and expects the proof to fail with a counterexample. F16 keeps the sequencer's copy of the busy flags at its reset value of all ones, so no job completes, which breaks ``finish_in_time`` only 65 cycles after a job's last sense, and ``abc pdr`` did not reach that counterexample in 900 s, so it is not caught.
+Each job-path proof task has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README: F01 to F04 for the host interface, code table, hard decoder and output buffer proofs, and F05, F15 and F16 for the sequencer's ownership, budget and time proofs. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal``, makes the reduced packages there and expects the proof to fail with a counterexample. F16 keeps the sequencer's copy of the busy flags at its reset value of all ones, so no job completes. It would break ``finish_in_time`` only 65 cycles after a job's last sense, and it is caught at step 2 by the invariant that the copy follows the dispatcher's flags.
 
 The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s. The soft decoder's own bank state machine is not proved.
 
@@ -832,17 +841,19 @@ Deliberate test bugs
    * - F05
      - The sequencer completes a draining job with a sense outstanding
      - ``seq_job own``
-     - ``completion_holds_nothing``
+     - ``completing``, ``no_picks``
    * - F15
      - A soft read is started with two senses of the budget left
      - ``seq_job budget``
-     - ``senses_within_budget``
+     - ``picks_within_budget``
    * - F16
      - The sequencer's copy of the dispatcher's busy flags never falls once raised
      - ``seq_job timed``
-     - not caught, the task ran out its 900 s
+     - ``busy_copy``
 
-The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included.
+The sequencer's three bugs are caught by invariants of the harness, which fail earlier than the property they support (``abc pdr`` found F05 at step 9 and F15 at step 16, and the base case of ``timed`` found F16 at step 2). In one run of the three rows F05 failed after 30 s, F15 after 180 s and F16 after 18 s, on a loaded machine.
+
+The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included. The sequencer's times are those of one ``make formal`` run of 49 tasks at a load of 25 to 37 on 8 cores, whose tasks took 1,539 s together, and of a later run of ``total`` and the two cover tasks (8, 59 and 61 s) after the invariants were taken out of them. At a load of about 22 the ``own``, ``budget`` and ``timed`` tasks took 11, 13 and 51 s.
 
 Not yet run
 -----------
