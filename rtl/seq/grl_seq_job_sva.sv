@@ -270,6 +270,11 @@ module grl_seq_job_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid |-> outstanding_q[cpl_tag] == '0 && !held[cpl_tag]);
 
+  // the job's entry holds one buffer command, so a tag's next check must wait for the command
+  // that frees or writes out its buffer, as the formal proofs assume
+  check_of_free_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> !buffer_held_q[check_tag]);
+
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
     senses_within_budget :
     assert property (@(posedge clk) disable iff (!rst_n)
