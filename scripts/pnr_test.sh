@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# a unit's own test, run on a copy of the repository whose grl_pkg has the unit's layout
+# a unit's own test, run on a copy of the repository whose packages have the unit's layout
 # sizes (GRL_LAYOUT_PKG_<module> of syn/config.mk, or PNR_SIZES to try others); PNR_TESTS
 # names other make targets to run there instead
 set -euo pipefail
@@ -21,7 +21,9 @@ rm -rf "$tree"
 mkdir -p "$tree"
 git ls-files -z --cached --others --exclude-standard | xargs -0 cp --parents -t "$tree"
 scripts/sized_files.py "$tree/sized" rtl/client.f $sizes
-cp "$tree/sized/grl_pkg.sv" "$tree/rtl/common/grl_pkg.sv"
+for package in "$tree"/sized/*_pkg.sv; do
+  cp "$package" "$tree/$(git ls-files "rtl/*/$(basename "$package")")"
+done
 
 if ! make --no-print-directory -C "$tree" $test JOBS="${JOBS:-2}" PYTHON="${PYTHON:-python3}" \
   >"$tree/test.log" 2>&1; then

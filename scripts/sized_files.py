@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Write a build's file list, flattened, with grl_pkg replaced by a copy at other sizes."""
+"""Write a build's file list, flattened, with its packages replaced by copies at other sizes.
+
+A size NAME=value is looked up in grl_pkg first, then in the other packages of the file list
+(files named *_pkg.sv), and must be defined exactly once among them. Each package that a size
+changes is written to the output folder under its own name, and the file list points at it.
+"""
 import argparse
 import pathlib
 import re
@@ -23,6 +28,10 @@ def expand(file_list, root):
     return lines
 
 
+def pattern(name):
+    return rf"(localparam\s+int\s+unsigned\s+{name}\s*=\s*)[^;]+;"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("out")
@@ -33,20 +42,36 @@ def main():
     out = pathlib.Path(args.out).resolve()
     out.mkdir(parents=True, exist_ok=True)
 
-    text = (root / PACKAGE).read_text()
-    for size in args.sizes:
-        name, _, value = size.partition("=")
-        pattern = rf"(localparam\s+int\s+unsigned\s+{name}\s*=\s*)[^;]+;"
-        text, count = re.subn(pattern, rf"\g<1>{value};", text)
-        if count != 1:
-            sys.exit(f"sized_files: {name} is defined {count} times in {PACKAGE}")
-    (out / "grl_pkg.sv").write_text(text)
-
     lines = expand(args.file_list, root)
     package = str(root / PACKAGE)
     if lines.count(package) != 1:
         sys.exit(f"sized_files: {PACKAGE} is not in {args.file_list} once")
-    lines[lines.index(package)] = str(out / "grl_pkg.sv")
+
+    # grl_pkg first, then the units' packages in file list order
+    packages = [package] + [line for line in lines
+                            if line.endswith("_pkg.sv") and line != package]
+    texts = {path: pathlib.Path(path).read_text() for path in packages}
+    changed = {package}
+    for size in args.sizes:
+        name, _, value = size.partition("=")
+        if not name or not value:
+            sys.exit(f"sized_files: {size} is not NAME=value")
+        if re.search(pattern(name), texts[package]):
+            found = [package]
+        else:
+            found = [path for path in packages[1:] if re.search(pattern(name), texts[path])]
+        if len(found) != 1:
+            sys.exit(f"sized_files: {name} is defined in {len(found)} packages of "
+                     f"{args.file_list}")
+        texts[found[0]], count = re.subn(pattern(name), rf"\g<1>{value};", texts[found[0]])
+        if count != 1:
+            sys.exit(f"sized_files: {name} is defined {count} times in {found[0]}")
+        changed.add(found[0])
+
+    for path in changed:
+        copy = out / pathlib.Path(path).name
+        copy.write_text(texts[path])
+        lines[lines.index(path)] = str(copy)
     (out / pathlib.Path(args.file_list).name).write_text("\n".join(lines) + "\n")
 
 

@@ -549,24 +549,27 @@ endtask
 
 // duplicate tags and each invalid kind
 task automatic case_checks();
+  // held tags, wrapped to the tag count the test is built with
+  int unsigned first_held = 7 % TAGS;
+  int unsigned second_held = 8 % TAGS;
   desc_t desc;
-  logic  bank;
+  logic bank;
   $display("case: descriptor checks");
   rings(4, 4, 64'h0000_0001_0030_0F00, 64'h0000_0002_0030_0000);
-  held[7] = 1;
-  held[8] = 1;
-  make_kind(7, 0, desc, bank);
+  held[first_held] = 1;
+  held[second_held] = 1;
+  make_kind(first_held, 0, desc, bank);
   post(desc, bank, 1);
-  make_kind(8, 0, desc, bank);
+  make_kind(second_held, 0, desc, bank);
   post(desc, bank, 1);
   ring_doorbell();
-  while (seq_active[7] == 0 || seq_active[8] == 0) wait_cycles(5);
+  while (seq_active[first_held] == 0 || seq_active[second_held] == 0) wait_cycles(5);
   // tag in use wins over every other check
-  make_kind(7, 0, desc, bank);
+  make_kind(first_held, 0, desc, bank);
   post(desc, bank, 1);
-  make_kind(8, 3, desc, bank);
+  make_kind(second_held, 3, desc, bank);
   post(desc, bank, 1);
-  make_kind(7, 9, desc, bank);
+  make_kind(first_held, 9, desc, bank);
   post(desc, bank, 1);
   for (int unsigned kind = 1; kind <= 9; kind++) begin
     make_kind(20 + kind, kind, desc, bank);
@@ -586,8 +589,8 @@ task automatic case_checks();
     consume();
   end
   if (exp_fail_cpl.size() != 0) fail("immediate completions missing");
-  held[7] = 0;
-  held[8] = 0;
+  held[first_held] = 0;
+  held[second_held] = 0;
   settle();
 endtask
 
@@ -597,37 +600,43 @@ task automatic case_abort();
   logic bank;
   int unsigned ignored;
   logic [31:0] count;
+  // tags of the three jobs and of the two aborts of free tags, wrapped to the tag count
+  int unsigned running_tag = 9 % TAGS;
+  int unsigned aligned_tag = 11 % TAGS;
+  int unsigned offered_tag = 13 % TAGS;
+  int unsigned free_tag = 40 % TAGS;
+  int unsigned free_tag_high = 41 % TAGS;
   $display("case: abort");
   rings(4, 4, 64'h0000_0001_0040_0000, 64'h0000_0002_0040_0000);
   pay_pct = 0;
   ignored = abort_ignored_m;
-  wr(A_ABORT, 40);
-  wr(A_ABORT, 32'hFFFF_FF00 | 41);
+  wr(A_ABORT, free_tag);
+  wr(A_ABORT, 32'hFFFF_FF00 | free_tag_high);
   rd(A_ABORT_IGNORED, count);
   if (abort_ignored_m != ignored + 2 || count != abort_ignored_m) begin
     fail($sformatf("abort ignored %0d, model %0d", count, abort_ignored_m));
   end
 
-  held[9]  = 1;
-  held[11] = 1;
-  make_kind(9, 0, desc, bank);
+  held[running_tag] = 1;
+  held[aligned_tag] = 1;
+  make_kind(running_tag, 0, desc, bank);
   post(desc, bank, 1);
-  make_kind(11, 0, desc, bank);
+  make_kind(aligned_tag, 0, desc, bank);
   post(desc, bank, 1);
   ring_doorbell();
-  while (seq_active[9] == 0 || seq_active[11] == 0) wait_cycles(5);
+  while (seq_active[running_tag] == 0 || seq_active[aligned_tag] == 0) wait_cycles(5);
   ignored = abort_ignored_m;
   aborts_seen = 0;
-  wr(A_ABORT, 9);
+  wr(A_ABORT, running_tag);
   wait_cycles(5);
   if (aborts_seen != 1 || abort_ignored_m != ignored) fail("abort of a running job not forwarded");
 
   while (cpl_driving || running.size() != 1) wait_cycles(1);
-  sync_tag = 11;
+  sync_tag = aligned_tag;
   sync_armed = 1;
   sync_hit = 0;
   ignored = abort_same_cycle;
-  wr(A_ABORT, 11);
+  wr(A_ABORT, aligned_tag);
   wait_cycles(5);
   if (!sync_hit || abort_same_cycle != ignored + 1) fail("completion not aligned with the abort");
   if (aborts_seen != 1) fail("abort forwarded in the completion's cycle");
@@ -635,28 +644,28 @@ task automatic case_abort();
   if (count != abort_ignored_m)
     fail($sformatf("abort ignored %0d, model %0d", count, abort_ignored_m));
   // a second abort of a tag whose completion is already handed over
-  wr(A_ABORT, 11);
+  wr(A_ABORT, aligned_tag);
 
   // a job still waiting for the sequencer keeps its abort
   job_ready_pct = 0;
   wait_cycles(2);
-  held[13] = 1;
-  make_kind(13, 0, desc, bank);
+  held[offered_tag] = 1;
+  make_kind(offered_tag, 0, desc, bank);
   post(desc, bank, 1);
   ring_doorbell();
-  while (!(hif_seq_job_valid && hif_seq_job.tag == 13)) wait_cycles(1);
+  while (!(hif_seq_job_valid && hif_seq_job.tag == offered_tag)) wait_cycles(1);
   ignored = abort_ignored_m;
-  wr(A_ABORT, 13);
+  wr(A_ABORT, offered_tag);
   wait_cycles(20);
   if (aborts_seen != 1 || abort_ignored_m != ignored)
     fail("abort of an offered job forwarded early or dropped");
   job_ready_pct = 60;
-  while (!seq_active[13]) wait_cycles(1);
+  while (!seq_active[offered_tag]) wait_cycles(1);
   wait_cycles(5);
   if (aborts_seen != 2) fail("abort of an offered job not forwarded after the job was taken");
-  held[9]  = 0;
-  held[11] = 0;
-  held[13] = 0;
+  held[running_tag] = 0;
+  held[aligned_tag] = 0;
+  held[offered_tag] = 0;
   settle();
   rd(A_ABORT_IGNORED, count);
   if (count != abort_ignored_m) fail("abort ignored count");
@@ -690,6 +699,8 @@ task automatic case_fetch_error();
   int unsigned ars;
   int unsigned cpls;
   int unsigned dones;
+  // one tag per descriptor, the sixth one failing
+  int unsigned posted = (TAGS < 9) ? TAGS : 9;
   $display("case: fetch error");
   rings(4, 4, 64'h0000_0001_0060_0000, 64'h0000_0002_0060_0000);
   wr(A_INT_STATUS, 3);
@@ -701,14 +712,14 @@ task automatic case_fetch_error();
   range.is_write = 0;
   range.resp = AXI_RESP_SLVERR;
   err_ranges.push_back(range);
-  for (int unsigned i = 0; i < 9; i++) begin
+  for (int unsigned i = 0; i < posted; i++) begin
     desc_t desc;
     logic  bank;
     make_kind(i, 0, desc, bank);
     post(desc, bank, 1);
   end
   // the descriptors from the failing one on are never admitted
-  repeat (4) void'(exp_jobs.pop_back());
+  repeat (posted - 5) void'(exp_jobs.pop_back());
   dones = wr_done_seen;
   ring_doorbell();
   wait_cycles(400);
