@@ -45,7 +45,7 @@ module grl_sdec
   localparam int unsigned POST_SLICE_W = Z_MAX * POST_W / POST_SLICES;
   localparam int unsigned POST_SLICE_LANES = POST_SLICE_W / POST_W;
   localparam int unsigned ROTATION_GROUP = 16;
-  localparam int unsigned ROTATION_COPIES = NB_MAX / ROTATION_GROUP;
+  localparam int unsigned ROTATION_COPIES = (NB_MAX + ROTATION_GROUP - 1) / ROTATION_GROUP;
 
   // bank records
   logic alive_q;
@@ -338,8 +338,11 @@ module grl_sdec
         .q     (rotation_bank[group])
     );
 
+    // the last group holds the columns left over when NB_MAX is not a whole number of groups
     for (
-        genvar col = group * ROTATION_GROUP; col < (group + 1) * ROTATION_GROUP; col++
+        genvar col = group * ROTATION_GROUP;
+        col < (group + 1) * ROTATION_GROUP && col < NB_MAX;
+        col++
     ) begin : g_col
       assign core_rotation[col] = rotation_q[rotation_bank[group]][col];
     end
