@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # stock openroad flow layout of one unit, from synthesis to the finished design, at the setting
 # syn/config.mk gives it: the build's file list in GRL_LAYOUT_BUILD_<module>, unit parameters in
-# GRL_LAYOUT_<module>, package size constants in GRL_LAYOUT_PKG_<module>, which go into a copy
-# of grl_pkg in the run's folder. PNR_STOP=synth runs the flow's synthesis alone, in
+# GRL_LAYOUT_<module>, package size constants in GRL_LAYOUT_PKG_<module>, which go into copies
+# of their packages in the run's folder. PNR_STOP=synth runs the flow's synthesis alone, in
 # build/pnr-synth/<module>, and prints the cell count.
 set -euo pipefail
 cd "$(dirname "$0")/.."
@@ -50,7 +50,12 @@ if [ "$stop" = synth ]; then
     exit 1
   fi
   stat=$work/reports/asap7/$unit/base/synth_stat.txt
-  cells=$(awk '$3 == "cells" { print $1; exit }' "$stat" 2>/dev/null || true)
+  # kept instances (grl_keep_reg) get their own sections, so the total is the top's line of the
+  # design hierarchy when there is one
+  cells=$(awk -v top="$unit" '$3 == "cells" && first == "" { first = $1 }
+    /^=== design hierarchy ===/ { hier = 1 }
+    hier && $3 == top { print $1; found = 1; exit }
+    END { if (!found && first != "") print first }' "$stat" 2>/dev/null || true)
   if [ -z "$cells" ]; then
     echo "pnr $unit: FAIL, no cell count in $stat"
     exit 1
