@@ -63,8 +63,10 @@ GRL_LAYOUT_grl_stats = -G STREAMS=1
 # the checker and the decoders take their size from the lanes, and their tests pass at 64
 # lanes (make pnr-test), where the flow's synthesis gives 15,444 cells for the checker, 32,726
 # for the hard decoder and 104,613 for the soft decoder core; the core stays above 40,000
-# cells, and at 32 lanes it grows to 358,196 because its bank slices fall under the macro
-# limit and are built as flops
+# cells, because its lane logic alone is 57,668 cells at 64 lanes, and at 32 lanes with one
+# bank slice and 32 columns (POST_READ_COPIES=1 NB_MAX=32 COL_W=6 MSG_DEPTH=40), where its
+# test passes, its edge-list copies and column sign arrays fall under the macro limit and it
+# has 109,044 cells (358,196 with eight bank slices)
 GRL_LAYOUT_PKG_grl_chk = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_hdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 GRL_LAYOUT_PKG_grl_sdec = Z_MAX=64 Z_HALF=32 SHIFT_W=6
