@@ -69,11 +69,6 @@ def limits(path=PACKAGE):
     return found
 
 
-def full_limits():
-    return {"NB_MAX": code_limits.NB_MAX, "M_MAX": code_limits.M_MAX,
-            "EDGE_MAX": code_limits.EDGE_MAX, "ROW_WEIGHT_MAX": code_limits.ROW_WEIGHT_MAX}
-
-
 def _lanes_reduced(code, half):
     if half == code.half:
         return code
