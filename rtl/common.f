@@ -6,3 +6,4 @@ rtl/common/grl_ram_1rw.sv
 rtl/common/grl_fifo.sv
 rtl/common/grl_cshift.sv
 rtl/common/grl_popcount.sv
+rtl/common/grl_bank_table.sv

@@ -1,7 +1,8 @@
 module grl_hdec
   import grl_pkg::*;
 #(
-    localparam int unsigned SLOT_W = EDGE_IDX_W - 1
+    localparam int unsigned SLOT_W = EDGE_IDX_W - 1,
+    localparam int unsigned BANK_STATE_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,43 +40,25 @@ module grl_hdec
     input  logic          ct_hdec_inval_bank
 );
 
-  typedef enum logic [2:0] {
-    BANK_FREE,
-    BANK_LOADING,
-    BANK_QUEUED,
-    BANK_DECODING,
-    BANK_DONE,
-    BANK_DRAINING
-  } bank_state_e;
-
-  // bank state
+  // bank table
   logic alive_q;
-  bank_state_e [HDEC_BANKS-1:0] bank_state_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the bank states are seen only by the bound checkers
+  logic [HDEC_BANKS-1:0][BANK_STATE_W-1:0] bank_state_q;
+  logic [HDEC_BANKS-1:0] done_pending_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic [HDEC_BANKS-1:0][TAG_W-1:0] bank_tag_q;
   code_ref_t [HDEC_BANKS-1:0] bank_code_q;
   geom_t [HDEC_BANKS-1:0] bank_geom_q;
-  hdec_done_t [HDEC_BANKS-1:0] bank_result_q;
-  logic [HDEC_BANKS-1:0] done_pending_q;
-  logic done_first_q;
-  logic queue_first_q;
+  hdec_done_t [HDEC_BANKS-1:0] stop_report;
+  hdec_done_t finish_report;
 
-  // loads
+  // loads and commands
   logic load_fire;
   logic [HDEC_BANKS-1:0] load_hit;
   logic [HDEC_BANKS-1:0] load_claim;
-
-  // commands
   logic cmd_fire;
-  logic [HDEC_BANKS-1:0] cmd_hit;
-  logic [HDEC_BANKS-1:0] cmd_stop_queued;
-  logic [HDEC_BANKS-1:0] cmd_drain;
-  logic [HDEC_BANKS-1:0] cmd_release;
   logic core_stop;
-
-  // done report
-  logic done_bank;
-  logic done_fire;
-  logic [HDEC_BANKS-1:0] done_new;
 
   // code copies
   logic [HDEC_BANKS-1:0] bank_active;
@@ -85,11 +68,10 @@ module grl_hdec
   edge_t [1:0] core_edge_pair;
 
   // core
-  logic [HDEC_BANKS-1:0] bank_queued;
-  logic [HDEC_BANKS-1:0] bank_startable;
   logic start_valid;
   logic start_bank;
   code_rec_t start_rec;
+  geom_t start_geom;
   logic core_idle;
   logic [HDEC_BANK_W-1:0] core_bank;
   logic core_copy;
@@ -109,7 +91,6 @@ module grl_hdec
   logic core_read_bank_q;
 
   // drain
-  logic [HDEC_BANKS-1:0] drain_waiting;
   logic drain_start_valid;
   logic drain_start_bank;
   logic drain_active;
@@ -143,169 +124,82 @@ module grl_hdec
   assign load_fire = disp_hdec_load_valid && hdec_disp_load_ready;
   assign cmd_fire = disp_hdec_cmd_valid && hdec_disp_cmd_ready;
 
+  // decode geometry from the code copy of the starting bank
+  assign start_rec = copy_rec[bank_copy[start_bank]];
+  assign start_geom = '{
+          z512: start_rec.z512,
+          n_cols: start_rec.n_cols,
+          m_rows: start_rec.m_rows,
+          shorten: start_rec.shorten
+      };
+
+  // reports of a queued bank stopped and of a finished decode
   always_comb begin
     for (int b = 0; b < HDEC_BANKS; b++) begin
-      load_hit[b] = load_fire && (disp_hdec_load.bank == HDEC_BANK_W'(b));
-      load_claim[b] = load_hit[b] && disp_hdec_load.first;
-      cmd_hit[b] = cmd_fire && (disp_hdec_cmd.bank == HDEC_BANK_W'(b));
-      cmd_stop_queued[b] = cmd_hit[b] && (disp_hdec_cmd.cmd == BANK_CMD_STOP) &&
-          (bank_state_q[b] == BANK_QUEUED);
-      cmd_drain[b] = cmd_hit[b] && (disp_hdec_cmd.cmd == BANK_CMD_DRAIN) &&
-          (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
-      cmd_release[b] = cmd_hit[b] && (disp_hdec_cmd.cmd == BANK_CMD_RELEASE) &&
-          (bank_state_q[b] == BANK_DONE) && !done_pending_q[b];
-      bank_active[b] = (bank_state_q[b] == BANK_LOADING) || (bank_state_q[b] == BANK_QUEUED) ||
-          (bank_state_q[b] == BANK_DECODING);
-      bank_queued[b] = (bank_state_q[b] == BANK_QUEUED);
-      drain_waiting[b] = (bank_state_q[b] == BANK_DRAINING) &&
-          !(drain_active && drain_bank == HDEC_BANK_W'(b));
-      hdec_disp_bank_free[b] = (bank_state_q[b] == BANK_FREE);
+      stop_report[b] = '{
+          bank: HDEC_BANK_W'(b),
+          tag: bank_tag_q[b],
+          converged: 1'b0,
+          stopped: 1'b1,
+          iterations: '0,
+          initial_weight: '0,
+          final_weight: '0
+      };
     end
+    finish_report = '{
+        bank: core_bank,
+        tag: bank_tag_q[core_bank],
+        converged: core_finish_converged,
+        stopped: core_finish_stopped,
+        iterations: core_finish_iterations,
+        initial_weight: core_finish_initial_weight,
+        final_weight: core_finish_final_weight
+    };
   end
 
-  assign core_stop = cmd_fire && (disp_hdec_cmd.cmd == BANK_CMD_STOP) &&
-      (bank_state_q[disp_hdec_cmd.bank] == BANK_DECODING) && (disp_hdec_cmd.bank == core_bank);
-
-  // decode start in load order, once the code copy is in place
-  always_comb begin
-    for (int b = 0; b < HDEC_BANKS; b++) begin
-      bank_startable[b] = bank_queued[b] && bank_copy_ready[b] && !cmd_stop_queued[b];
-    end
-    if (bank_queued[0] && bank_queued[1]) begin
-      start_bank = queue_first_q;
-    end else begin
-      start_bank = bank_queued[1];
-    end
-    start_valid = core_idle && bank_startable[start_bank];
-    start_rec   = copy_rec[bank_copy[start_bank]];
-  end
-
-  // drains run one at a time
-  assign drain_start_valid = !drain_active && (drain_waiting != '0);
-  assign drain_start_bank  = !drain_waiting[0];
-
-  // done reports in order of completion
-  always_comb begin
-    done_new = '0;
-    for (int b = 0; b < HDEC_BANKS; b++) begin
-      if (cmd_stop_queued[b]) begin
-        done_new[b] = 1'b1;
-      end
-      if (core_finish_valid && core_bank == HDEC_BANK_W'(b)) begin
-        done_new[b] = 1'b1;
-      end
-    end
-    if (done_pending_q[0] && done_pending_q[1]) begin
-      done_bank = done_first_q;
-    end else begin
-      done_bank = done_pending_q[1];
-    end
-  end
-
-  assign hdec_disp_done_valid = done_pending_q != '0;
-  assign hdec_disp_done = bank_result_q[done_bank];
-  assign done_fire = hdec_disp_done_valid && disp_hdec_done_ready;
-
-  // bank state machine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_state_q <= {HDEC_BANKS{BANK_FREE}};
-      bank_tag_q <= '0;
-      bank_code_q <= '0;
-      bank_geom_q <= '0;
-      bank_result_q <= '0;
-      done_pending_q <= '0;
-      done_first_q <= 1'b0;
-      queue_first_q <= 1'b0;
-    end else begin
-      for (int b = 0; b < HDEC_BANKS; b++) begin
-        unique case (bank_state_q[b])
-          BANK_FREE: begin
-            if (load_claim[b]) begin
-              bank_state_q[b] <= disp_hdec_load.last ? BANK_QUEUED : BANK_LOADING;
-              bank_tag_q[b]   <= disp_hdec_load.tag;
-              bank_code_q[b]  <= disp_hdec_load.code;
-            end
-          end
-          BANK_LOADING: begin
-            if (load_hit[b] && disp_hdec_load.last) begin
-              bank_state_q[b] <= BANK_QUEUED;
-            end
-          end
-          BANK_QUEUED: begin
-            if (cmd_stop_queued[b]) begin
-              bank_state_q[b] <= BANK_DONE;
-              bank_result_q[b] <= '{
-                  bank: HDEC_BANK_W'(b),
-                  tag: bank_tag_q[b],
-                  converged: 1'b0,
-                  stopped: 1'b1,
-                  iterations: '0,
-                  initial_weight: '0,
-                  final_weight: '0
-              };
-            end else if (start_valid && start_bank == 1'(b)) begin
-              bank_state_q[b] <= BANK_DECODING;
-              bank_geom_q[b] <= '{
-                  z512: start_rec.z512,
-                  n_cols: start_rec.n_cols,
-                  m_rows: start_rec.m_rows,
-                  shorten: start_rec.shorten
-              };
-            end
-          end
-          BANK_DECODING: begin
-            if (core_finish_valid && core_bank == HDEC_BANK_W'(b)) begin
-              bank_state_q[b] <= BANK_DONE;
-              bank_result_q[b] <= '{
-                  bank: HDEC_BANK_W'(b),
-                  tag: bank_tag_q[b],
-                  converged: core_finish_converged,
-                  stopped: core_finish_stopped,
-                  iterations: core_finish_iterations,
-                  initial_weight: core_finish_initial_weight,
-                  final_weight: core_finish_final_weight
-              };
-            end
-          end
-          BANK_DONE: begin
-            if (cmd_drain[b]) begin
-              bank_state_q[b] <= BANK_DRAINING;
-            end else if (cmd_release[b]) begin
-              bank_state_q[b] <= BANK_FREE;
-            end
-          end
-          BANK_DRAINING: begin
-            if (drain_finish_valid && drain_bank == HDEC_BANK_W'(b)) begin
-              bank_state_q[b] <= BANK_FREE;
-            end
-          end
-          default: bank_state_q[b] <= BANK_FREE;
-        endcase
-      end
-
-      // load order of queued banks
-      for (int b = 0; b < HDEC_BANKS; b++) begin
-        if (load_hit[b] && disp_hdec_load.last && !bank_queued[1-b]) begin
-          queue_first_q <= 1'(b);
-        end
-      end
-
-      // completion order of done reports
-      for (int b = 0; b < HDEC_BANKS; b++) begin
-        if (done_new[b] && !(done_pending_q[1-b] && !(done_fire && done_bank == 1'(1 - b)))) begin
-          done_first_q <= 1'(b);
-        end
-      end
-      for (int b = 0; b < HDEC_BANKS; b++) begin
-        if (done_new[b]) begin
-          done_pending_q[b] <= 1'b1;
-        end else if (done_fire && done_bank == 1'(b)) begin
-          done_pending_q[b] <= 1'b0;
-        end
-      end
-    end
-  end
+  grl_bank_table #(
+      .BANKS   (HDEC_BANKS),
+      .report_t(hdec_done_t)
+  ) u_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .load_fire         (load_fire),
+      .load_bank         (disp_hdec_load.bank),
+      .load_first        (disp_hdec_load.first),
+      .load_last         (disp_hdec_load.last),
+      .load_tag          (disp_hdec_load.tag),
+      .load_code         (disp_hdec_load.code),
+      .load_hit          (load_hit),
+      .load_claim        (load_claim),
+      .bank_free         (hdec_disp_bank_free),
+      .cmd_fire          (cmd_fire),
+      .cmd_bank          (disp_hdec_cmd.bank),
+      .cmd_op            (disp_hdec_cmd.cmd),
+      .bank_tag_q        (bank_tag_q),
+      .bank_code_q       (bank_code_q),
+      .bank_geom_q       (bank_geom_q),
+      .bank_active       (bank_active),
+      .bank_copy_ready   (bank_copy_ready),
+      .start_valid       (start_valid),
+      .start_bank        (start_bank),
+      .start_geom        (start_geom),
+      .core_stop         (core_stop),
+      .core_idle         (core_idle),
+      .core_bank         (core_bank),
+      .core_finish_valid (core_finish_valid),
+      .finish_report     (finish_report),
+      .stop_report       (stop_report),
+      .drain_start_valid (drain_start_valid),
+      .drain_start_bank  (drain_start_bank),
+      .drain_active      (drain_active),
+      .drain_bank        (drain_bank),
+      .drain_finish_valid(drain_finish_valid),
+      .done_valid        (hdec_disp_done_valid),
+      .done              (hdec_disp_done),
+      .done_ready        (disp_hdec_done_ready),
+      .bank_state        (bank_state_q),
+      .done_pending      (done_pending_q)
+  );
 
   grl_hdec_copies u_copies (
       .clk                (clk),
