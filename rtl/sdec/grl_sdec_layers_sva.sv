@@ -16,6 +16,11 @@ module grl_sdec_layers_sva
     input logic                   a1_valid,
     input logic                   a1_forward,
 
+    // layer entry
+    input sdec_edge_t                         a1_edge,
+    input logic       [Z_MAX-1:0][POST_W-1:0] a1_post,
+    input logic       [Z_MAX-1:0]             lanes_used,
+
     // layer pipeline and message fifo
     input logic                 a2_valid,
     input logic                 a3_valid,
@@ -239,5 +244,47 @@ module grl_sdec_layers_sva
   commit_of_live_layer :
   assert property (@(posedge clk) disable iff (!rst_n)
     commit |-> fifo_epoch_q[msg_read_ptr] == epoch_q);
+
+  // first entry of each column into a layer, where the posterior is still the channel value
+  localparam logic [POST_W-1:0] LLR_TOP = POST_W'((1 << (LLR_W - 1)) - 1);
+
+  logic [NB_MAX-1:0] entered_q;
+  logic channel_entry;
+  logic [Z_MAX-1:0] lane_erased;
+  logic [Z_MAX-1:0] lane_saturated;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entered_q <= '0;
+    end else if (start) begin
+      entered_q <= '0;
+    end else if (a1_valid) begin
+      entered_q[a1_edge.col] <= 1'b1;
+    end
+  end
+
+  assign channel_entry = a1_valid && !entered_q[a1_edge.col] && (a1_edge.pin == PIN_NONE);
+
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      lane_erased[lane] = lanes_used[lane] && (a1_post[lane] == '0);
+      lane_saturated[lane] = lanes_used[lane] &&
+          ((a1_post[lane] == LLR_TOP) || (a1_post[lane] == -LLR_TOP) ||
+           (a1_post[lane] == ~LLR_TOP));
+    end
+  end
+
+  // cover points of the test plan
+  cover_sdec_erasure :
+  cover property (@(posedge clk) disable iff (!rst_n) channel_entry && (lane_erased != '0));
+
+  cover_sdec_saturated_llr :
+  cover property (@(posedge clk) disable iff (!rst_n) channel_entry && (lane_saturated != '0));
+
+  cover_sdec_shortened_column :
+  cover property (@(posedge clk) disable iff (!rst_n) a1_valid && (a1_edge.pin != PIN_NONE));
+
+  cover_sdec_shared_column :
+  cover property (@(posedge clk) disable iff (!rst_n) a1_valid && a1_forward);
 
 endmodule
