@@ -194,16 +194,16 @@ Corner cases
      - cover points
    * - zero-LLR erasures
      - ``test-top-soft-erasure-client``, ``-enterprise``. The weak regions of page type 0 map to 0, and hand-made sense pages put 3% to 100% of the bits of the three standard codes in them with random hard values, with and without errors in strong regions, in 3-sense and (enterprise) 7-sense reads. The generator requires that every erased bit maps to 0 and that some pages are corrected, some are not, and the fully erased page ends CHECK_MISMATCH
-     - none, the channel values are not seen at the ports
+     - ``cover_sdec_erasure`` (a zero channel value in a column's first layer)
    * - saturated LLRs with wrong signs
      - ``test-top-soft-saturated-client``, ``-enterprise``. Every sense agrees, so every bit sits at 15 or -15, and 1 to 200 bits carry the wrong sign, once beside 5% erased bits. The generator requires that every flipped bit maps to the largest value of the wrong sign, that 20 or more such bits are corrected and that some page is beyond reach. ``test-top-soft-miscorrect-*`` reaches the same values on pages that converge to another codeword
-     - none, the channel values are not seen at the ports
+     - ``cover_sdec_saturated_llr`` (a channel value of the largest magnitude in a column's first layer, which cannot tell a wrong sign)
    * - shortened codes
      - the shortened code (S = 3,328) runs in ``test-top-traffic-*``, ``test-top-retry-*``, ``test-top-soft-*``, ``test-top-soft-start-*``, ``test-top-soft-erasure-*``, ``test-top-soft-saturated-*``, ``test-top-flip-*`` and every encode test (``test-top-enc-codes-*`` takes every code of the family)
-     - none, the code index is not a cover point
+     - ``cover_sdec_shortened_column`` (a pinned column entering a layer)
    * - consecutive layers sharing a column
      - every soft read of the default code (67 columns shared by two consecutive layers) and of the shortened code (33 columns in three consecutive layers). ``test-top-soft-conflict-client``, ``-enterprise`` load the column-conflict code (136 and 64) beside the default code, and the generator requires that it has more shared columns than the default code and that one of its soft decodes passes after more than one iteration
-     - none at the top level, the stall is not seen at the ports (the formal hazard task of ``grl_sdec_issue`` covers it)
+     - ``cover_sdec_shared_column`` (a column written by one layer and forwarded into the next layer's read in the same cycle), and the formal hazard task of ``grl_sdec_issue``
    * - abort during a soft read
      - ``test-top-soft-abort-*``: waiting for the stream, senses outstanding, merging, loading, decoding, draining or checked with writes held (six delays), writing, and a soft group after hard steps, each tag reused at once. ``test-top-tmo-abort-*`` meets an abort with a time-out
      - ``cover_seq_abort_soft_sense``, ``cover_seq_abort_decode``, ``cover_seq_abort_drain``, ``cover_disp_sdec_stop``, ``cover_sdec_stopped``
@@ -307,7 +307,6 @@ Gaps
 
 These items have no cover point or a weaker check than the others, and are listed here rather than hidden.
 
-* Erasures, saturated wrong signs, shortening and shared columns are not visible at the block's ports, so their cover points would have to sit in the soft decoder's bound checker. The scenario generators require that each case is built, which the tests above show by failing otherwise.
 * The interface specification gives no completion bound for a job outside the time-out, so the tests outside ``test-top-tmo-*`` check only that every job completes within the limit of the wait that follows its submission.
 * The 64-tag case runs at the top level only in the enterprise build.
 * The recovery rate is checked only outside CI, on the whole set.
