@@ -9,7 +9,7 @@ cd "$(dirname "$0")/.."
 elab_dir=${ELAB_DIR:-build/elab}
 rtl=${ELAB_RTL:-rtl}
 parallel=${ELAB_PARALLEL:-3}
-limit=${ELAB_TIMEOUT:-1800}
+limit=${ELAB_TIMEOUT:-3600}
 mkdir -p "$elab_dir"
 export TMPDIR=/tmp
 # the flattened enterprise build once crashed yosys in opt_clean; that pass is only a
