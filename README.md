@@ -82,11 +82,13 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 | `make synth-sdec` | stock OpenROAD flow synthesis of one soft decoder core (outside CI, about two hours) |
 | `make synth-unit-<module>` | the same flow on any other unit alone, for example `make synth-unit-grl_comb` |
 | `make synth`, `make synth-client`, `make synth-enterprise` | the same flow on a whole build, in parts: the two decoder cores alone, the rest of the top with the cores as black boxes, then the netlists joined and timed as one design; a part is made again only when one of its sources changed (outside CI, about five hours from nothing) |
-| `make pnr`, `make pnr PNR_UNIT=grl_code_table` | the layout of every unit, or of the units named, each in `build/pnr/<module>`, then the checks of `make pnr-report` without writing the readme (outside CI) |
+| `make pnr`, `make pnr PNR_UNIT=grl_code_table` | the layout of every unit, or of the units named, each in `build/pnr/<module>`, then the checks of `make pnr-report` without writing the readme (outside CI); `PNR_RESUME=1` goes on from the last finished stage of a stopped run |
 | `make pnr-report PNR_UNIT=...` | reads the runs' reports into the unit layout table of the measured results (`scripts/pnr_report.py`) and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation |
 | `make pnr-test PNR_UNIT=...` | the unit's own test at its layout sizes |
 | `make pnr-synth PNR_UNIT=...` | the flow's synthesis alone at each unit's layout setting, in `build/pnr-synth/<module>`, with the cell count (outside CI) |
 | `make gl-reset PNR_UNIT=...` | the routed netlist in Icarus Verilog with the platform's cell models, every flop and macro unknown at the start and every input held at zero; fails if a control output (valid, ready, error or any other one-bit output) is unknown in the 32 cycles after reset |
+| `make gl-test PNR_UNIT=... [PNR_NETLIST=...]` | the unit's own test at its layout sizes on its netlist (the routed one, or any netlist of the flow), in Verilator with the cell functions read from the platform's Liberty files and the macro models; the checker, the sequencer (its two-stream half), the combiner and the hard decoder (outside CI) |
+| `make gl-test-planted PNR_UNIT=... [PNR_NETLIST=...]` | the same on a copy of the netlist with one gate swapped, a deliberate test bug; passes only if the unit test reports a failure (outside CI) |
 
 ### Test runs
 
@@ -207,7 +209,7 @@ In one run of `make formal-planted` each failed with the assertion listed, F01 t
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps; the first run gave -2,673.5 ps | `make synth-sdec` |
-| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +601.9 ps (with the time-out; +587.0 ps before it), enc +268.7 ps, stats +686.8 ps, hif +176.6 ps (with the admission stage after the registered code table lookup, worst path from the input `ct_hif_active_bank` to the output `hif_ct_job_start_valid`; +216.6 ps before it), disp +29.1 ps, seq +218.0 ps (with the time-out, on its new path from `comb_seq_cutting` to `seq_hif_caught` through the unit, whose register-to-register paths keep +1,202.2 ps; +388.5 ps before it), code table +90.8 ps (with its record lookup registered, worst path from the input `hif_ct_job_start_bank` to the output `ct_client_load_ready`; +40.6 ps before), chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
+| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | setup slack comb +601.9 ps (with the time-out; +587.0 ps before it), enc +268.7 ps, stats +686.8 ps, hif +176.6 ps (with the admission stage after the registered code table lookup, worst path from the input `ct_hif_active_bank` to the output `hif_ct_job_start_valid`; +216.6 ps before it), disp +29.1 ps, seq +218.0 ps (with the time-out, on its new path from `comb_seq_cutting` to `seq_hif_caught` through the unit, whose register-to-register paths keep +1,202.2 ps; +388.5 ps before it), code table +200.2 ps (with the load grant free of the write refusal and the register accesses registered before the RAMs, worst path from the input `hif_ct_sq_head` to the output `ct_hif_active_bank`; +90.8 ps before, +40.6 ps before the registered record lookup), chk +935.9 ps, hdec +687.0 ps (229,850 cells) | `make synth-unit-grl_comb` and so on |
 
 The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included.
 
@@ -215,7 +217,7 @@ The worst setup paths of both builds are inside the combiner, from its beat coun
 
 Layout runs one unit at a time through the stock OpenROAD flow, from synthesis to the finished design, with the configuration and constraints of synthesis (`syn/config.mk`, `syn/constraints.sdc`): a 2,500 ps clock, separate minimum and maximum delays on every port, and the slow (WC) and fast (BC) corners. The figures are read from the routed design with extracted parasitics and propagated clocks, and the slacks include the recovery and removal checks of the reset. Only the top's `rst_n` is a false path, because its release reaches the flops through the reset synchronizer. A unit laid out alone takes `rst_n` from that synchronizer, so its reset is timed like any other input.
 
-Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size where its test passes at one, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg` in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
+Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size where its test passes at one, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg`, or of a unit's own package (`DESC_DEPTH` of `grl_hif_pkg`), in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
 
 The settings and the sizes after synthesis are:
 
@@ -226,11 +228,11 @@ The settings and the sizes after synthesis are:
 | `grl_code_table` | whole | 34,679, 4 of them RAM macros |
 | `grl_chk` | 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6`) | 15,444 (116,833 at 512 lanes) |
 | `grl_hdec` | 64 lanes | 32,726 (229,850 at 512 lanes, `make synth-unit-grl_hdec`) |
-| `grl_sdec` | 64 lanes, one core | 104,613 (659,184 at 512 lanes, `make synth-sdec`; 358,196 at 32 lanes) |
+| `grl_sdec` | 64 lanes, one core | 104,613 (659,184 at 512 lanes, `make synth-sdec`; 109,044 at 32 lanes with 32 columns and one bank slice) |
 | `grl_enc` | 64 lanes | 28,186 (236,317 at 512 lanes) |
 | `grl_comb` | 64 lanes, 32-bit NAND beat (`NAND_BEAT_W=32`) | 20,968 (102,922 at 512 lanes) |
 | `grl_disp` | two streams, two soft cores, 64 lanes, 32-bit bus (`AXI_DATA_W=32`) | 20,492 (127,884 at 512 lanes) |
-| `grl_hif` | the enterprise build, 16 tags, 4-bit tag | 71,504 (98,421 at 64 tags) |
+| `grl_hif` | the enterprise build, 8 tags, 3-bit tag, 4-entry descriptor FIFO (`DESC_DEPTH=4`), 4 AXI bursts in flight, 2-entry encode queue | 39,585 (98,421 at 64 tags) |
 
 The sizes after synthesis are those of the flow's synthesis alone (`make pnr-synth`), except where a make target is named. Each unit's own test passes at its setting (`make pnr-test PNR_UNIT=<module>`), the sequencer's at 16 tags for both stream counts. The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes its shifts modulo the smaller circulant size.
 
@@ -251,14 +253,14 @@ Targets missed or not yet measured:
 - M46's equivalence proof takes the sequencer's sense order as given (a group's senses back to back in position order from its center, none after a fault ends the group) and the time-out registers' write rules (a non-zero limit, a clear refused while a caught job remains). The sequencer's bound checker asserts that order in every simulation (`group_contiguous`) and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
 - M13 (a loop over the job table's tags run one past the end) was killed in earlier releases only through the simulator wrapping a write past the end of an array. With the loop no longer unrolled it survives, and it is now proved equivalent in the mutant run.
 - Only the sequencer (at 16 tags) has finished layout with no negative slack (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The checker (at 64 lanes) is routed with no router violation and no unrouted net, but fails hold at the slow corner by 2.2 ps on the path from the input `ct_chk_beat` to the write data of its edge-list RAM macro, which the flow's hold repair left; a register between the port and the macro would remove it. The statistics unit (at one stream) reached detailed routing (after global routing setup +368.1 ps and hold +28.9 ps; after clock tree synthesis hold repaired to +0.006 ps), and its router was killed by the machine running out of memory in its second pass, with 2,032 violations left at 80% of that pass, when a CI run started beside it. The code table's run after the lookup change is described in its own item. On three cores of the shared machine the sequencer took about 2 hours 50 minutes, the checker (two cores) about 1 hour 40 minutes.
-- The code table's record lookup is registered (`ct_hif_rec` answers the `hif_ct_rec_ref` of the cycle before) and admission has a check stage after the descriptor register, so the lookup path that failed the code table's layout by -86.8 ps after global routing is gone. Synthesis of the code table alone gives setup +90.8 ps at the slow corner (`make synth-unit-grl_code_table`), its worst path now from the input `hif_ct_job_start_bank` through the write refusal to the output `ct_client_load_ready`, a path through the unit that the port budgets leave 500 ps; placement cost the old lookup path about 127 ps, so this path may fail in layout. A second layout of the code table (`make pnr PNR_UNIT=grl_code_table`) was in global routing when this release was made. Its report after clock tree synthesis gives setup +8.65 ps at the slow corner on that path from `hif_ct_job_start_bank` to `ct_client_load_ready`, with no negative setup slack anywhere, and a hold slack of -103.1 ps from the input `client_ct_load_req` to the load address register in the same report. The run had not reached the repair after global routing, so whether that hold path is met is not known. The lookup path is not among the worst. The path through the write refusal should be cut by a register before the code table is laid out again.
+- The code table's record lookup is registered (`ct_hif_rec` answers the `hif_ct_rec_ref` of the cycle before) and admission has a check stage after the descriptor register, so the lookup path that failed the code table's first layout by -86.8 ps after global routing is gone. The load grant no longer waits for the write refusal: every access to the edge window holds the loads for its cycle, a refused write among them, so the path from `hif_ct_job_start_bank` through the refusal to `ct_client_load_ready` (+8.65 ps after clock tree synthesis in the second layout) is gone. Register accesses reach the edge-list RAMs one cycle after they are accepted, so no input port drives a RAM macro, and an edge-window read is answered one cycle later than before. Synthesis of the code table alone gives setup +200.2 ps at the slow corner (`make synth-unit-grl_code_table`, was +90.8 ps), its worst path from the input `hif_ct_sq_head` to the output `ct_hif_active_bank`, both ends ports with 500 ps left between them by the port budgets. The hold slack of -103.1 ps from the input `client_ct_load_req` to the load address register seen before repair is left to the flow's hold repair, because that register is already the first behind the port.
 - Admission keeps one descriptor per cycle. A descriptor whose record was read in the bank that a flip has just left sends its code again and waits two cycles. The host interface's worst setup path at synthesis is now from the input `ct_hif_active_bank` through the admission decision to the output `hif_ct_job_start_valid`, +176.6 ps (`make synth-unit-grl_hif`, +216.6 ps before).
 - The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, because the shared popcount counted whole 1,024-bit blocks only, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` now pads its own input to whole 1,024-bit blocks, so its users pass their own width.
-- The soft decoder core's test passes at 64 and at 32 lanes (`make pnr-test PNR_UNIT=grl_sdec`), but the core has 104,613 cells at 64 lanes and 358,196 at 32, where its bank slices fall under the macro threshold and are built as flops. A size under 40,000 cells would need its bank slicing or the code limits (`NB_MAX`, `EDGE_MAX`) reduced, which the test codes use in full. It has not been laid out.
+- The soft decoder core has no package size under 40,000 cells at which its test passes. Its lane logic (kernel, row-state units, shifter) is 57,668 cells at 64 lanes and 28,454 at 32, and the rest of the core is about 23,000 cells at 32 lanes before any array built as flops (the flow's synthesis with the hierarchy kept, run by hand). At 32 lanes with 32 columns and one bank slice (`NB_MAX=32 POST_READ_COPIES=1`) its test, the hard decoder's and the checker's pass, but the edge lists of its code copies (256 x 15 bits) and its column sign arrays fall under the 4,096-bit macro limit, and the flow's synthesis gives 109,044 cells. It stays at 64 lanes (104,613 cells) and has not been laid out. The model fits each test code to smaller base-matrix limits by folding rows and removing information columns from the end (`dv/model/grl_model/sizes.py`). Trying those sizes found that the soft decoder's rotation files covered only whole groups of 16 columns, so an `NB_MAX` that is not a multiple of 16 left the last columns without a rotation. The last group now takes the columns left over, and the logic at 80 columns is unchanged.
 - The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
 - The encoder, the combiner and the dispatcher (236,317, 102,922 and 127,884 cells at full size, `make pnr-synth`) are built for layout at 64 lanes, where the flow's synthesis gives 28,186, 20,968 and 20,492 cells, and their unit tests pass there (`make pnr-test`). The combiner's NAND beat (`NAND_BEAT_W=32`) and the dispatcher's bus (`AXI_DATA_W=32`) are reduced with the lanes, because a beat holds half a column in each; a top-level build at reduced lanes that keeps the 256-bit beat and bus is not correct, and no elaboration check refuses it. Two widths derived by hand were fixed on the way (the combiner's ones count over a fixed 16 groups, the encoder's CRC tail slice, which is empty at 64 lanes), each leaving the logic at 512 lanes unchanged. None of the three has been laid out.
-- The host interface (98,421 cells in the enterprise build) passes its unit test at 16 tags with a 4-bit tag, but has 71,504 cells there, still past the 40,000-cell limit, and its 256-bit descriptor is 2 bits shorter at that tag width, so its layout at that size would not have the specified descriptor layout. Its unit test runs the client build only. It has not been laid out.
-- The gate-level reset test (`make gl-reset`) has run on the sequencer only, the one routed unit. With reset held off, a hand-edited copy of its testbench left the control outputs unknown. The whole client netlist (`make synth-client`, about five hours from nothing) was not made for a gate-level run.
+- The host interface is built for layout at 8 tags with a 3-bit tag, a descriptor FIFO of 4 entries, 4 AXI bursts in flight and an encode queue of 2 (39,585 cells after the flow's synthesis of the enterprise build, `make pnr-synth`). The fetch never requests more descriptors than there are free tags, so a FIFO deeper than the tag count is never filled. At a 3-bit tag every descriptor and completion field above the tag sits 3 bits lower than the interface specification gives, so the layout does not have the specified formats. Its unit test passes at this size (`make pnr-test PNR_UNIT=grl_hif`) but runs the client build only. It has not been laid out.
+- The full client netlist has not been simulated at gate level, because `make synth-client` takes about five hours from nothing and was not made. The largest parts run are units: `make gl-test` runs a unit's own test on its netlist and has passed on the routed checker and on the synthesized netlists of the sequencer, the combiner and the hard decoder (32,278 cells, the largest), and `make gl-reset` has run on the routed sequencer and checker. No top-level test has run on a netlist. The gate-level tests run without delays, so they check function and not timing, and `gl-test` runs in Verilator, which is two-state, so its flops start from random values rather than unknown ones (only `gl-reset` starts from X). The sequencer's netlist is built at two streams, so the one-stream half of its test is not run at gate level.
 
 Not built:
 
