@@ -288,6 +288,6 @@ Weaknesses found:
 - The top-level abort tests reach the stages after the last sense (decoding, draining, checked) by timing, and cannot observe the stage inside the block.
 - The dispatcher drains an information column at Z = 512 in two cycles, so the default code drains in about 136 cycles; this is hidden behind the other bank's decode.
 - The host interface unit test runs the client build only and has no encode cases; the encode path is tested at the top level.
-- Erased bits, saturated channel values of the wrong sign, shortened codes and columns shared by consecutive layers cannot be seen at the block's ports, so they have no cover point. Their top-level tests (`test-top-soft-erasure-*`, `test-top-soft-saturated-*`, `test-top-soft-conflict-*`, and the shortened code in the soft tests) stop with an error when their case is not built. A cover point in the soft decoder's bound checker would show them reached.
-- Outside the time-out tests no top-level test checks a job's completion against a bound from its budget; the others check only the limit of each wait. The 64 tags in flight are tested at the top level in the enterprise build only (`test-top-tags`), and the 99% recovery rate only outside CI (`make uc3-enterprise`); the CI slices check that every page equals the model.
+- Erased bits, saturated channel values, shortened columns and columns shared by consecutive layers cannot be seen at the block's ports. Their cover points sit in the soft core's layer checker (`cover_sdec_erasure`, `cover_sdec_saturated_llr`, `cover_sdec_shortened_column`, `cover_sdec_shared_column`), and their top-level tests (`test-top-soft-erasure-*`, `test-top-soft-saturated-*`, `test-top-soft-conflict-*`, and the shortened code in the soft tests) stop with an error when their case is not built. The saturated-value point cannot tell whether the value's sign is wrong.
+- Outside the time-out tests no top-level test checks a job's completion against a bound from its budget; the others check only the limit of each wait. The 99% recovery rate is checked only outside CI (`make uc3-enterprise`); the CI slices check that every page equals the model.
 - Testbench files are not checked against Verible's format, their module names mix three patterns (`tb_*`, `tb_grl_*`, `grl_*_tb`), and six testbench modules are over 900 lines.
