@@ -345,7 +345,7 @@ The row state is read once per layer and its read data is held for the layer's e
 Banks, loads and drain
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Banks, commands, done reports, code copies and stops of queued banks work as in the hard decoder, with the layer-order list. The bank state machine, the choice of the bank to start and to drain, and the done reports are the module ``grl_sdec_banks``. A load writes the sign-extended LLRs and the channel hard bits of a column and clears its rotation. The drain reads a column per cycle with backpressure, rotates its signs back to natural order with a 1-bit shifter in two stages, masks lanes below S and at or above Z, and counts the decisions that differ from the channel hard bits.
+Banks, commands, done reports, code copies and stops of queued banks work as in the hard decoder, with the layer-order list. The bank state machine, the choice of the bank to start and to drain, and the done reports are the module ``grl_bank_table``, which the hard decoder uses as well. ``grl_sdec_banks`` wraps it with the soft decoder's done record and keeps a bank that the registered load is claiming out of the free mask. A load writes the sign-extended LLRs and the channel hard bits of a column and clears its rotation. The drain reads a column per cycle with backpressure, rotates its signs back to natural order with a 1-bit shifter in two stages, masks lanes below S and at or above Z, and counts the decisions that differ from the channel hard bits.
 
 Throughput
 ~~~~~~~~~~

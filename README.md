@@ -200,6 +200,7 @@ In one run of `make formal-planted` each failed with the assertion listed, F01 t
 | encoded codewords, H c = 0 in NumPy, parity equal to the model's | every codeword | every codeword of the unit and top-level tests | `make test-enc`, `make test-top-enc-*` |
 | checker, default code, back to back | about 110 cycles | 111 cycles | `make test-chk` |
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
+| top-level tests of mixed interactions: every tag in flight in both builds under a slow host, soft aborts beside bank flips and time-outs, statistics clears during traffic, rings at 4 KiB boundaries and at 2 and 4,096 entries, an abort storm, aborts behind a full completion ring, a time-out with 40 jobs queued, reset with the ring full | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass; no RTL fault found | the `test-top-*` targets of `dv/tb/sc_mix.py` (`test-top-tags-full-client` and the others), `make regress SEEDS="1 2 3"` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs (every target on seeds 2 to 6, the soft, abort, flip, reset, NAND-error and fatal targets on 7 to 22, the others on 7 to 10), enterprise 390 of 390 runs (every target on 2 to 10, the soft, abort, flip, reset and NAND targets on up to 15), each pass after one generator fix; no RTL fault found | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | one clean-clone CI run of this release: lint 0 findings in both builds with either RAM body and every RTL file in Verible's format, 124 of 124 tests pass, 46 of 46 formal tasks pass, elaboration passes for the three cores alone and both builds around them; `make elab-plants` reports all three planted bugs (run once in an earlier release, outside CI) | `make ci` |
