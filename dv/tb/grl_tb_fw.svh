@@ -166,8 +166,7 @@ task automatic apb_expect(input logic [11:0] addr, input logic [31:0] value,
     fail($sformatf("apb read %h: pslverr %0d, expected %0d", addr, err, exp_err));
   else if (!exp_err && ((rd ^ value) & mask) != 0)
     fail($sformatf("apb read %h = %h, expected %h under mask %h", addr, rd, value, mask));
-  else if (err && rd !== '0)
-    fail($sformatf("apb read %h with pslverr = %h, expected 0", addr, rd));
+  else if (err && rd !== '0) fail($sformatf("apb read %h with pslverr = %h, expected 0", addr, rd));
 endtask
 
 // code table image from a file of index and word pairs
@@ -221,8 +220,9 @@ task automatic rings_setup(input longint unsigned sq, input int sq_n, input long
   rings_ok = 1'b1;
 endtask
 
-// jobs file: index, mode, status mask, payload start and beats; then the descriptor, the
-// expected completion, the compared fields and the expected sense offsets
+// jobs file
+// a line holds the index, mode, status mask, payload start and beats, then the descriptor,
+// the expected completion, the compared fields and the expected sense offsets
 task automatic load_jobs();
   int fd;
   int n;
@@ -361,7 +361,7 @@ task automatic submit(input int j);
       host_writable[at(first, b)] = 1'b1;
   end
   host_owner[at(first, jobs[j].pay_beats)] = -3;
-  host_mem[at(first, jobs[j].pay_beats)] = sentinel(at(first, jobs[j].pay_beats));
+  host_mem[at(first, jobs[j].pay_beats)]   = sentinel(at(first, jobs[j].pay_beats));
   if (is_encode(j)) enc_prepare(j);
   cookie_job[job_cookie(j)] = j;
   if (jobs[j].desc[0][7:0] == OP_READ && jobs[j].desc[1] != 0) page_job[jobs[j].desc[1]] = j;
@@ -489,7 +489,7 @@ function automatic void check_bounds(input int j, input logic [7:0][31:0] w);
   int senses;
   longint unsigned took;
   senses = int'(w[1][15:8]);
-  took = (jobs[j].cpl_cycle != 0 ? jobs[j].cpl_cycle : cycle) - jobs[j].submit_cycle;
+  took   = (jobs[j].cpl_cycle != 0 ? jobs[j].cpl_cycle : cycle) - jobs[j].submit_cycle;
   if (senses < jobs[j].senses_min || senses > jobs[j].senses_max)
     fail($sformatf(
          "job %0d tag %0d status %0d reports %0d senses, expected %0d to %0d",
@@ -504,8 +504,14 @@ function automatic void check_bounds(input int j, input logic [7:0][31:0] w);
          ));
   if (w[0][23:16] == STATUS_NAND_ERROR && senses < jobs[j].nand_reqs)
     fail($sformatf(
-         "job %0d tag %0d reports %0d senses, the die took %0d", j, job_tag(j), senses,
-         jobs[j].nand_reqs));
+         "job %0d tag %0d reports %0d senses, the die took %0d",
+         j,
+         job_tag(
+             j
+         ),
+         senses,
+         jobs[j].nand_reqs
+         ));
   if (took > jobs[j].cycles_max)
     fail($sformatf(
          "job %0d tag %0d completed %0d cycles after submission, bound %0d",
@@ -547,7 +553,7 @@ task automatic wait_fault(input int s, input int limit);
   logic err;
   int waited;
   bit refused;
-  waited = 0;
+  waited  = 0;
   refused = 1'b0;
   forever begin
     apb_read(REG_NAND_FAULT, rd, err);
@@ -558,13 +564,20 @@ task automatic wait_fault(input int s, input int limit);
     waited += 25;
     if (waited > limit) begin
       fail($sformatf(
-           "stream %0d not in fault after %0d cycles, %0d stalled cycles counted", s, waited,
-           tmo_stall[s]));
+           "stream %0d not in fault after %0d cycles, %0d stalled cycles counted",
+           s,
+           waited,
+           tmo_stall[s]
+           ));
       return;
     end
   end
-  note($sformatf("stream %0d in fault, NAND_FAULT %h, %0d cycles after the time-out", s, rd,
-                 cycle - tmo_must_cycle[s]));
+  note($sformatf(
+       "stream %0d in fault, NAND_FAULT %h, %0d cycles after the time-out",
+       s,
+       rd,
+       cycle - tmo_must_cycle[s]
+       ));
 endtask
 
 task automatic die_channel_reset(input int s);
@@ -604,15 +617,15 @@ task automatic fault_clear(input logic [31:0] streams, input int limit);
     repeat (20) @(posedge clk);
     waited += 20;
     if (waited > limit) begin
-      fail($sformatf("clear of %h still refused after %0d cycles, NAND_FAULT %h", streams, waited,
-                     rd));
+      fail($sformatf(
+           "clear of %h still refused after %0d cycles, NAND_FAULT %h", streams, waited, rd));
       return;
     end
   end
   apb_read(REG_NAND_FAULT, rd, err);
   for (int s = 0; s < STREAMS; s++)
-  if (streams[s] && (rd[s] || rd[8+s]))
-    fail($sformatf("NAND_FAULT %h after the clear of stream %0d", rd, s));
+    if (streams[s] && (rd[s] || rd[8+s]))
+      fail($sformatf("NAND_FAULT %h after the clear of stream %0d", rd, s));
 endtask
 
 // an abort written a given number of stalled cycles before the limit, or cycles after the time-out
@@ -636,9 +649,14 @@ task automatic abort_near(input int s, input int tag, input bit after, input int
   apb_unlock();
   if (err) fail("abort write got pslverr");
   jobs[j].abort_cycle = cycle;
-  note($sformatf("abort of tag %0d done at stalled cycle %0d, limit %s", tag, tmo_stall[s],
-                 tmo_may[s] ? $sformatf("reached %0d cycles before", cycle - tmo_may_cycle[s]) :
-                 "still to come"));
+  note($sformatf(
+       "abort of tag %0d done at stalled cycle %0d, limit %s",
+       tag,
+       tmo_stall[s],
+       tmo_may[s] ? $sformatf(
+           "reached %0d cycles before", cycle - tmo_may_cycle[s]
+       ) : "still to come"
+       ));
 endtask
 
 // an abort that reached the sequencer before the stream could enter fault must win
@@ -657,8 +675,13 @@ task automatic abort_order(input int j, input int s);
            jobs[j].status_seen
            ));
   end
-  note($sformatf("job %0d: abort at %0d, time-out at %0d, status %0d", j, jobs[j].abort_cycle,
-                 tmo_may_cycle[s], jobs[j].status_seen));
+  note($sformatf(
+       "job %0d: abort at %0d, time-out at %0d, status %0d",
+       j,
+       jobs[j].abort_cycle,
+       tmo_may_cycle[s],
+       jobs[j].status_seen
+       ));
 endtask
 
 task automatic drain_cq(input int generation);
@@ -825,7 +848,7 @@ task automatic measure(input int j0, input int j1, input int limit, input int ki
   name = kind == 1 ? "sdec-top-cycles" : kind == 2 ? "hard decodes after time-outs" :
       "hdec-top-cycles";
   first = '1;
-  last  = 0;
+  last = 0;
   for (int j = j0; j <= j1; j++) begin
     if (jobs[j].cpl_cycle < first) first = jobs[j].cpl_cycle;
     if (jobs[j].cpl_cycle > last) last = jobs[j].cpl_cycle;
@@ -864,8 +887,8 @@ task automatic load_enc();
   if (enc_dump_fd == 0) fail("cannot write enc_dump.txt");
 endtask
 
-// the buffer holds the initial image; only the information beats are readable, and only the
-// crc beat and the parity are writable
+// the buffer holds the initial image, with only the information beats readable and only the
+// crc beat and the parity writable
 function automatic void enc_prepare(input int j);
   longint unsigned first;
   first = job_buf_beat(j);
@@ -958,7 +981,7 @@ task automatic enc_to_page(input int j, input int start);
 endtask
 
 // no payload read may start while every accumulator set is held by a job whose parity has not
-// been taken; only jobs that wrote all their parity are counted
+// been taken, counting only jobs that wrote all their parity
 task automatic enc_sets(input int sets);
   int held;
   int checked;
@@ -1126,10 +1149,10 @@ task automatic run_script();
         apb_write(REG_INT_ENABLE, irq_mode ? (a[1] != 0 ? a[1][31:0] : 32'h3) : 32'h0, 1'b0);
       end
       "die": begin
-        die_skip[a[0][0]] = int'(a[2]);
-        die_beat[a[0][0]] = int'(a[3]);
+        die_skip[a[0][0]]  = int'(a[2]);
+        die_beat[a[0][0]]  = int'(a[3]);
         die_delay[a[0][0]] = int'(a[4]);
-        die_mode[a[0][0]] = int'(a[1]);
+        die_mode[a[0][0]]  = int'(a[1]);
       end
       "die_reset": die_channel_reset(int'(a[0]));
       "wait_die_idle": begin
@@ -1162,8 +1185,11 @@ task automatic run_script();
       "expect_faults": begin
         if (tmo_faults[a[0][0]] != int'(a[1]))
           fail($sformatf(
-               "stream %0d reached its limit %0d times, expected %0d", a[0], tmo_faults[a[0][0]],
-               a[1]));
+               "stream %0d reached its limit %0d times, expected %0d",
+               a[0],
+               tmo_faults[a[0][0]],
+               a[1]
+               ));
       end
       "expect_fault_irqs": begin
         if (fault_irqs < int'(a[0]))

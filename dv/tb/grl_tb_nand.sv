@@ -169,7 +169,7 @@ module grl_tb_nand
     end else if (die_reset[STREAM]) begin
       // channel reset: every request held is dropped and the die works again
       die_reset[STREAM] = 1'b0;
-      die_mode[STREAM] = DIE_OK;
+      die_mode[STREAM]  = DIE_OK;
       note($sformatf("stream %0d channel reset drops %0d requests", STREAM, sense_q.size()));
       sense_q.delete();
       group_left = 0;
@@ -227,8 +227,9 @@ module grl_tb_nand
         end
       end
 
-      req_ready <= !nand_hold[STREAM] && die_mode[STREAM] != DIE_NO_READY &&
-          chance(nand_req_ready_pct[STREAM]);
+      req_ready <= !nand_hold[STREAM] && die_mode[STREAM] != DIE_NO_READY && chance(
+          nand_req_ready_pct[STREAM]
+      );
     end
     die_held[STREAM] = sense_q.size();
   end
@@ -269,8 +270,8 @@ module grl_tb_nand
 
       if (tmo_clear[STREAM]) begin
         tmo_clear[STREAM] = 1'b0;
-        tmo_may[STREAM] = 1'b0;
-        tmo_must[STREAM] = 1'b0;
+        tmo_may[STREAM]   = 1'b0;
+        tmo_must[STREAM]  = 1'b0;
         outstanding.delete();
         tmo_stall[STREAM] = 0;
       end else if (!tmo_must[STREAM]) begin

@@ -228,8 +228,7 @@ package grl_tb_pkg;
   // holds the data of encode payload reads only, so descriptors are still fetched
   bit axi_hold_read = 1'b0;
 
-  // a read already on its way when an abort or a read error is taken may still be issued; the
-  // testbench allows this many cycles for it
+  // cycles allowed for a read already on its way when an abort or a read error is taken
   localparam int unsigned ENC_READ_STOP_CYCLES = 16;
 
   function automatic bit is_encode(input int idx);

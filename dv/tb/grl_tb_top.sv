@@ -275,7 +275,7 @@ module grl_tb_top
       fail("apb read data unknown");
   end
 
-  // cover points of the test plan that only the testbench sees
+  // cover points only the testbench sees
   bit [255:0] cpl_status_seen = '0;
 
   cover_tb_nand_timeout :

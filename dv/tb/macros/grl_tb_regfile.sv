@@ -1,7 +1,7 @@
-// The liberty views give every read data pin one arc from the rising read clock and no
-// condition, so the output is only defined after a clock that read, and a read of the word
-// written at the same edge is left undefined. Both return X here. The write mask has no
-// stated polarity and a set bit is taken to write.
+// read data is x except after a clock that read, and x for a read of the word written at the
+// same edge, because the liberty views give every read data pin one arc from the read clock
+// and no condition
+// a set bit of the write mask writes, as the views give the mask no polarity
 module grl_tb_regfile #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 128,

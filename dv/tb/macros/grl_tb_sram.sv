@@ -1,6 +1,6 @@
-// The liberty views give the read data one arc from the rising clock and no condition, so
-// the output is only defined after a clock that read, and is X after a write or an idle
-// clock. The views have no write mask.
+// read data is x after a write or an idle clock, because the liberty views give it one arc
+// from the rising clock and no condition
+// the views have no write mask
 module grl_tb_sram #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 256,

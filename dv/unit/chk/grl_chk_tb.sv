@@ -354,8 +354,12 @@ module grl_chk_tb;
     end
     wait_verdicts("policy");
     if (int'(loads - loads_before) != expected) begin
-      fail($sformatf("sequence of %0d codewords made %0d code loads, policy allows %0d",
-                     slots.size(), loads - loads_before, expected));
+      fail($sformatf(
+           "sequence of %0d codewords made %0d code loads, policy allows %0d",
+           slots.size(),
+           loads - loads_before,
+           expected
+           ));
     end
     held = uses;
   endtask
@@ -454,7 +458,7 @@ module grl_chk_tb;
 
     // load counts: both banks invalidated, then two codes alternating, then one bank at a time
     col_gap_pct = 10;
-    decoy_pct = 10;
+    decoy_pct   = 10;
     inval_bank(1'b0);
     inval_bank(1'b1);
     held.delete();

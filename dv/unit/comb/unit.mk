@@ -1,7 +1,7 @@
 TESTS += test-comb
 
 COMB_TB_BUILD := $(BUILD)/combchk/comb
-COMB_TB_FILES := -f rtl/common.f -f rtl/comb/comb.f \
+COMB_TB_FILES := -Idv/unit/comb -f rtl/common.f -f rtl/comb/comb.f \
 	rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
 	-f rtl/comb/sva.f dv/unit/comb/grl_comb_tb.sv
 

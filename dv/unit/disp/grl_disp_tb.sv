@@ -6,7 +6,7 @@ module grl_disp_tb;
   int one_errors;
 
   // both builds run side by side from one compile
-  grl_disp_env #(
+  grl_disp_tb_env #(
       .STREAMS(2),
       .JOBS   (600)
   ) u_two (
@@ -14,7 +14,7 @@ module grl_disp_tb;
       .error_count(two_errors)
   );
 
-  grl_disp_env #(
+  grl_disp_tb_env #(
       .STREAMS(1),
       .JOBS   (600)
   ) u_one (

@@ -1,9 +1,9 @@
 TESTS += test-disp
 
 DISP_BUILD := $(BUILD)/disp
-DISP_FILES := -f rtl/common.f -f rtl/disp/disp.f \
+DISP_FILES := -Idv/unit/disp -f rtl/common.f -f rtl/disp/disp.f \
 	rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
-	-f rtl/disp/sva.f dv/unit/disp/grl_disp_env.sv dv/unit/disp/grl_disp_tb.sv
+	-f rtl/disp/sva.f dv/unit/disp/grl_disp_tb_env.sv dv/unit/disp/grl_disp_tb.sv
 
 test-disp:
 	mkdir -p $(DISP_BUILD)

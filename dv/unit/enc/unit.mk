@@ -3,7 +3,7 @@ TESTS += test-enc enc-cycles
 ENC_TB_BUILD := $(BUILD)/enc
 ENC_TB_FILES := -f rtl/common.f rtl/chk/grl_chk_crc_net.sv -f rtl/enc/enc.f \
 	rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
-	-f rtl/enc/sva.f dv/unit/enc/tb_enc.sv
+	-f rtl/enc/sva.f dv/unit/enc/grl_enc_tb.sv
 ENC_TB_VECTOR_DIR := $(ENC_TB_BUILD)/vectors$(if $(UNIT_SEED),-seed$(UNIT_SEED))
 ENC_TB_VECTORS := $(ENC_TB_VECTOR_DIR)/jobs.hex
 
@@ -11,9 +11,9 @@ $(ENC_TB_VECTORS): dv/unit/enc/gen_vectors.py rtl/common/grl_pkg.sv $(wildcard d
 	mkdir -p $(ENC_TB_BUILD)
 	$(PYTHON) dv/unit/enc/gen_vectors.py $(ENC_TB_VECTOR_DIR) $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 
-$(ENC_TB_BUILD)/sim: dv/unit/enc/tb_enc.sv $(wildcard rtl/enc/*.sv rtl/common/*.sv rtl/chk/grl_chk_crc_net.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
+$(ENC_TB_BUILD)/sim: dv/unit/enc/grl_enc_tb.sv $(wildcard rtl/enc/*.sv rtl/common/*.sv rtl/chk/grl_chk_crc_net.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
 	mkdir -p $(ENC_TB_BUILD)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module tb_enc -Mdir $(ENC_TB_BUILD)/obj \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module grl_enc_tb -Mdir $(ENC_TB_BUILD)/obj \
 		-o ../sim $(ENC_TB_FILES) > $(ENC_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(ENC_TB_BUILD)/build.log; exit 1)
 
 # both targets share one build, made under a lock

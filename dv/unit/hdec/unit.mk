@@ -3,7 +3,7 @@ TESTS += test-hdec hdec-cycles
 HDEC_TB_BUILD := $(BUILD)/model/hdec
 HDEC_TB_FILES := -f rtl/common.f -f rtl/hdec/hdec.f \
 	rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
-	-f rtl/hdec/sva.f dv/unit/hdec/tb_grl_hdec.sv
+	-f rtl/hdec/sva.f dv/unit/hdec/grl_hdec_tb.sv
 HDEC_TB_VECTOR_DIR := $(HDEC_TB_BUILD)/vectors$(if $(UNIT_SEED),-seed$(UNIT_SEED))
 HDEC_TB_VECTORS := $(HDEC_TB_VECTOR_DIR)/cases.txt
 
@@ -11,9 +11,9 @@ $(HDEC_TB_VECTORS): dv/unit/hdec/gen_vectors.py $(wildcard dv/model/grl_model/*.
 	mkdir -p $(HDEC_TB_BUILD)
 	$(PYTHON) dv/unit/hdec/gen_vectors.py --out $(HDEC_TB_VECTOR_DIR) $(if $(UNIT_SEED),--seed $(UNIT_SEED))
 
-$(HDEC_TB_BUILD)/sim: dv/unit/hdec/tb_grl_hdec.sv $(wildcard rtl/hdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
+$(HDEC_TB_BUILD)/sim: dv/unit/hdec/grl_hdec_tb.sv $(wildcard rtl/hdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
 	mkdir -p $(HDEC_TB_BUILD)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module tb_grl_hdec -Mdir $(HDEC_TB_BUILD)/obj \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module grl_hdec_tb -Mdir $(HDEC_TB_BUILD)/obj \
 		-o ../sim $(HDEC_TB_FILES) > $(HDEC_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(HDEC_TB_BUILD)/build.log; exit 1)
 
 # both targets share one build, so it is made under a lock, vectors beside the simulator

@@ -3,21 +3,21 @@ TESTS += test-ram-plain test-ram-macros-reads test-ram-macros
 RAM_BUILD := $(BUILD)/ram
 RAM_MACRO_MODELS := $(sort $(wildcard dv/tb/macros/*.sv))
 RAM_TB_FILES := rtl/common/grl_ram_1r1w.sv rtl/common/grl_ram_1rw.sv \
-	dv/unit/ram/tb_ram_1r1w_case.sv dv/unit/ram/tb_ram_1rw_case.sv dv/unit/ram/tb_grl_ram.sv
+	dv/unit/ram/grl_ram_tb_1r1w.sv dv/unit/ram/grl_ram_tb_1rw.sv dv/unit/ram/grl_ram_tb.sv
 RAM_MACRO_FILES := rtl/common/grl_ram_macro_1r1w.sv rtl/common/grl_ram_macro_1rw.sv $(RAM_MACRO_MODELS)
 
 $(RAM_BUILD)/plain/sim: $(RAM_TB_FILES)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_grl_ram -Mdir $(@D)/obj -o ../sim \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module grl_ram_tb -Mdir $(@D)/obj -o ../sim \
 		$(RAM_TB_FILES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 $(RAM_BUILD)/macros/sim: $(RAM_TB_FILES) $(RAM_MACRO_FILES)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DGRL_RAM_MACROS --top-module tb_grl_ram -Mdir $(@D)/obj -o ../sim \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DGRL_RAM_MACROS --top-module grl_ram_tb -Mdir $(@D)/obj -o ../sim \
 		$(RAM_MACRO_FILES) $(RAM_TB_FILES) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # every ram shape of both builds must be in the testbench's list
-RAM_SHAPE_CHECK = $(PYTHON) dv/unit/ram/ram_shapes.py --build-dir $(RAM_BUILD)/$@ --testbench dv/unit/ram/tb_grl_ram.sv
+RAM_SHAPE_CHECK = $(PYTHON) dv/unit/ram/ram_shapes.py --build-dir $(RAM_BUILD)/$@ --testbench dv/unit/ram/grl_ram_tb.sv
 
 # target, simulator, plusargs; the two macro targets share one simulator, built under a lock
 define RAM_RUN
@@ -49,10 +49,10 @@ test-ram-macros:
 .PHONY: test-sdec-macros
 SDEC_MACROS_BUILD := $(BUILD)/ram/sdec-macros
 
-$(SDEC_MACROS_BUILD)/sim: dv/unit/sdec/tb_grl_sdec.sv $(RAM_MACRO_FILES) \
+$(SDEC_MACROS_BUILD)/sim: dv/unit/sdec/grl_sdec_tb.sv $(wildcard dv/unit/sdec/*.svh) $(RAM_MACRO_FILES) \
 		$(wildcard rtl/sdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DGRL_RAM_MACROS -Wno-MULTITOP --top-module tb_grl_sdec \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -DGRL_RAM_MACROS -Wno-MULTITOP --top-module grl_sdec_tb \
 		-Mdir $(@D)/obj -o ../sim $(RAM_MACRO_FILES) $(SDEC_TB_FILES) \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 

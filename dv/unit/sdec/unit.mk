@@ -2,8 +2,8 @@ TESTS += test-sdec test-sdec-b sdec-cycles
 
 SDEC_TB_BUILD := $(BUILD)/model/sdec
 SDEC_TB_RTL := -f rtl/sdec/sdec.f -f rtl/sdec/sva.f
-SDEC_TB_FILES := -f rtl/common.f rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv \
-	rtl/bind/grl_common_bind.sv $(SDEC_TB_RTL) dv/unit/sdec/tb_grl_sdec.sv
+SDEC_TB_FILES := -Idv/unit/sdec -f rtl/common.f rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv \
+	rtl/bind/grl_common_bind.sv $(SDEC_TB_RTL) dv/unit/sdec/grl_sdec_tb.sv
 SDEC_TB_DEPS := dv/unit/sdec/gen_vectors.py $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
 
 # the halves and the cycle run take UNIT_SEED and the two seeds after it
@@ -20,9 +20,9 @@ $(SDEC_TB_BUILD)/vectors-b$(SDEC_TB_SUFFIX)/cases.txt: $(SDEC_TB_DEPS)
 $(SDEC_TB_BUILD)/vectors-cycles$(SDEC_TB_SUFFIX)/cycles.txt: $(SDEC_TB_DEPS)
 	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(@D) --seed $$(($(SDEC_TB_SEED) + 2)) --cycles-only
 
-$(SDEC_TB_BUILD)/sim: dv/unit/sdec/tb_grl_sdec.sv $(wildcard rtl/sdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
+$(SDEC_TB_BUILD)/sim: dv/unit/sdec/grl_sdec_tb.sv $(wildcard dv/unit/sdec/*.svh) $(wildcard rtl/sdec/*.sv rtl/common/*.sv rtl/bind/*.sv rtl/*/*.f rtl/*.f)
 	mkdir -p $(SDEC_TB_BUILD)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module tb_grl_sdec -Mdir $(SDEC_TB_BUILD)/obj \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module grl_sdec_tb -Mdir $(SDEC_TB_BUILD)/obj \
 		-o ../sim $(SDEC_TB_FILES) > $(SDEC_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(SDEC_TB_BUILD)/build.log; exit 1)
 
 # the targets share one simulator, built under a lock; each writes its own vectors

@@ -1,17 +1,17 @@
 TESTS += test-seq
 
 SEQ_BUILD := $(BUILD)/seq
-SEQ_FILES := -f rtl/common.f -f rtl/seq/seq.f rtl/common/grl_hs_sva.sv -f rtl/seq/sva.f \
-	dv/unit/seq/tb_seq.sv dv/unit/seq/tb_seq_top.sv
+SEQ_FILES := -Idv/unit/seq -f rtl/common.f -f rtl/seq/seq.f rtl/common/grl_hs_sva.sv -f rtl/seq/sva.f \
+	dv/unit/seq/grl_seq_tb_env.sv dv/unit/seq/grl_seq_tb.sv
 
 # One binary runs the client build (one stream) and the enterprise build (two
 # streams) side by side. Loops over the 64 tags stay loops to keep the C++ small.
 test-seq:
 	@mkdir -p $(SEQ_BUILD)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --unroll-count 4 --top-module tb_seq_top \
-		-Mdir $(SEQ_BUILD) -o tb_seq $(SEQ_FILES) >$(SEQ_BUILD)/build.log 2>&1 \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --unroll-count 4 --top-module grl_seq_tb \
+		-Mdir $(SEQ_BUILD) -o sim $(SEQ_FILES) >$(SEQ_BUILD)/build.log 2>&1 \
 		|| { tail -n 40 $(SEQ_BUILD)/build.log; exit 1; }
-	@rc=0; $(SEQ_BUILD)/tb_seq $(SIM_RUN_FLAGS) >$(SEQ_BUILD)/sim.log 2>&1 || rc=$$?; \
+	@rc=0; $(SEQ_BUILD)/sim $(SIM_RUN_FLAGS) >$(SEQ_BUILD)/sim.log 2>&1 || rc=$$?; \
 		cat $(SEQ_BUILD)/sim.log; \
 		if [ $$rc -ne 0 ] || ! grep -q '^TB PASS$$' $(SEQ_BUILD)/sim.log \
 			|| grep -q '%Error\|ERROR\|Assertion failed' $(SEQ_BUILD)/sim.log; then \

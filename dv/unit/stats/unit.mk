@@ -3,10 +3,10 @@ TESTS += test-stats
 STATS_TB_BUILD := $(BUILD)/stats
 
 # one simulator per stream count, vectors from the model beside it
-$(STATS_TB_BUILD)/%/sim: dv/unit/stats/tb_grl_stats.sv $(wildcard rtl/stats/*.sv rtl/common/*.sv rtl/bind/grl_stats_bind.sv)
+$(STATS_TB_BUILD)/%/sim: dv/unit/stats/grl_stats_tb.sv $(wildcard rtl/stats/*.sv rtl/common/*.sv rtl/bind/grl_stats_bind.sv)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module tb_grl_stats -GSTREAMS=$* -Mdir $(@D)/obj -o ../sim \
-		-f rtl/common.f -f rtl/stats/stats.f -f rtl/stats/sva.f dv/unit/stats/tb_grl_stats.sv \
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module grl_stats_tb -GSTREAMS=$* -Mdir $(@D)/obj -o ../sim \
+		-f rtl/common.f -f rtl/stats/stats.f -f rtl/stats/sva.f dv/unit/stats/grl_stats_tb.sv \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 STATS_TB_VECTORS := vectors$(if $(UNIT_SEED),-seed$(UNIT_SEED)).txt

@@ -1,4 +1,4 @@
-module tb_cshift;
+module grl_cshift_tb;
   import grl_pkg::*;
 
   localparam int unsigned WIDE_W = 8;
@@ -201,7 +201,7 @@ module tb_cshift;
       errors++;
     end
     if (errors != 0) begin
-      $fatal(1, "FAIL tb_cshift: %0d errors", errors);
+      $fatal(1, "FAIL grl_cshift_tb: %0d errors", errors);
     end
     $display("checked %0d rotations", checked);
     $display("TB PASS");

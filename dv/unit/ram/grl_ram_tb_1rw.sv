@@ -1,12 +1,13 @@
-// Stimulus runs at the falling edge with blocking assignments, so the ram sees settled inputs
-// at the rising edge and the reference is updated in program order. Read data is checked just
-// after the next inputs are applied, which catches a read path that follows the new address.
+// stimulus is applied at the falling edge with blocking assignments, so the ram sees settled
+// inputs at the rising edge and the reference follows program order
+// read data is checked just after the next inputs are applied, to catch a read path that
+// follows the new address
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off WIDTHCONCAT */
-module tb_ram_1r1w_case #(
-    parameter  int unsigned WIDTH     = 64,
-    parameter  int unsigned DEPTH     = 128,
+module grl_ram_tb_1rw #(
+    parameter  int unsigned WIDTH     = 32,
+    parameter  int unsigned DEPTH     = 256,
     parameter  int unsigned READS     = 1000,
     parameter  int unsigned INDEX     = 0,
     parameter  bit          HOLD_READ = 1'b0,
@@ -15,13 +16,10 @@ module tb_ram_1r1w_case #(
     input  logic               clk,
     input  logic               start,
     input  logic        [63:0] seed,
-    input  logic               collide,
     input  logic               hold,
     output logic               done,
     output int unsigned        reads_compared,
     output int unsigned        read_errors,
-    output int unsigned        collisions_compared,
-    output int unsigned        collision_errors,
     output int unsigned        holds_compared,
     output int unsigned        hold_errors
 );
@@ -39,38 +37,33 @@ module tb_ram_1r1w_case #(
 `endif
   localparam bit HELD = HOLD_READ || FLOPS;
 
-  logic              write_enable;
-  logic [ADDR_W-1:0] write_addr;
+  logic              enable;
+  logic              write;
+  logic [ADDR_W-1:0] addr;
   logic [ WIDTH-1:0] write_data;
-  logic              read_enable;
-  logic [ADDR_W-1:0] read_addr;
   logic [ WIDTH-1:0] read_data;
 
-  grl_ram_1r1w #(
+  grl_ram_1rw #(
       .WIDTH    (WIDTH),
       .DEPTH    (DEPTH),
       .HOLD_READ(HOLD_READ)
   ) u_ram (
-      .clk         (clk),
-      .write_enable(write_enable),
-      .write_addr  (write_addr),
-      .write_data  (write_data),
-      .read_enable (read_enable),
-      .read_addr   (read_addr),
-      .read_data   (read_data)
+      .clk       (clk),
+      .enable    (enable),
+      .write     (write),
+      .addr      (addr),
+      .write_data(write_data),
+      .read_data (read_data)
   );
 
-  logic        [ WIDTH-1:0] reference         [ DEPTH];
-  logic        [ADDR_W-1:0] recent            [RECENT];
+  logic        [ WIDTH-1:0] reference        [ DEPTH];
+  logic        [ADDR_W-1:0] recent           [RECENT];
   logic        [ WIDTH-1:0] expected;
   logic        [ WIDTH-1:0] last_read;
   logic        [ WIDTH-1:0] checked_expected;
   logic        [ADDR_W-1:0] checked_addr;
   logic                     checked_pending;
-  logic                     checked_collision;
-  int unsigned              collision_matches;
   logic                     read_pending;
-  logic                     collision_pending;
   logic                     have_read;
   logic        [ADDR_W-1:0] pending_addr;
   logic        [      63:0] state;
@@ -114,16 +107,14 @@ module tb_ram_1r1w_case #(
   endfunction
 
   initial begin
-    state = seed ^ (64'(INDEX + 1) * 64'h9e37_79b9_7f4a_7c15);
+    state = seed ^ (64'(INDEX + 1) * 64'hc2b2_ae3d_27d4_eb4f);
     if (state == '0) state = 64'h1;
     for (int unsigned slot = 0; slot < RECENT; slot++) recent[slot] = '0;
-    write_enable = 1'b0;
-    read_enable = 1'b0;
-    write_addr = '0;
-    read_addr = '0;
+    enable = 1'b0;
+    write = 1'b0;
+    addr = '0;
     write_data = '0;
     read_pending = 1'b0;
-    collision_pending = 1'b0;
     have_read = 1'b0;
     fill_addr = 0;
     write_count = 0;
@@ -134,9 +125,6 @@ module tb_ram_1r1w_case #(
     done = 1'b0;
     reads_compared = 0;
     read_errors = 0;
-    collisions_compared = 0;
-    collision_errors = 0;
-    collision_matches = 0;
     holds_compared = 0;
     hold_errors = 0;
   end
@@ -144,56 +132,41 @@ module tb_ram_1r1w_case #(
   always @(negedge clk) begin
     if (start && !done) begin
       checked_pending = read_pending;
-      checked_collision = collision_pending;
       checked_expected = expected;
       checked_addr = pending_addr;
 
-      // next cycle
-      write_enable = 1'b0;
-      read_enable = 1'b0;
+      // next cycle, an idle, a write or a read
       read_pending = 1'b0;
-      collision_pending = 1'b0;
+      pick = next_random();
+      enable = 1'b0;
+      write = pick[4];
+      addr = random_addr();
+      write_data = random_word();
       if (fill_addr < DEPTH) begin
-        write_enable = 1'b1;
-        write_addr   = ADDR_W'(fill_addr);
-        write_data   = random_word();
+        enable = 1'b1;
+        write  = 1'b1;
+        addr   = ADDR_W'(fill_addr);
         fill_addr++;
       end else if (reads_issued < READS) begin
-        pick = next_random();
-        write_enable = pick[0];
-        write_addr = random_addr();
-        write_data = random_word();
-        read_enable = pick[3:1] < 3'd5;
-        read_addr = random_addr();
-        if (write_enable && read_enable) begin
-          if (collide && pick[5:4] == 2'd0) begin
-            read_addr = write_addr;
-          end else if (!collide && read_addr == write_addr) begin
-            if (DEPTH > 1) read_addr = ADDR_W'((32'(read_addr) + 1) % DEPTH);
-            else write_enable = 1'b0;
-          end
-        end
+        enable = pick[1:0] != 2'd0;
+        write  = pick[2];
       end else begin
         idle_cycles++;
         if (idle_cycles > HOLD_CYCLES) done = 1'b1;
         // an undefined read returns a random value here, and only a quarter may equal the defined one
-        if (done && !FLOPS && collision_matches * 4 > collisions_compared) begin
-          collision_errors = collision_matches;
-        end
         if (done && !HELD && hold_matches * 4 > holds_compared) hold_errors = hold_matches;
       end
 
-      // reference, the read sees the word before this cycle's write
-      if (read_enable) begin
-        expected = reference[read_addr];
-        pending_addr = read_addr;
+      // reference
+      if (enable && !write) begin
+        expected = reference[addr];
+        pending_addr = addr;
         read_pending = 1'b1;
-        collision_pending = write_enable && write_addr == read_addr;
         reads_issued++;
       end
-      if (write_enable) begin
-        reference[write_addr] = write_data;
-        recent[write_count%RECENT] = write_addr;
+      if (enable && write) begin
+        reference[addr] = write_data;
+        recent[write_count%RECENT] = addr;
         write_count++;
       end
 
@@ -201,24 +174,13 @@ module tb_ram_1r1w_case #(
 
       // read data of the last rising edge, with the next cycle's inputs already applied
       if (checked_pending) begin
-        if (checked_collision) begin
-          collisions_compared++;
-          if (read_data === checked_expected) begin
-            collision_matches++;
-          end else if (FLOPS) begin
-            collision_errors++;
-            report_error("read of the word written in the same cycle", checked_addr,
-                         checked_expected);
-          end
-        end else begin
-          reads_compared++;
-          if (read_data !== checked_expected) begin
-            read_errors++;
-            report_error("read", checked_addr, checked_expected);
-          end
+        reads_compared++;
+        if (read_data !== checked_expected) begin
+          read_errors++;
+          report_error("read", checked_addr, checked_expected);
         end
         last_read = checked_expected;
-        have_read = FLOPS || !checked_collision;
+        have_read = 1'b1;
       end else if (hold && have_read) begin
         holds_compared++;
         if (read_data === last_read) begin

@@ -1,4 +1,4 @@
-module tb_sdec_smoke;
+module grl_sdec_smoke_tb;
   import grl_pkg::*;
 
   localparam int unsigned CODES = 8;
@@ -182,7 +182,7 @@ module tb_sdec_smoke;
     return c * code_z[id] + lane < code_shorten[id] * Z_HALF;
   endfunction
 
-  // reference: layered offset min-sum written from the interface specification
+  // reference layered offset min-sum
 
   class job_c;
     int bank;

@@ -1,4 +1,4 @@
-module tb_grl_ram;
+module grl_ram_tb;
 
   localparam int unsigned READS = 4000;
   localparam int unsigned CYCLE_LIMIT = 100000;
@@ -77,7 +77,7 @@ module tb_grl_ram;
   int unsigned        hold_errors_1rw         [ CASES_1RW];
 
   for (genvar index = 0; index < CASES_1R1W; index++) begin : g_1r1w
-    tb_ram_1r1w_case #(
+    grl_ram_tb_1r1w #(
         .WIDTH    (SHAPE_1R1W[index].width),
         .DEPTH    (SHAPE_1R1W[index].depth),
         .READS    (READS),
@@ -100,7 +100,7 @@ module tb_grl_ram;
   end
 
   for (genvar index = 0; index < CASES_1RW; index++) begin : g_1rw
-    tb_ram_1rw_case #(
+    grl_ram_tb_1rw #(
         .WIDTH    (SHAPE_1RW[index].width),
         .DEPTH    (SHAPE_1RW[index].depth),
         .READS    (READS),

@@ -1,4 +1,4 @@
-module tb_bus_sva;
+module grl_bus_sva_tb;
   import grl_pkg::*;
 
   localparam int unsigned CYCLES = 30000;
@@ -346,7 +346,7 @@ module tb_bus_sva;
     rst_n <= 1'b1;
     repeat (CYCLES) @(posedge clk);
     if (aw_done < 1000 || w_done < 1000 || b_sent < 1000) begin
-      $fatal(1, "FAIL tb_bus_sva: too little write traffic (%0d, %0d, %0d)", aw_done, w_done,
+      $fatal(1, "FAIL grl_bus_sva_tb: too little write traffic (%0d, %0d, %0d)", aw_done, w_done,
              b_sent);
     end
     $display("fault %0d: %0d write bursts, no assertion failed", fault, b_sent);

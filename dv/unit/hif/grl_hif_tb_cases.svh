@@ -292,7 +292,7 @@ task automatic case_nand_fault();
   // fault entry raises the interrupt once
   wr(A_INT_ENABLE, 4);
   @(negedge clk);
-  seq_hif_fault = 1'b1;
+  seq_hif_fault  = 1'b1;
   seq_hif_caught = 1'b1;
   wait_cycles(3);
   if (!irq) fail("no interrupt on fault entry");
@@ -317,7 +317,8 @@ task automatic case_nand_fault();
   rd_check(A_NAND_FAULT, 32'h1);
   wr(A_NAND_FAULT, 32'h1);
   wait_cycles(3);
-  if (fault_clears_seen != 1) fail($sformatf("%0d clears passed on, expected 1", fault_clears_seen));
+  if (fault_clears_seen != 1)
+    fail($sformatf("%0d clears passed on, expected 1", fault_clears_seen));
   @(negedge clk);
   seq_hif_fault = 1'b0;
   rd_check(A_NAND_FAULT, 0);

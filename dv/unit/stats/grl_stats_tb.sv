@@ -1,4 +1,4 @@
-module tb_grl_stats;
+module grl_stats_tb;
   import grl_pkg::*;
 
   parameter int unsigned STREAMS = 1;
@@ -106,7 +106,7 @@ module tb_grl_stats;
   task automatic register(bit write, int addr, int data, int expect_data, int expect_error);
     hif_stats_reg_valid <= 1'b1;
     hif_stats_reg_write <= write;
-    hif_stats_reg_addr <= APB_ADDR_W'(addr);
+    hif_stats_reg_addr  <= APB_ADDR_W'(addr);
     hif_stats_reg_wdata <= data;
     do @(posedge clk); while (!stats_hif_reg_ready);
     if (stats_hif_reg_error != 1'(expect_error)) begin
@@ -139,7 +139,9 @@ module tb_grl_stats;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
-    while ($fscanf(file, "%s", op) == 1) begin
+    while ($fscanf(
+        file, "%s", op
+    ) == 1) begin
       idle_inputs();
       unique case (op)
         "C": begin
@@ -158,8 +160,9 @@ module tb_grl_stats;
           @(posedge clk);
         end
         "B": begin
-          void'($fscanf(file, "%d %d %d %d %d %d %d %d", a[0], a[1], a[2], a[3], a[4], a[5], a[6],
-                        a[7]));
+          void'($fscanf(
+              file, "%d %d %d %d %d %d %d %d", a[0], a[1], a[2], a[3], a[4], a[5], a[6], a[7]
+          ));
           completion(a[0], a[1], a[2]);
           decode(a[3], a[4], a[5], a[6]);
           check(a[7]);

@@ -1,4 +1,4 @@
-module tb_hdec_smoke;
+module grl_hdec_smoke_tb;
   import grl_pkg::*;
 
   localparam int unsigned CODES = 8;
@@ -148,9 +148,10 @@ module tb_hdec_smoke;
     code_rec[id].soft_iter_max = 8'd10;
     code_rec[id].chan_weight = CHAN_WEIGHT_W'(chan_weight);
     for (int b = 0; b < 3; b++) code_rec[id].band_bounds[b] = SYN_WEIGHT_W'(bounds[b]);
-    // one threshold per band for every column weight; test-hdec covers the weight classes
+    // one threshold per band for every column weight, the weight classes left to test-hdec
     for (int b = 0; b < 4; b++) begin
-      for (int k = 0; k < THRESH_CLASSES; k++) code_rec[id].thresholds[b][k] = THRESH_W'(thresholds[b]);
+      for (int k = 0; k < THRESH_CLASSES; k++)
+      code_rec[id].thresholds[b][k] = THRESH_W'(thresholds[b]);
     end
   endfunction
 
@@ -222,7 +223,7 @@ module tb_hdec_smoke;
               flips[c] = '0;
               for (int l = 0; l < z; l++) begin
                 int energy = unsat[l] + rec.chan_weight * (j.x[c][l] ^ j.y[c][l]);
-                int threshold = rec.thresholds[band][(col_weight[c] >= 4) ? 2 : col_weight[c] - 2];
+                int threshold = rec.thresholds[band][(col_weight[c]>=4)?2 : col_weight[c]-2];
                 flips[c][l] = (energy >= threshold) && free_lane(id, c, l);
                 unsat[l] = 0;
               end

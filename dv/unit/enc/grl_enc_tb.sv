@@ -1,4 +1,4 @@
-module tb_enc;
+module grl_enc_tb;
   import grl_pkg::*;
 
   localparam int unsigned SLOTS = 8;
@@ -33,25 +33,25 @@ module tb_enc;
   logic ct_enc_inval_bank = 1'b0;
 
   grl_enc u_dut (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .hif_enc_job_valid (hif_enc_job_valid),
-    .hif_enc_job       (hif_enc_job),
-    .enc_hif_job_ready (enc_hif_job_ready),
-    .hif_enc_col_valid (hif_enc_col_valid),
-    .hif_enc_col       (hif_enc_col),
-    .enc_hif_col_ready (enc_hif_col_ready),
-    .enc_hif_out_valid (enc_hif_out_valid),
-    .enc_hif_out       (enc_hif_out),
-    .hif_enc_out_ready (hif_enc_out_ready),
-    .enc_ct_load_valid (enc_ct_load_valid),
-    .enc_ct_load_req   (enc_ct_load_req),
-    .ct_enc_load_ready (ct_enc_load_ready),
-    .ct_enc_beat_valid (ct_enc_beat_valid),
-    .ct_enc_beat       (ct_enc_beat),
-    .ct_enc_rec        (ct_enc_rec),
-    .ct_enc_inval_valid(ct_enc_inval_valid),
-    .ct_enc_inval_bank (ct_enc_inval_bank)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .hif_enc_job_valid (hif_enc_job_valid),
+      .hif_enc_job       (hif_enc_job),
+      .enc_hif_job_ready (enc_hif_job_ready),
+      .hif_enc_col_valid (hif_enc_col_valid),
+      .hif_enc_col       (hif_enc_col),
+      .enc_hif_col_ready (enc_hif_col_ready),
+      .enc_hif_out_valid (enc_hif_out_valid),
+      .enc_hif_out       (enc_hif_out),
+      .hif_enc_out_ready (hif_enc_out_ready),
+      .enc_ct_load_valid (enc_ct_load_valid),
+      .enc_ct_load_req   (enc_ct_load_req),
+      .ct_enc_load_ready (ct_enc_load_ready),
+      .ct_enc_beat_valid (ct_enc_beat_valid),
+      .ct_enc_beat       (ct_enc_beat),
+      .ct_enc_rec        (ct_enc_rec),
+      .ct_enc_inval_valid(ct_enc_inval_valid),
+      .ct_enc_inval_bank (ct_enc_inval_bank)
   );
 
   always #5 clk = ~clk;
@@ -342,7 +342,7 @@ module tb_enc;
       run = (out_job < jobs) && job_cycle_run[out_job];
       hif_enc_out_ready <= run || !chance(30);
 
-      // jobs; halfway every copy is invalidated while the encoder is idle
+      // jobs, every copy invalidated halfway while the encoder is idle
       if (hif_enc_job_valid && enc_hif_job_ready) begin
         job_next++;
         jobs_taken++;
@@ -366,7 +366,7 @@ module tb_enc;
         inval_done = 1'b1;
       end
 
-      // columns; a job's columns follow its acceptance and must never wait
+      // columns follow their job's acceptance and must never wait
       if (hif_enc_col_valid && !enc_hif_col_ready) stalls++;
       if (hif_enc_col_valid && enc_hif_col_ready) begin
         if (col_index == sends_of(col_job) - 1) begin

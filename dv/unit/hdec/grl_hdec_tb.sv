@@ -1,10 +1,9 @@
-// The stimulus runs as one clocked process whose bookkeeping is updated in
-// order with blocking assignments, and bookkeeping integers are wider than
-// the fields they index.
+// the stimulus is one clocked process with blocking assignments, and its bookkeeping
+// integers are wider than the fields they index
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off SYNCASYNCNET */
-module tb_grl_hdec;
+module grl_hdec_tb;
   import grl_pkg::*;
 
   localparam int unsigned CODES = 4;

@@ -1,0 +1,278 @@
+// sequencer stand-in
+typedef struct {
+  logic [TAG_W-1:0] tag;
+  longint unsigned due;
+  bit aborted;
+  int unsigned pay_state;
+} run_t;
+run_t running[$];
+bit seq_active[TAGS];
+bit seq_hold = 0;
+int unsigned job_ready_pct = 60;
+int unsigned cpl_delay_max = 200;
+int unsigned pay_pct = 50;
+int unsigned aborts_seen = 0;
+int unsigned abort_exp_q[$];
+int unsigned cpl_index = 0;
+bit cpl_driving = 0;
+logic [TAG_W-1:0] sync_tag;
+bit sync_armed = 0;
+bit sync_hit = 0;
+bit cpl_accept_now;
+logic [TAG_W-1:0] cpl_accept_tag;
+int unsigned abort_expect = 0;
+logic [TAG_W-1:0] abort_expect_tag;
+int unsigned abort_ignored_m = 0;
+int unsigned abort_same_cycle = 0;
+bit held[TAGS];
+
+typedef struct {
+  logic [TAG_W-1:0] tag;
+  int unsigned beats;
+  longint unsigned addr;
+  bit err;
+  int unsigned serial;
+} pay_t;
+pay_t pay_cmd_q[$];
+pay_t pay_done_q[$];
+bit pay_finished[TAGS];
+int unsigned pay_serial = 0;
+
+function automatic bit pay_error(longint unsigned addr, int unsigned beats);
+  for (int unsigned i = 0; i < beats; i++) begin
+    if (range_resp(addr + 32 * i, 1'b1) != AXI_RESP_OKAY) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+function automatic logic [AXI_DATA_W-1:0] pay_data(int unsigned serial, int unsigned beat);
+  return {8{serial[15:0], beat[15:0]}};
+endfunction
+
+assign cpl_accept_now = seq_hif_cpl_valid && hif_seq_cpl_ready;
+assign cpl_accept_tag = seq_hif_cpl.tag;
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    seq_hif_job_ready <= 1'b0;
+    seq_hif_cpl_valid <= 1'b0;
+    running.delete();
+    cpl_driving = 0;
+    foreach (seq_active[i]) seq_active[i] = 0;
+    abort_expect = 0;
+    abort_ignored_m = 0;
+  end else begin
+    // abort rule, decided in the cycle the abort write completes
+    if (hif_seq_abort_valid) begin
+      if (abort_expect == 0 || hif_seq_abort_tag != abort_expect_tag) begin
+        fail($sformatf("unexpected abort event for tag %0d", hif_seq_abort_tag));
+      end
+      abort_expect = 0;
+    end else if (abort_expect != 0) begin
+      abort_expect--;
+      if (abort_expect == 0) fail("abort event missing");
+    end
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == A_ABORT
+        && !apb_pslverr) begin
+      logic [TAG_W-1:0] tag;
+      tag = apb_pwdata[TAG_W-1:0];
+      if (seq_active[tag] && !(cpl_accept_now && cpl_accept_tag == tag)) begin
+        abort_expect = 3;
+        abort_expect_tag = tag;
+      end else if (hif_seq_job_valid && hif_seq_job.tag == tag) begin
+        // still offered to the sequencer: forwarded once the sequencer takes the job
+        abort_expect = 100000;
+        abort_expect_tag = tag;
+      end else begin
+        abort_ignored_m++;
+        if (cpl_accept_now && cpl_accept_tag == tag) abort_same_cycle++;
+      end
+    end
+
+    // jobs
+    if (hif_seq_job_valid && seq_hif_job_ready) begin
+      run_t entry;
+      if (exp_jobs.size() == 0) begin
+        fail("unexpected job");
+      end else begin
+        seq_job_t job;
+        job = exp_jobs.pop_front();
+        if (job != hif_seq_job) begin
+          fail($sformatf("job mismatch tag %0d: got %h exp %h", hif_seq_job.tag, hif_seq_job, job));
+        end
+      end
+      if (seq_active[hif_seq_job.tag]) fail("job for an active tag");
+      seq_active[hif_seq_job.tag] = 1;
+      entry.tag = hif_seq_job.tag;
+      entry.due = cycle + rnd(2, cpl_delay_max);
+      entry.aborted = 0;
+      entry.pay_state = chance(pay_pct) ? 1 : 0;
+      running.push_back(entry);
+    end
+    seq_hif_job_ready <= chance(job_ready_pct);
+
+    // aborts forwarded by the host interface
+    if (hif_seq_abort_valid) begin
+      bit found;
+      found = 0;
+      aborts_seen++;
+      foreach (running[i]) begin
+        if (running[i].tag == hif_seq_abort_tag && !(cpl_driving && cpl_index == i)) begin
+          running[i].aborted = 1;
+          found = 1;
+        end
+      end
+      if (!found && !(cpl_driving && running[cpl_index].tag == hif_seq_abort_tag)) begin
+        fail($sformatf("abort for tag %0d not at the sequencer", hif_seq_abort_tag));
+      end
+    end
+
+    // completions
+    if (cpl_accept_now) begin
+      cpl_t entry;
+      run_t done;
+      done = running[cpl_index];
+      running.delete(cpl_index);
+      seq_active[done.tag] = 0;
+      cpl_driving = 0;
+      entry = '0;
+      entry.tag = seq_hif_cpl.tag;
+      entry.status = seq_hif_cpl.status;
+      entry.step = seq_hif_cpl.step;
+      entry.iterations = seq_hif_cpl.iterations;
+      entry.senses = seq_hif_cpl.senses;
+      entry.corrected = seq_hif_cpl.corrected;
+      entry.initial_weight = seq_hif_cpl.initial_weight;
+      entry.final_weight = seq_hif_cpl.final_weight;
+      entry.best_offset = seq_hif_cpl.best_offset;
+      entry.cookie = desc_of_tag[seq_hif_cpl.tag].cookie;
+      exp_seq_cpl.push_back(entry);
+      seq_hif_cpl_valid <= 1'b0;
+    end
+    if (!cpl_driving && !cpl_accept_now && !seq_hold) begin
+      int unsigned picks[$];
+      picks.delete();
+      foreach (running[i]) begin
+        if (((running[i].due <= cycle && !held[running[i].tag]) || running[i].aborted)
+            && (running[i].pay_state == 0 || running[i].pay_state == 3)) begin
+          picks.push_back(i);
+        end
+      end
+      if (sync_armed) begin
+        picks.delete();
+        if (apb_psel && apb_penable && !apb_pready && apb_pwrite && apb_paddr == A_ABORT) begin
+          foreach (running[i]) if (running[i].tag == sync_tag) picks.push_back(i);
+          sync_armed = 0;
+          sync_hit   = 1;
+        end
+      end
+      if (picks.size() != 0) begin
+        cpl_req_t req;
+        cpl_index = picks[rnd(0, picks.size()-1)];
+        req.tag = running[cpl_index].tag;
+        req.status = running[cpl_index].aborted ? ST_ABORTED : status_e'(rnd(0, 6));
+        req.step = STEP_W'($urandom);
+        req.iterations = ITER_W'($urandom);
+        req.senses = 8'($urandom);
+        req.corrected = CORRECTED_W'($urandom);
+        req.initial_weight = 16'($urandom);
+        req.final_weight = 16'($urandom);
+        req.best_offset = VOFFSET_W'($urandom);
+        seq_hif_cpl <= req;
+        seq_hif_cpl_valid <= 1'b1;
+        cpl_driving = 1;
+      end
+    end
+
+    // payload requests of running jobs
+    foreach (running[i]) begin
+      if (running[i].pay_state == 1) begin
+        pay_t cmd;
+        cmd.tag = running[i].tag;
+        cmd.beats = chance(20) ? rnd(1, 160) : rnd(1, 24);
+        cmd.addr = desc_of_tag[cmd.tag].buf_addr;
+        cmd.err = pay_error(cmd.addr, cmd.beats);
+        cmd.serial = pay_serial++;
+        pay_cmd_q.push_back(cmd);
+        pay_finished[cmd.tag] = 0;
+        running[i].pay_state  = 2;
+      end else if (running[i].pay_state == 2 && pay_finished[running[i].tag]) begin
+        running[i].pay_state = 3;
+      end
+    end
+  end
+end
+
+// payload stand-in
+int unsigned pay_beat_index = 0;
+int unsigned pay_cmds_sent = 0;
+int unsigned beat_valid_pct = 80;
+int unsigned wr_done_seen = 0;
+int unsigned wr_err_seen = 0;
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    disp_hif_wr_cmd_valid  <= 1'b0;
+    disp_hif_wr_beat_valid <= 1'b0;
+    pay_cmd_q.delete();
+    pay_done_q.delete();
+    pay_beat_index = 0;
+    pay_cmds_sent  = 0;
+  end else begin
+    if (disp_hif_wr_cmd_valid && hif_disp_wr_cmd_ready) begin
+      disp_hif_wr_cmd_valid <= 1'b0;
+      pay_cmds_sent++;
+    end
+    if (disp_hif_wr_beat_valid && hif_disp_wr_beat_ready) begin
+      pay_beat_index++;
+      disp_hif_wr_beat_valid <= 1'b0;
+      if (pay_beat_index == pay_cmd_q[0].beats) begin
+        pay_done_q.push_back(pay_cmd_q.pop_front());
+        pay_beat_index = 0;
+        pay_cmds_sent--;
+      end
+    end
+    if (pay_cmd_q.size() > pay_cmds_sent && !disp_hif_wr_cmd_valid && chance(50)) begin
+      disp_hif_wr_cmd_valid <= 1'b1;
+      disp_hif_wr_cmd.tag   <= pay_cmd_q[pay_cmds_sent].tag;
+      disp_hif_wr_cmd.beats <= OUT_BEAT_W'(pay_cmd_q[pay_cmds_sent].beats);
+    end
+    if (pay_cmd_q.size() != 0) begin
+      if ((!disp_hif_wr_beat_valid || hif_disp_wr_beat_ready) && chance(
+              beat_valid_pct
+          ) && pay_cmds_sent != 0 && pay_beat_index < pay_cmd_q[0].beats) begin
+        disp_hif_wr_beat_valid <= 1'b1;
+        disp_hif_wr_beat.data  <= pay_data(pay_cmd_q[0].serial, pay_beat_index);
+        disp_hif_wr_beat.last  <= (pay_beat_index == pay_cmd_q[0].beats - 1);
+      end
+    end
+    if (hif_wr_done_valid) begin
+      pay_t cmd;
+      wr_done_seen++;
+      if (pay_done_q.size() == 0) begin
+        fail("write done without a command");
+      end else begin
+        cmd = pay_done_q.pop_front();
+        if (hif_wr_done.tag != cmd.tag || hif_wr_done.error != cmd.err) begin
+          fail($sformatf(
+               "write done tag %0d err %0d, expected tag %0d err %0d",
+               hif_wr_done.tag,
+               hif_wr_done.error,
+               cmd.tag,
+               cmd.err
+               ));
+        end
+        if (cmd.err) wr_err_seen++;
+        if (!cmd.err) begin
+          for (int unsigned i = 0; i < cmd.beats; i++) begin
+            if (mem_read(cmd.addr + 32 * i) != pay_data(cmd.serial, i)) begin
+              fail($sformatf("payload beat %0d of tag %0d wrong", i, cmd.tag));
+              break;
+            end
+          end
+        end
+        pay_finished[cmd.tag] = 1;
+      end
+    end
+  end
+end

@@ -1,0 +1,207 @@
+// the sense request fields follow from the job and the expected offset
+function automatic void check_request(int stream, sense_req_t request);
+  int tag;
+  int k;
+  logic [PAGE_BEAT_W-1:0] beats;
+  job_rec_t rec;
+  tag = int'(request.req.tag);
+  rec = jobs[tag];
+  k   = rec.issued;
+  if (!rec.admitted) begin
+    fail($sformatf("sense for tag %0d not in flight", tag));
+    return;
+  end
+  if (k >= rec.expected_senses) begin
+    fail($sformatf("tag %0d sense %0d beyond the %0d expected", tag, k, rec.expected_senses));
+    return;
+  end
+  // a soft group that has begun runs to its end
+  if (rec.aborted && request_rise[stream] > rec.abort_cycle) begin
+    if (rec.expected_pos[k] == 0) begin
+      fail($sformatf(
+           "tag %0d offered a sense %0d cycles after its abort",
+           tag,
+           request_rise[stream] - rec.abort_cycle
+           ));
+    end else begin
+      cover_soft_abort_mid_group++;
+    end
+  end
+  beats = PAGE_BEAT_W'(int'(rec.job.geom.n_cols) * (rec.job.geom.z512 ? 2 : 1)
+                       - int'(rec.job.geom.shorten));
+  if (int'(rec.job.stream) != stream
+      || request.req.page_addr != rec.job.page_addr
+      || request.req.page_type != rec.job.page_type
+      || request.req.wl_group != rec.job.wl_group
+      || request.req.voffset != rec.expected_offset[k]
+      || request.req.position != SENSE_POS_W'(rec.expected_pos[k])
+      || request.req.group_size != SENSE_POS_W'(rec.expected_size[k])
+      || request.req.beats != beats
+      || request.code != rec.job.code
+      || request.geom != rec.job.geom
+      || request.is_soft != (rec.expected_read[k] == SOFT_READ)) begin
+    fail($sformatf(
+         "tag %0d sense %0d on stream %0d: got offset %0d position %0d of %0d beats %0d, want offset %0d position %0d of %0d beats %0d",
+         tag,
+         k,
+         stream,
+         request.req.voffset,
+         request.req.position,
+         request.req.group_size,
+         request.req.beats,
+         rec.expected_offset[k],
+         rec.expected_pos[k],
+         rec.expected_size[k],
+         beats
+         ));
+  end
+endfunction
+
+function automatic string show(cpl_req_t entry);
+  return $sformatf(
+      "status %0d step %0d iter %0d senses %0d corr %0d iw %0d fw %0d best %0d",
+      int'(entry.status),
+      int'(entry.step),
+      int'(entry.iterations),
+      int'(entry.senses),
+      int'(entry.corrected),
+      int'(entry.initial_weight),
+      int'(entry.final_weight),
+      int'(entry.best_offset)
+  );
+endfunction
+
+// completion of a job stopped by a time-out at the given read: the policy with a nand error
+// there, reporting the senses the job issued and the step of its last read
+function automatic cpl_req_t fault_expected(int tag, int read);
+  job_rec_t saved;
+  cpl_req_t want;
+  saved = jobs[tag];
+  if (read == SOFT_READ) begin
+    jobs[tag].soft_error_pos = 0;
+  end else begin
+    jobs[tag].outcome[read] = NAND_ERR;
+  end
+  policy(tag);
+  want = jobs[tag].expected;
+  jobs[tag] = saved;
+  want.status = ST_NAND_ERROR;
+  want.corrected = '0;
+  want.senses = 8'(saved.issued);
+  want.step = (saved.issued == 0) ? STEP_NONE :
+      STEP_W'(step_of(saved.expected_read[saved.issued-1]));
+  return want;
+endfunction
+
+function automatic void check_completion(cpl_req_t got);
+  int tag;
+  job_rec_t rec;
+  cpl_req_t want;
+  bit fault_form;
+  tag = int'(got.tag);
+  rec = jobs[tag];
+  want = rec.expected;
+  fault_form = 1'b0;
+  // a job cut by a time-out ends there, and one in flight during a fault may have been
+  // stopped before its next sense
+  if (!rec.aborted && rec.fault_cut) begin
+    want = fault_expected(tag, rec.fault_read);
+    fault_form = 1'b1;
+    cover_fault_cut++;
+  end else if (!rec.aborted && rec.fault_overlap && got != want
+               && rec.issued < rec.expected_senses) begin
+    want = fault_expected(tag, rec.expected_read[rec.issued]);
+    fault_form = 1'b1;
+    cover_fault_stopped++;
+  end
+  if (rec.aborted && rec.fault_cut) cover_fault_aborted++;
+  if (!rec.admitted) begin
+    fail($sformatf("completion of tag %0d not in flight", tag));
+    return;
+  end
+  if (rec.outstanding != 0 || rec.busy != 0 || rec.outbuf_pending || rec.write_pending) begin
+    fail($sformatf(
+         "tag %0d completed with %0d senses out, busy %0d, outbuf %0d, write %0d",
+         tag,
+         rec.outstanding,
+         rec.busy,
+         rec.outbuf_pending,
+         rec.write_pending
+         ));
+  end
+  if (got.senses != 8'(rec.issued)) begin
+    fail($sformatf("tag %0d reports %0d senses, %0d were issued", tag, got.senses, rec.issued));
+  end
+  if (rec.aborted) begin
+    if (got.status != ST_ABORTED || got.corrected != '0
+        || got.step != (rec.issued == 0 ? STEP_NONE
+                                        : STEP_W'(step_of(
+            rec.expected_read[rec.issued-1]
+        )))) begin
+      fail($sformatf("tag %0d aborted: status %0d step %0d", tag, int'(got.status), got.step));
+    end
+    if (rec.abort_stage != STAGE_NONE && rec.abort_read == SOFT_READ) begin
+      cover_soft_abort_stage[int'(rec.abort_stage)]++;
+    end
+    if (rec.issued != 0 && rec.expected_read[rec.issued-1] == SOFT_READ && !rec.fault_overlap) begin
+      if (rec.expected_pos[rec.issued-1] + 1 != rec.soft_size) begin
+        fail($sformatf("tag %0d aborted with its soft group cut short", tag));
+      end
+    end
+  end else begin
+    if (rec.issued != rec.expected_senses && !fault_form) begin
+      fail($sformatf("tag %0d issued %0d senses, expected %0d", tag, rec.issued, rec.expected_senses
+           ));
+    end
+    if (got != want) begin
+      fail($sformatf("tag %0d completion %s, want %s", tag, show(got), show(want)));
+    end
+    if (want.status == ST_OK && want.step != STEP_DEFAULT) cover_retry_pass++;
+    if (want.status == ST_OK && rec.outcome[0] == MISCORRECT) cover_miscorrect_then_pass++;
+    if (rec.job.flag_stop_default) cover_stop_default++;
+    if (rec.job.flag_start_soft) cover_start_soft++;
+    if (rec.cut == 7) cover_cut_wide++;
+    if (rec.cut == 3) cover_cut_narrow++;
+    if (rec.soft_size != 0) begin
+      cover_soft_size[rec.soft_size]++;
+      cover_soft_status[got.status]++;
+      if (rec.job.flag_start_soft) cover_start_soft_size[rec.soft_size]++;
+      if (rec.soft_wide_by_weight && rec.soft_size == 7) cover_soft_wide_weight++;
+      if (rec.soft_wide_by_weight && rec.soft_size == 3) cover_soft_narrow_budget++;
+      if (got.status == ST_NAND_ERROR) cover_soft_nand++;
+    end else if (rec.job.flag_start_soft) begin
+      cover_start_soft_size[0]++;
+    end
+  end
+  cover_status[got.status]++;
+  jobs[tag].active = 1'b0;
+  tag_free_at[tag] = cycle + 1 + (chance(30) ? 0 : pick(1, 40));
+  completed++;
+  last_progress = cycle;
+endfunction
+
+function automatic void clear_models();
+  for (int tag = 0; tag < TAGS; tag++) begin
+    if (jobs[tag].active && jobs[tag].admitted) begin
+      dropped++;
+    end
+    jobs[tag].active = 1'b0;
+    jobs[tag].busy   = 0;
+    tag_free_at[tag] = 0;
+  end
+  for (int stream = 0; stream < STREAMS; stream++) begin
+    sensing[stream].delete();
+    request_rise[stream] = -1;
+    last_fire[stream] = 1'b0;
+  end
+  decoding.delete();
+  checking.delete();
+  writing.delete();
+  releases.delete();
+  aborts.delete();
+  outbuf_busy = '0;
+  outbuf_rise = -1;
+  abort_passed = 1'b0;
+  fault_on = '0;
+  fault_on_seen = '0;
+endfunction
