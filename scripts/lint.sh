@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# verilator -Wall and slang on each shipped build, and verible's format of the rtl; any finding fails
+# verilator -Wall and slang on each shipped build, and verible's format of the rtl and testbenches; any finding fails
 set -euo pipefail
 cd "$(dirname "$0")/.."
 lint_dir=${LINT_DIR:-build/lint}
@@ -31,16 +31,24 @@ for variant in client enterprise client-macros enterprise-macros; do
   fi
   echo "slang $variant: $(grep -c 'warning:\|error:' "$log" || true) findings"
 done
-# every rtl file in verible's default format
+# every rtl and testbench file in verible's default format
+# the formal harnesses in dv/formal are not yet formatted, so they are listed but do not fail
 unformatted=0
 while IFS= read -r file; do
   if ! verible-verilog-format --verify "$file" >/dev/null 2>&1; then
     echo "verible: $file is not formatted"
     unformatted=$((unformatted + 1))
   fi
-done < <(find rtl -name '*.sv' | sort)
+done < <(find rtl dv -path dv/formal -prune -o \( -name '*.sv' -o -name '*.svh' \) -print | sort)
 echo "verible format: $unformatted findings"
 [ "$unformatted" -eq 0 ] || status=1
+formal_unformatted=0
+while IFS= read -r file; do
+  if ! verible-verilog-format --verify "$file" >/dev/null 2>&1; then
+    formal_unformatted=$((formal_unformatted + 1))
+  fi
+done < <(find dv/formal \( -name '*.sv' -o -name '*.svh' \) | sort)
+echo "verible format: dv/formal not checked, $formal_unformatted files not formatted"
 
 if [ "$status" -ne 0 ]; then
   cat $lint_dir/*.log | grep -A3 '%Warning\|%Error\|warning:\|error:' | head -60
