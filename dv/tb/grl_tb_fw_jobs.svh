@@ -1,0 +1,185 @@
+// rings
+task automatic rings_setup(input longint unsigned sq, input int sq_n, input longint unsigned cq,
+                           input int cq_n);
+  apb_write(REG_SQ_BASE_LO, sq[31:0], 1'b0);
+  apb_write(REG_SQ_BASE_HI, sq[63:32], 1'b0);
+  apb_write(REG_SQ_SIZE, 32'(sq_n), 1'b0);
+  apb_write(REG_CQ_BASE_LO, cq[31:0], 1'b0);
+  apb_write(REG_CQ_BASE_HI, cq[63:32], 1'b0);
+  apb_write(REG_CQ_SIZE, 32'(cq_n), 1'b0);
+  sq_base = sq;
+  cq_base = cq;
+  sq_entries = 1 << sq_n;
+  cq_entries = 1 << cq_n;
+  sq_tail = 0;
+  cq_head = 0;
+  cq_phase = 1'b1;
+  for (int i = 0; i < sq_entries; i++) begin
+    host_readable[at(sq>>5, i)] = 1'b1;
+    host_mem[at(sq>>5, i)] = '0;
+  end
+  for (int i = 0; i < cq_entries; i++) begin
+    host_owner[at(cq>>5, i)] = -2;
+    host_writable[at(cq>>5, i)] = 1'b1;
+    host_mem[at(cq>>5, i)] = '0;
+  end
+  rings_ok = 1'b1;
+endtask
+
+// jobs file
+// a line holds the index, mode, status mask, payload start and beats, then the descriptor,
+// the expected completion, the compared fields and the expected sense offsets
+task automatic load_jobs();
+  int fd;
+  int n;
+  int idx;
+  int mode;
+  logic [31:0] mask;
+  logic [31:0] pstart;
+  int pbeats;
+  logic [7:0][31:0] d;
+  logic [7:0][31:0] c;
+  logic [7:0][31:0] f;
+  int count;
+  logic [7:0] offset;
+  int position;
+  int group;
+  fd = $fopen({test_dir, "/jobs.txt"}, "r");
+  if (fd == 0) begin
+    fail("cannot open jobs.txt");
+    return;
+  end
+  forever begin
+    n = $fscanf(fd, "%d %d %h %h %d", idx, mode, mask, pstart, pbeats);
+    if (n != 5) break;
+    for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", d[w]);
+    for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", c[w]);
+    for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", f[w]);
+    if (n != 1) begin
+      fail($sformatf("jobs.txt: job %0d is cut short", idx));
+      break;
+    end
+    n = $fscanf(fd, "%d", count);
+    if (n != 1 || count > JOB_SENSES_MAX) begin
+      fail($sformatf("jobs.txt: job %0d has a bad sense list", idx));
+      break;
+    end
+    jobs[idx].senses = count;
+    for (int k = 0; k < count; k++) begin
+      n = $fscanf(fd, "%h %d %d", offset, position, group);
+      if (n != 3) fail($sformatf("jobs.txt: job %0d sense %0d is cut short", idx, k));
+      jobs[idx].sense_offsets[k] = offset;
+      jobs[idx].sense_positions[k] = 3'(position);
+      jobs[idx].sense_groups[k] = 3'(group);
+    end
+    jobs[idx].defined = 1'b1;
+    jobs[idx].mode = mode;
+    jobs[idx].status_mask = mask[15:0];
+    jobs[idx].pay_start = int'(pstart);
+    jobs[idx].pay_beats = pbeats;
+    jobs[idx].desc = d;
+    jobs[idx].cpl = c;
+    jobs[idx].fields = f;
+    jobs_defined++;
+  end
+  $fclose(fd);
+endtask
+
+task automatic load_pages();
+  int fd;
+  int n;
+  int stream;
+  logic [31:0] addr;
+  logic [31:0] offset;
+  int start;
+  int beats;
+  logic [31:0] err_beat;
+  int page_type;
+  int wl_group;
+  int fault_kind;
+  int fault_beat;
+  page_entry_t e;
+  fd = $fopen({test_dir, "/pages.txt"}, "r");
+  if (fd == 0) return;
+  forever begin
+    n = $fscanf(
+        fd,
+        "%d %h %h %d %d %h %d %d %d %d",
+        stream,
+        addr,
+        offset,
+        start,
+        beats,
+        err_beat,
+        page_type,
+        wl_group,
+        fault_kind,
+        fault_beat
+    );
+    if (n != 10) begin
+      if (n > 0) fail("pages.txt: a line is cut short");
+      break;
+    end
+    e.start = start;
+    e.beats = beats;
+    e.err_beat = int'(err_beat);
+    e.page_type = page_type;
+    e.wl_group = wl_group;
+    e.fault_kind = fault_kind;
+    e.fault_beat = fault_beat;
+    pages[page_key(stream, addr, offset[7:0])] = e;
+  end
+  $fclose(fd);
+  $readmemh({test_dir, "/pages.hex"}, page_mem);
+endtask
+
+// submission
+task automatic submit(input int j);
+  logic [255:0] d;
+  longint unsigned first;
+  logic [31:0] head;
+  logic err;
+  int waited;
+  if (!jobs[j].defined) begin
+    fail($sformatf("job %0d is not defined", j));
+    return;
+  end
+  waited = 0;
+  forever begin
+    apb_read(REG_SQ_HEAD, head, err);
+    if (((sq_tail + 1) % sq_entries) != int'(head[11:0])) break;
+    repeat (20) @(posedge clk);
+    waited += 20;
+    if (waited > timeout_cycles) begin
+      fail($sformatf("sq stays full while submitting job %0d", j));
+      return;
+    end
+  end
+  d = jobs[j].desc;
+  first = job_buf_beat(j);
+  for (int b = 0; b < jobs[j].pay_beats; b++) begin
+    host_owner[at(first, b)] = j;
+    host_mem[at(first, b)]   = sentinel(at(first, b));
+    // a job that never completes (lost to a fatal error) may still write its payload, and a
+    // soft read writes its decisions whatever its outcome
+    if ((jobs[j].status_mask & WRITE_STATUSES) != 0 || jobs[j].status_mask == 0 ||
+        jobs[j].pay_start >= 0)
+      host_writable[at(first, b)] = 1'b1;
+  end
+  host_owner[at(first, jobs[j].pay_beats)] = -3;
+  host_mem[at(first, jobs[j].pay_beats)]   = sentinel(at(first, jobs[j].pay_beats));
+  if (is_encode(j)) enc_prepare(j);
+  cookie_job[job_cookie(j)] = j;
+  if (jobs[j].desc[0][7:0] == OP_READ && jobs[j].desc[1] != 0) page_job[jobs[j].desc[1]] = j;
+  jobs[j].nand_reqs = 0;
+  jobs[j].nand_beats = 0;
+  jobs[j].nand_lasts = 0;
+  jobs[j].pay_aws = 0;
+  jobs[j].pay_ws = 0;
+  jobs[j].pay_bs_pending = 0;
+  jobs[j].consumed = 0;
+  jobs[j].submit_cycle = cycle;
+  jobs[j].submitted = 1'b1;
+  host_mem[at(sq_base>>5, sq_tail)] = d;
+  sq_tail = (sq_tail + 1) % sq_entries;
+endtask
