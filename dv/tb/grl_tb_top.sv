@@ -248,8 +248,8 @@ module grl_tb_top
   int quiet_cycles = 0;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    // the first edge is skipped: flops whose random power-up state saw no reset edge are cleared
-    // by the reset at that edge, which is a simulation artifact rather than a port transfer
+    // the first edge is skipped, because flops whose random power-up state saw no reset edge are
+    // cleared by the reset at that edge, which is a simulation artifact and no port transfer
     if ((!rst_n || quiet_cycles > 0) && cycle != 0) begin
       if (apb_pready || awvalid || wvalid || arvalid || bready || rready || |nand_req_valid ||
           |nand_data_ready)

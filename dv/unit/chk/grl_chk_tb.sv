@@ -288,7 +288,7 @@ module grl_chk_tb;
   task automatic run(int first, int count, int inval_pct, string phase);
     for (int i = first; i < first + count; i++) begin
       if (chance(inval_pct)) begin
-        // a bank write only happens while no job uses the bank: let the checker go idle first
+        // let the checker go idle first, as a bank is written only while no job uses it
         wait_verdicts(phase);
         while (busy_responder || chk_ct_load_valid) @(negedge clk);
         ct_chk_inval_valid = 1'b1;

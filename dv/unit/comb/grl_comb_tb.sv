@@ -445,7 +445,7 @@ module grl_comb_tb;
     plan(6, 30, 50);
     wait_drained("after reset");
 
-    // time-out with a small limit: pauses a little short of it never time out
+    // time-out with a small limit, pauses a little short of it never timing out
     hif_comb_timeout = 64;
     req_ready_pct = 100;
     data_gap_pct = 0;
@@ -458,7 +458,7 @@ module grl_comb_tb;
     long_gap_pct = 0;
     if (long_gaps == 0) fail("no pause short of the limit");
 
-    // a die that never accepts: the offered request is withdrawn
+    // a die that never accepts, so the offered request is withdrawn
     req_stuck = 1'b1;
     plan(3, 0);
     run_fault("never accepts");
@@ -490,7 +490,7 @@ module grl_comb_tb;
     col_ready_pct = 100;
     wait_drained("after mid final pass");
 
-    // an early last flag and then silence: the block still counts beats
+    // an early last flag and then silence, the beats still counted
     begin
       sense_c s;
       s = make_sense(shapes[2], FAULT_NONE);

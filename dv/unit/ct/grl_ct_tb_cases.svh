@@ -3,7 +3,7 @@ int code_edges[CT_BANKS][CT_CODES];
 
 task automatic test_reset_access();
   logic [31:0] rdata;
-  // first cycle after reset: the request is already there
+  // request already there in the first cycle after reset
   rst_n = 1'b0;
   idle(1);
   hif_ct_reg_valid = 1'b1;
@@ -120,7 +120,7 @@ endtask
 
 task automatic test_flip();
   bit old_bank;
-  // empty ring: the flip is taken at once
+  // flip taken at once on an empty ring
   hif_ct_sq_head = 16'd20;
   hif_ct_sq_tail = 16'd20;
   idle(1);

@@ -229,7 +229,7 @@ task automatic sample_and_model();
           hb_mem[d][b][load[d].col][lane] = load_llr[d][lane][LLR_W-1];
         end
       end
-      // round robin: a waiting stream sees at most two groups of the other
+      // round robin, a waiting stream seeing at most two groups of the other
       // stream start first on the kind of decoder it waits for
       if (load[d].first && live[t]) begin
         s_waiting[j_stream[t]] = 0;

@@ -810,7 +810,7 @@ always @(posedge clk) begin
   end
 end
 
-// coverage goals: each event must have been seen by the end of the run
+// every coverage event seen by the end of the run
 int unsigned cov_reads_overlap = 0;
 int unsigned cov_fetch_page_end = 0;
 int unsigned cov_fetch_ring_end = 0;

@@ -80,7 +80,7 @@ always @(posedge clk or negedge rst_n) begin
         abort_expect = 3;
         abort_expect_tag = tag;
       end else if (hif_seq_job_valid && hif_seq_job.tag == tag) begin
-        // still offered to the sequencer: forwarded once the sequencer takes the job
+        // still offered, so forwarded once the sequencer takes the job
         abort_expect = 100000;
         abort_expect_tag = tag;
       end else begin
