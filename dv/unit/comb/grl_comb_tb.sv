@@ -197,187 +197,7 @@ module grl_comb_tb;
     return entries;
   endfunction
 
-  // vector file
-  task automatic load_groups(input string path);
-    int fd;
-    int r;
-    string word;
-    logic [NAND_BEAT_W-1:0] data;
-    llr_beat_t llr;
-    // scanned into locals first, because this simulator drops a scan into a class member's array
-    fd = $fopen(path, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s", path));
-      $fatal(1);
-    end
-    forever begin
-      group_c group;
-      int beats;
-      int fields[6];
-      int value;
-      int scanned;
-      int expected;
-      r = $fscanf(fd, "%s", word);
-      if (r != 1 || word == "end") break;
-      if (word != "group") begin
-        fail($sformatf("vector file: unexpected '%s'", word));
-        $fatal(1);
-      end
-      group   = new();
-      scanned = 0;
-      for (int f = 0; f < 6; f++) begin
-        scanned += $fscanf(fd, "%d", value);
-        fields[f] = value;
-      end
-      group.shape.z512 = 1'(fields[0]);
-      group.shape.n_cols = fields[1];
-      group.shape.shorten = fields[2];
-      group.g = fields[3];
-      group.page_type = fields[4];
-      group.wl_group = fields[5];
-      scanned += $fscanf(fd, "%s", word);
-      for (int e = 0; e < REGIONS; e++) begin
-        scanned += $fscanf(fd, "%d", value);
-        group.entries[e] = LLR_W'(value);
-      end
-      beats = beats_of(group.shape);
-      for (int p = 0; p < group.g; p++) begin
-        group.sense_beat[p] = new[beats];
-        for (int b = 0; b < beats; b++) begin
-          scanned += $fscanf(fd, "%h", data);
-          group.sense_beat[p][b] = data;
-        end
-      end
-      group.llr_beat = new[beats];
-      for (int b = 0; b < beats; b++) begin
-        scanned += $fscanf(fd, "%h", llr);
-        group.llr_beat[b] = llr;
-      end
-      scanned += $fscanf(fd, "%s", word);
-      for (int e = 0; e < REGIONS; e++) begin
-        scanned += $fscanf(fd, "%d", value);
-        group.regions[e] = value;
-      end
-      expected = 6 + 1 + REGIONS + (group.g + 1) * beats + 1 + REGIONS;
-      if (scanned != expected || word != "regions") begin
-        fail($sformatf(
-             "vector file: group %0d scanned %0d of %0d items", groups.size(), scanned, expected));
-        $fatal(1);
-      end
-      groups.push_back(group);
-    end
-    $fclose(fd);
-    if (groups.size() == 0) begin
-      fail("vector file holds no group");
-      $fatal(1);
-    end
-  endtask
-
-  function automatic void add_faults(sense_c s, fault_e kind);
-    int beats = s.beat.size();
-    case (kind)
-      FAULT_ERROR_ONE: s.error[$urandom%beats] = 1'b1;
-      FAULT_ERROR_LAST: s.error[beats-1] = 1'b1;
-      FAULT_ERROR_FEW: for (int k = 0; k < 3; k++) s.error[$urandom%beats] = 1'b1;
-      FAULT_TAG: s.tag_bad[$urandom%beats] = 1'b1;
-      FAULT_LAST_EARLY: s.last_bad[$urandom%(beats-1)] = 1'b1;
-      FAULT_LAST_MISSING: s.last_bad[beats-1] = 1'b1;
-      default: ;
-    endcase
-  endfunction
-
-  function automatic fault_e random_fault(int unsigned fault_pct, bit channel_only);
-    if (!chance(fault_pct)) return FAULT_NONE;
-    if (channel_only) return fault_e'(FAULT_TAG + $urandom % 3);
-    return fault_e'(FAULT_ERROR_ONE + $urandom % (FAULT_KINDS - 1));
-  endfunction
-
-  function automatic sense_c new_sense(shape_t shape);
-    sense_c s = new();
-    int beats = beats_of(shape);
-    s.sense = '0;
-    s.sense.req.tag = TAG_W'($urandom);
-    s.sense.req.page_addr = $urandom;
-    s.sense.req.page_type = PAGE_TYPE_W'($urandom);
-    s.sense.req.wl_group = WL_GROUP_W'($urandom);
-    s.sense.req.voffset = VOFFSET_W'($urandom);
-    s.sense.req.position = '0;
-    s.sense.req.group_size = SENSE_POS_W'(1);
-    s.sense.req.beats = PAGE_BEAT_W'(beats);
-    s.sense.code.bank = 1'($urandom);
-    s.sense.code.code = CT_CODE_W'($urandom);
-    s.sense.geom.z512 = shape.z512;
-    s.sense.geom.n_cols = COL_W'(shape.n_cols);
-    s.sense.geom.m_rows = 4'(4 + $urandom % 5);
-    s.sense.geom.shorten = SHORTEN_W'(shape.shorten);
-    s.sense.is_soft = 1'b0;
-    s.beat = new[beats];
-    s.error = new[beats];
-    s.tag_bad = new[beats];
-    s.last_bad = new[beats];
-    foreach (s.error[b]) begin
-      s.error[b] = 1'b0;
-      s.tag_bad[b] = 1'b0;
-      s.last_bad[b] = 1'b0;
-    end
-    s.next_col = s.first_col_index();
-    s.group = null;
-    s.final_sense = 1'b1;
-    s.prior_fault = 1'b0;
-    s.write_during = 1'b0;
-    s.served = 0;
-    s.cut = 1'b0;
-    s.cut_last = 1'b0;
-    return s;
-  endfunction
-
-  function automatic sense_c make_sense(shape_t shape, fault_e kind);
-    sense_c s = new_sense(shape);
-    for (int b = 0; b < s.beat.size(); b++) begin
-      for (int w = 0; w < NAND_BEAT_W / 32; w++) begin
-        s.beat[b][32*w+:32] = $urandom;
-      end
-    end
-    // a few pages of all ones or all zeros to reach the count limits
-    if ($urandom % 16 == 0) begin
-      logic fill = 1'($urandom);
-      for (int b = 0; b < s.beat.size(); b++) s.beat[b] = {NAND_BEAT_W{fill}};
-    end
-    add_faults(s, kind);
-    return s;
-  endfunction
-
-  // a whole group, its senses in position order, each with its own faults
-  task automatic plan_group(int unsigned fault_pct, bit channel_only);
-    group_c group = groups[next_group%groups.size()];
-    sense_c first;
-    bit fault_so_far = 1'b0;
-    next_group++;
-    for (int p = 0; p < group.g; p++) begin
-      sense_c s = new_sense(group.shape);
-      if (p == 0) begin
-        first = s;
-      end else begin
-        s.sense.req.tag = first.sense.req.tag;
-        s.sense.code = first.sense.code;
-        s.sense.geom.m_rows = first.sense.geom.m_rows;
-        s.sense.req.page_addr = first.sense.req.page_addr;
-      end
-      s.sense.req.page_type = PAGE_TYPE_W'(group.page_type);
-      s.sense.req.wl_group = WL_GROUP_W'(group.wl_group);
-      s.sense.req.position = SENSE_POS_W'(p);
-      s.sense.req.group_size = SENSE_POS_W'(group.g);
-      s.sense.is_soft = 1'b1;
-      foreach (s.beat[b]) s.beat[b] = group.sense_beat[p][b];
-      s.group = group;
-      s.final_sense = (p == group.g - 1);
-      s.prior_fault = fault_so_far;
-      s.write_during = chance(50);
-      add_faults(s, random_fault(fault_pct, channel_only));
-      fault_so_far = fault_so_far || s.any_fault();
-      plan_q.push_back(s);
-    end
-  endtask
+  `include "grl_comb_tb_plan.svh"
 
   function automatic int z_of(sense_c s);
     return s.sense.geom.z512 ? Z_MAX : Z_HALF;
@@ -442,352 +262,9 @@ module grl_comb_tb;
     return shapes[$urandom%shapes.size()];
   endfunction
 
-  // handshakes are sampled mid-cycle, where every signal has settled
-  bit sense_hs = 1'b0;
-  bit sense_full = 1'b0;
-  bit req_hs = 1'b0;
-  nand_req_t req_seen;
+  `include "grl_comb_tb_drive.svh"
 
-  always @(negedge clk) begin
-    sense_hs = seq_comb_sense_valid && comb_seq_sense_ready;
-    sense_full = seq_comb_sense_valid && !comb_seq_sense_ready
-                 && u_dut.queue_count == 5'(QUEUE_DEPTH);
-    req_hs = nand_req_valid && nand_req_ready;
-    req_seen = nand_req;
-  end
-
-  // sequencer side
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (in_reset) begin
-      seq_comb_sense_valid <= 1'b0;
-    end else begin
-      if (sense_hs) begin
-        sense_c s;
-        s = plan_q.pop_front();
-        nand_q.push_back(s);
-        if (s.final_sense) col_q.push_back(s);
-        done_q.push_back(s);
-        senses_taken++;
-        outstanding++;
-        if (outstanding > max_outstanding) max_outstanding = outstanding;
-        seq_comb_sense_valid <= 1'b0;
-      end
-      if (sense_full) begin
-        full_seen++;
-      end
-      if ((!seq_comb_sense_valid || sense_hs) && plan_q.size() > 0 && !chance(sense_gap_pct)) begin
-        seq_comb_sense_valid <= 1'b1;
-        seq_comb_sense <= plan_q[0].sense;
-      end
-    end
-  end
-
-  // nand request channel
-  always @(posedge clk) begin
-    if (in_reset) begin
-      nand_req_ready <= 1'b0;
-    end else begin
-      if (req_hs) begin
-        if (nand_q.size() == 0) begin
-          fail("nand request without a sense");
-        end else begin
-          sense_c s;
-          s = nand_q.pop_front();
-          if (req_seen != s.sense.req) begin
-            fail($sformatf("nand request %h, expected %h", req_seen, s.sense.req));
-          end
-          serve_q.push_back(s);
-        end
-      end
-      nand_req_ready <= !req_stuck && chance(req_ready_pct);
-    end
-  end
-
-  // llr tables: random writes at any time, except to the slot whose center beat is on offer
-  always @(posedge clk) begin
-    if (!in_reset && chance(table_churn_pct)) begin
-      int page;
-      int set;
-      int group;
-      page  = $urandom % PAGE_TYPES;
-      set   = $urandom % LLR_SENSE_SETS;
-      group = $urandom % WL_GROUPS;
-      if (!(pin_valid && page == pin_page && set == pin_set && group == pin_group)) begin
-        hif_comb_llr[page][set][group] <= random_table();
-      end
-    end
-  end
-
-  // nand data channel: serves each request's beats in order
-  initial begin
-    forever begin
-      @(posedge clk);
-      if (in_reset) begin
-        nand_data_valid <= 1'b0;
-      end else if (fault_seen) begin
-        // anything the die sends in fault is taken and dropped
-        if (late_beats && chance(50)) begin
-          nand_data_valid <= 1'b1;
-          nand_data.tag   <= TAG_W'($urandom);
-          nand_data.last  <= 1'($urandom);
-          nand_data.error <= 1'($urandom);
-          nand_data.data  <= {8{$urandom}};
-          late_taken++;
-        end else begin
-          nand_data_valid <= 1'b0;
-        end
-      end else if (serve_q.size() > 0 && serve_limit != 0
-                   && (!hold_data_until_full || full_seen >= 3)) begin
-        sense_c s;
-        int b;
-        bit taken;
-        bit paused;
-        s = serve_q[0];
-        b = s.served;
-        paused = 1'b0;
-        hold_data_until_full = 1'b0;
-        while (b < s.beat.size() && !in_reset && !fault_seen && serve_limit != 0) begin
-          if (chance(data_gap_pct)) begin
-            nand_data_valid <= 1'b0;
-            @(posedge clk);
-          end else if (!paused && chance(long_gap_pct)) begin
-            // a pause a few cycles short of the limit, never two without a beat between
-            nand_data_valid <= 1'b0;
-            repeat (int'(hif_comb_timeout) - 4) @(posedge clk);
-            long_gaps++;
-            paused = 1'b1;
-          end else begin
-            bit center_first;
-            paused = 1'b0;
-            center_first = (s.group != null) && (s.sense.req.position == '0) && (b == 0);
-            if (center_first) begin
-              // the group's table is written no later than its first beat is offered
-              pin_valid = 1'b1;
-              pin_page  = s.group.page_type;
-              pin_set   = s.group.set_index();
-              pin_group = s.group.wl_group;
-              hif_comb_llr[pin_page][pin_set][pin_group] <= s.group.entries;
-            end else if (s.group != null && s.write_during && chance(10)) begin
-              hif_comb_llr[s.group.page_type][s.group.set_index()][s.group.wl_group]
-                  <= random_table();
-              group_writes++;
-            end
-            nand_data_valid <= 1'b1;
-            nand_data.tag   <= s.tag_bad[b] ? s.sense.req.tag ^ TAG_FLIP : s.sense.req.tag;
-            nand_data.last  <= (b == s.beat.size() - 1) ^ s.last_bad[b];
-            nand_data.error <= s.error[b];
-            nand_data.data  <= s.beat[b];
-            do begin
-              @(negedge clk);
-              taken = nand_data_ready && !comb_seq_fault;
-              if (!taken && data_gap_pct == 0 && col_ready_pct == 100) begin
-                stall_cycles++;
-              end
-              @(posedge clk);
-            end while (!taken && !in_reset && !fault_seen);
-            pin_valid = 1'b0;
-            if (!taken) break;
-            s.served = b + 1;
-            if (serve_limit > 0) serve_limit--;
-            if (s.error[b]) faults_served[FAULT_ERROR_ONE]++;
-            if (s.tag_bad[b]) faults_served[FAULT_TAG]++;
-            if (s.last_bad[b] && b < s.beat.size() - 1) faults_served[FAULT_LAST_EARLY]++;
-            if (s.last_bad[b] && b == s.beat.size() - 1) faults_served[FAULT_LAST_MISSING]++;
-            b++;
-          end
-        end
-        nand_data_valid <= 1'b0;
-        if (!in_reset && !fault_seen && s.served == s.beat.size()) begin
-          void'(serve_q.pop_front());
-          outstanding--;
-        end
-      end
-    end
-  end
-
-  // column sink and scoreboard
-  always @(posedge clk) begin
-    disp_comb_col_ready <= !in_reset && chance(col_ready_pct);
-  end
-
-  always @(negedge clk) begin
-    if (!in_reset && comb_disp_col_valid && disp_comb_col_ready) begin
-      check_column();
-    end
-  end
-
-  task automatic check_column();
-    logic [Z_MAX-1:0] hard;
-    logic [Z_MAX-1:0][LLR_W-1:0] llr;
-    bit error;
-    bit first;
-    bit last;
-    sense_c s;
-    if (col_q.size() == 0) begin
-      fail("column without a sense");
-      return;
-    end
-    s = col_q[0];
-    expected_column(s, s.next_col, hard, llr, error, first, last);
-    // columns from the cut on carry the error flag and no defined data
-    if (s.cut && ((s.next_col + 1) * z_of(s) - 1 - s_of(s)) / NAND_BEAT_W >= s.served) begin
-      error = 1'b1;
-      hard = comb_disp_col.hard;
-      llr = comb_disp_col.llr;
-    end
-    if (comb_disp_col.tag != s.sense.req.tag || comb_disp_col.code != s.sense.code
-        || comb_disp_col.is_soft != s.sense.is_soft || comb_disp_col.col != COL_W'(s.next_col)
-        || comb_disp_col.first != first || comb_disp_col.last != last
-        || comb_disp_col.error != error) begin
-      fail($sformatf(
-           "column %0d of tag %0d soft %0b: got col %0d first %0b last %0b error %0b, expected first %0b last %0b error %0b",
-           s.next_col,
-           s.sense.req.tag,
-           s.sense.is_soft,
-           comb_disp_col.col,
-           comb_disp_col.first,
-           comb_disp_col.last,
-           comb_disp_col.error,
-           first,
-           last,
-           error
-           ));
-    end
-    if (comb_disp_col.hard !== hard) begin
-      fail($sformatf("column %0d of tag %0d: hard bits differ", s.next_col, s.sense.req.tag));
-    end
-    for (int lane = 0; lane < Z_MAX; lane++) begin
-      if (comb_disp_col.llr[lane] !== llr[lane]) begin
-        fail($sformatf(
-             "column %0d of tag %0d soft %0b: llr of lane %0d is %b, expected %b",
-             s.next_col,
-             s.sense.req.tag,
-             s.sense.is_soft,
-             lane,
-             comb_disp_col.llr[lane],
-             llr[lane]
-             ));
-        break;
-      end
-    end
-    if (error) error_cols_seen++;
-    if (s.sense.is_soft) soft_cols_checked++;
-    cols_checked++;
-    if (last) void'(col_q.pop_front());
-    else s.next_col++;
-  endtask
-
-  always @(negedge clk) begin
-    if (!in_reset && comb_seq_done_valid) begin
-      if (done_q.size() == 0) begin
-        fail("done without a sense");
-      end else begin
-        sense_c s;
-        bit error;
-        bit regions_ok;
-        s = done_q.pop_front();
-        error = s.prior_fault || s.any_fault() || s.cut;
-        regions_ok = 1'b1;
-        for (int e = 0; e < REGIONS; e++) begin
-          int expected;
-          expected = (s.group != null && s.final_sense) ? s.group.regions[e] : 0;
-          // a soft page filled after its cut counts regions of undefined data
-          if (s.cut && (s.served == 0 || !s.final_sense)) expected = 0;
-          if (int'(comb_seq_done.regions[e]) != expected
-              && !(s.cut && s.served > 0 && s.final_sense)) begin
-            regions_ok = 1'b0;
-          end
-        end
-        if (comb_seq_done.tag != s.sense.req.tag
-            || comb_seq_done.group_last != (s.final_sense || s.cut_last)
-            || comb_seq_done.error != error || int'(comb_seq_done.ones) != ones_of(
-                s
-            ) || !regions_ok) begin
-          fail($sformatf(
-               "done of tag %0d position %0d: got group_last %0b error %0b ones %0d regions %p, expected group_last %0b error %0b ones %0d",
-               s.sense.req.tag,
-               s.sense.req.position,
-               comb_seq_done.group_last,
-               comb_seq_done.error,
-               comb_seq_done.ones,
-               comb_seq_done.regions,
-               s.final_sense,
-               error,
-               ones_of(
-                   s
-               )
-               ));
-        end
-        if (s.group != null && s.final_sense) begin
-          soft_groups_checked[s.group.set_index()]++;
-          if (error) soft_error_groups++;
-        end
-        dones_checked++;
-      end
-    end
-  end
-
-  // time-out monitor: stalled cycles counted from the ports, the fault's timing and the cut
-  // The model cuts every sense taken whose last beat was not taken before the fault. A final
-  // sense that has started still delivers its remaining columns, in error.
-  function automatic void cut_model();
-    sense_c cut[$];
-    foreach (serve_q[i]) cut.push_back(serve_q[i]);
-    foreach (nand_q[i]) cut.push_back(nand_q[i]);
-    foreach (cut[i]) begin
-      $display("cut at cycle %0d: tag %0d position %0d, %0d of %0d beats", cycle,
-               cut[i].sense.req.tag, cut[i].sense.req.position, cut[i].served, cut[i].beat.size());
-      cut[i].cut = 1'b1;
-      cut_senses++;
-      if (cut[i].final_sense && cut[i].served > 0) cut_fills++;
-    end
-    if (cut.size() > 0) cut[cut.size()-1].cut_last = 1'b1;
-    for (int i = col_q.size() - 1; i >= 0; i--) begin
-      if (col_q[i].cut && col_q[i].served == 0) col_q.delete(i);
-    end
-    serve_q.delete();
-    nand_q.delete();
-    outstanding = 0;
-  endfunction
-
-  function automatic bit cut_pending();
-    foreach (done_q[i]) if (done_q[i].cut) return 1'b1;
-    foreach (col_q[i]) if (col_q[i].cut) return 1'b1;
-    return 1'b0;
-  endfunction
-
-  always @(negedge clk) begin
-    if (!rst_n || in_reset) begin
-      stall_run = 0;
-      limit_cycle = -1;
-    end else if (!comb_seq_fault) begin
-      bit counted;
-      counted = nand_data_ready && !(nand_req_valid && nand_req_ready)
-          && !(nand_data_valid && nand_data_ready)
-          && ((nand_req_valid && !nand_req_ready) || (serve_q.size() > 0 && !nand_data_valid));
-      stall_run = counted ? stall_run + 1 : 0;
-      if (stall_run == int'(hif_comb_timeout) && limit_cycle < 0) limit_cycle = cycle;
-      if (limit_cycle >= 0 && cycle - limit_cycle > 4) begin
-        fail("no fault within 4 cycles of the limit");
-        limit_cycle = -1;
-      end
-    end else begin
-      if (!fault_seen) begin
-        if (!fault_expected) fail("fault entered where none was expected");
-        if (limit_cycle < 0 || cycle - limit_cycle < 1 || cycle - limit_cycle > 4) begin
-          fail($sformatf("fault entered %0d cycles after the limit", cycle - limit_cycle));
-        end
-        fault_seen = 1'b1;
-        limit_cycle = -1;
-        stall_run = 0;
-        cut_model();
-      end
-      if (nand_req_valid) fail("request offered in fault");
-      if (!nand_data_ready) fail("data channel not ready in fault");
-      if (comb_seq_sense_ready) fail("sense taken in fault");
-    end
-  end
+  `include "grl_comb_tb_check.svh"
 
   task automatic run_fault(input string phase);
     int unsigned start = cycle;
@@ -811,9 +288,9 @@ module grl_comb_tb;
     $display("%s: time-out at cycle %0d, queue %0d, beat %0d", phase, cycle, u_dut.queue_count,
              u_dut.beat_q);
     // the die is reset before the clear
-    req_stuck = 1'b0;
+    req_stuck   = 1'b0;
     serve_limit = -1;
-    late_beats = 1'b0;
+    late_beats  = 1'b0;
     @(posedge clk);
     hif_comb_fault_clear <= 1'b1;
     @(posedge clk);
@@ -968,7 +445,7 @@ module grl_comb_tb;
     plan(6, 30, 50);
     wait_drained("after reset");
 
-    // time-out with a small limit: pauses a little short of it never time out
+    // time-out with a small limit, pauses a little short of it never timing out
     hif_comb_timeout = 64;
     req_ready_pct = 100;
     data_gap_pct = 0;
@@ -981,7 +458,7 @@ module grl_comb_tb;
     long_gap_pct = 0;
     if (long_gaps == 0) fail("no pause short of the limit");
 
-    // a die that never accepts: the offered request is withdrawn
+    // a die that never accepts, so the offered request is withdrawn
     req_stuck = 1'b1;
     plan(3, 0);
     run_fault("never accepts");
@@ -989,7 +466,7 @@ module grl_comb_tb;
 
     // a die that accepts and never answers, beats sent in fault are dropped
     serve_limit = 0;
-    late_beats = 1'b1;
+    late_beats  = 1'b1;
     plan(3, 0, 40);
     run_fault("never answers");
     wait_drained("after never answers");
@@ -1002,18 +479,18 @@ module grl_comb_tb;
     run_fault("mid page");
     wait_drained("after mid page");
     plan_group(0, 1'b0);
-    serve_limit = plan_q[0].beat.size() + plan_q[0].beat.size() / 2;
+    serve_limit   = plan_q[0].beat.size() + plan_q[0].beat.size() / 2;
     col_ready_pct = 60;
     run_fault("mid group");
     wait_drained("after mid group");
     plan_group(0, 1'b0);
     serve_limit = beats_planned(plan_q.size() - 1) + 3;
-    late_beats = 1'b1;
+    late_beats  = 1'b1;
     run_fault("mid final pass");
     col_ready_pct = 100;
     wait_drained("after mid final pass");
 
-    // an early last flag and then silence: the block still counts beats
+    // an early last flag and then silence, the beats still counted
     begin
       sense_c s;
       s = make_sense(shapes[2], FAULT_NONE);

@@ -292,7 +292,7 @@ task automatic case_nand_fault();
   // fault entry raises the interrupt once
   wr(A_INT_ENABLE, 4);
   @(negedge clk);
-  seq_hif_fault = 1'b1;
+  seq_hif_fault  = 1'b1;
   seq_hif_caught = 1'b1;
   wait_cycles(3);
   if (!irq) fail("no interrupt on fault entry");
@@ -317,7 +317,8 @@ task automatic case_nand_fault();
   rd_check(A_NAND_FAULT, 32'h1);
   wr(A_NAND_FAULT, 32'h1);
   wait_cycles(3);
-  if (fault_clears_seen != 1) fail($sformatf("%0d clears passed on, expected 1", fault_clears_seen));
+  if (fault_clears_seen != 1)
+    fail($sformatf("%0d clears passed on, expected 1", fault_clears_seen));
   @(negedge clk);
   seq_hif_fault = 1'b0;
   rd_check(A_NAND_FAULT, 0);
@@ -820,7 +821,7 @@ always @(posedge clk) begin
   end
 end
 
-// coverage goals: each event must have been seen by the end of the run
+// every coverage event seen by the end of the run
 int unsigned cov_reads_overlap = 0;
 int unsigned cov_fetch_page_end = 0;
 int unsigned cov_fetch_ring_end = 0;
