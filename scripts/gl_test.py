@@ -18,7 +18,7 @@ UNITS = {
     "grl_chk": ("test-chk", "CHK_TB_FILES", {}, {}),
     "grl_hdec": ("test-hdec", "HDEC_TB_FILES", {}, {}),
     "grl_comb": ("test-comb", "COMB_TB_FILES", {}, {"queue_count": "u_sense_queue.count", "beat_q": "beat_q"}),
-    "grl_seq": ("test-seq", "SEQ_FILES", {"dv/unit/seq/tb_seq_top.sv": "dv/gl/seq/tb_seq_top.sv"}, {}),
+    "grl_seq": ("test-seq", "SEQ_FILES", {"dv/unit/seq/grl_seq_tb.sv": "dv/gl/seq/grl_seq_tb.sv"}, {}),
 }
 
 # cell pairs of equal pins, the first cell in the netlist of a listed type is swapped for the planted fault
@@ -275,7 +275,7 @@ def main():
     cycles = counted[-1] if counted else "unknown"
     size = f"{cells} cells" if cells else "cell count unknown"
     where = f"{netlist.name} ({size}{', macros ' + ' '.join(macros) if macros else ''})"
-    built = any(path.name in ("sim", "tb_seq") for path in tree.glob("build/**/*") if path.is_file())
+    built = any(path.name == "sim" for path in tree.glob("build/**/*") if path.is_file())
 
     if args.planted:
         if status is None:
