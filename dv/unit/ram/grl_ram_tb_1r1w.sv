@@ -114,9 +114,14 @@ module grl_ram_tb_1r1w #(
     errors_shown++;
   endfunction
 
+  // the seed is taken at the start, once the top has read it from the plusargs
   initial begin
+    wait (start);
     state = seed ^ (64'(INDEX + 1) * 64'h9e37_79b9_7f4a_7c15);
     if (state == '0) state = 64'h1;
+  end
+
+  initial begin
     for (int unsigned slot = 0; slot < RECENT; slot++) recent[slot] = '0;
     write_enable = 1'b0;
     read_enable = 1'b0;

@@ -106,9 +106,14 @@ module grl_ram_tb_1rw #(
     errors_shown++;
   endfunction
 
+  // the seed is taken at the start, once the top has read it from the plusargs
   initial begin
+    wait (start);
     state = seed ^ (64'(INDEX + 1) * 64'hc2b2_ae3d_27d4_eb4f);
     if (state == '0) state = 64'h1;
+  end
+
+  initial begin
     for (int unsigned slot = 0; slot < RECENT; slot++) recent[slot] = '0;
     enable = 1'b0;
     write = 1'b0;

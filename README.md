@@ -63,7 +63,7 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 | target | what it does |
 |---|---|
 | `make ci` | the five CI phases side by side (`scripts/ci.sh`); `CI_PHASES` picks some of them |
-| `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models; every RTL file in Verible's default format (`verible-verilog-format --verify`) |
+| `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models; every RTL and testbench file in Verible's default format (`verible-verilog-format --verify`) |
 | `make coverage` | every unit and top-level test in one run with line, branch and cover-point counters, a closing count, and the figures per unit; fails on a failed test, a missed figure or a missing report line |
 | `make test` | the same test list without counters, with a closing count (outside CI) |
 | `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the job path (tags and completions, code table flips, hard decoder banks, output buffers), the soft decoder's bank control and the soft core's issue and layer control, the sequencer's completion-time bound from its sense-gap and budget bounds, with their cover tasks (`dv/formal`) |
@@ -291,4 +291,4 @@ Weaknesses found:
 - The host interface unit test runs the client build only and has no encode cases; the encode path is tested at the top level.
 - Erased bits, saturated channel values, shortened columns and columns shared by consecutive layers cannot be seen at the block's ports. Their cover points sit in the soft core's layer checker (`cover_sdec_erasure`, `cover_sdec_saturated_llr`, `cover_sdec_shortened_column`, `cover_sdec_shared_column`), and their top-level tests (`test-top-soft-erasure-*`, `test-top-soft-saturated-*`, `test-top-soft-conflict-*`, and the shortened code in the soft tests) stop with an error when their case is not built. The saturated-value point cannot tell whether the value's sign is wrong.
 - Outside the time-out tests no top-level test checks a job's completion against a bound from its budget; the others check only the limit of each wait. The 99% recovery rate is checked only outside CI (`make uc3-enterprise`); the CI slices check that every page equals the model.
-- Testbench files are not checked against Verible's format, their module names mix three patterns (`tb_*`, `tb_grl_*`, `grl_*_tb`), and six testbench modules are over 900 lines.
+- Testbench statements of the form `if (...) statement;` stay on one line, because Verible joins them again unless they get `begin` and `end`. Some testbench names keep their abbreviations (`cyc`, `rnd`, `wr`, `rd`). Testbench modules are named `grl_<unit>_tb`, and a testbench's other modules and included parts `grl_<unit>_tb_<part>`. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.
