@@ -1,22 +1,22 @@
 module grl_ct_flip_formal
   import grl_pkg::*;
 (
-  input logic clk,
+    input logic clk,
 
-  input logic                  reg_valid,
-  input logic                  reg_write,
-  input logic [APB_ADDR_W-1:0] reg_addr,
-  input logic [APB_DATA_W-1:0] reg_wdata,
+    input logic                  reg_valid,
+    input logic                  reg_write,
+    input logic [APB_ADDR_W-1:0] reg_addr,
+    input logic [APB_DATA_W-1:0] reg_wdata,
 
-  input logic [15:0] sq_head,
-  input logic [15:0] sq_tail,
-  input code_ref_t   rec_ref,
-  input logic        job_start_valid,
-  input logic        job_end_valid,
-  input logic        job_end_bank,
+    input logic      [15:0] sq_head,
+    input logic      [15:0] sq_tail,
+    input code_ref_t        rec_ref,
+    input logic             job_start_valid,
+    input logic             job_end_valid,
+    input logic             job_end_bank,
 
-  input logic         [CT_CLIENTS-1:0] load_valid,
-  input ct_load_req_t [CT_CLIENTS-1:0] load_req
+    input logic         [CT_CLIENTS-1:0] load_valid,
+    input ct_load_req_t [CT_CLIENTS-1:0] load_req
 );
 
   localparam int unsigned COUNT_W = $clog2(TAGS + 1);
@@ -32,45 +32,45 @@ module grl_ct_flip_formal
 
   assign rst_n = started_q;
 
-  logic                                   reg_ready;
-  logic          [        APB_DATA_W-1:0] reg_rdata;
-  logic                                   reg_error;
-  logic                                   active_bank;
-  code_rec_t                              rec;
-  logic          [        CT_CLIENTS-1:0] load_ready;
-  logic                                   beat_valid;
-  ct_load_beat_t                          beat;
-  code_rec_t                              client_rec;
-  logic                                   inval_valid;
-  logic                                   inval_bank;
+  logic                           reg_ready;
+  logic          [APB_DATA_W-1:0] reg_rdata;
+  logic                           reg_error;
+  logic                           active_bank;
+  code_rec_t                      rec;
+  logic          [CT_CLIENTS-1:0] load_ready;
+  logic                           beat_valid;
+  ct_load_beat_t                  beat;
+  code_rec_t                      client_rec;
+  logic                           inval_valid;
+  logic                           inval_bank;
 
   grl_code_table u_ct (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .hif_ct_reg_valid      (reg_valid),
-    .hif_ct_reg_write      (reg_write),
-    .hif_ct_reg_addr       (reg_addr),
-    .hif_ct_reg_wdata      (reg_wdata),
-    .ct_hif_reg_ready      (reg_ready),
-    .ct_hif_reg_rdata      (reg_rdata),
-    .ct_hif_reg_error      (reg_error),
-    .hif_ct_sq_head        (sq_head),
-    .hif_ct_sq_tail        (sq_tail),
-    .ct_hif_active_bank    (active_bank),
-    .hif_ct_rec_ref        (rec_ref),
-    .ct_hif_rec            (rec),
-    .hif_ct_job_start_valid(job_start_valid),
-    .hif_ct_job_start_bank (active_bank),
-    .hif_ct_job_end_valid  (job_end_valid),
-    .hif_ct_job_end_bank   (job_end_bank),
-    .client_ct_load_valid  (load_valid),
-    .client_ct_load_req    (load_req),
-    .ct_client_load_ready  (load_ready),
-    .ct_client_beat_valid  (beat_valid),
-    .ct_client_beat        (beat),
-    .ct_client_rec         (client_rec),
-    .ct_client_inval_valid (inval_valid),
-    .ct_client_inval_bank  (inval_bank)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .hif_ct_reg_valid      (reg_valid),
+      .hif_ct_reg_write      (reg_write),
+      .hif_ct_reg_addr       (reg_addr),
+      .hif_ct_reg_wdata      (reg_wdata),
+      .ct_hif_reg_ready      (reg_ready),
+      .ct_hif_reg_rdata      (reg_rdata),
+      .ct_hif_reg_error      (reg_error),
+      .hif_ct_sq_head        (sq_head),
+      .hif_ct_sq_tail        (sq_tail),
+      .ct_hif_active_bank    (active_bank),
+      .hif_ct_rec_ref        (rec_ref),
+      .ct_hif_rec            (rec),
+      .hif_ct_job_start_valid(job_start_valid),
+      .hif_ct_job_start_bank (active_bank),
+      .hif_ct_job_end_valid  (job_end_valid),
+      .hif_ct_job_end_bank   (job_end_bank),
+      .client_ct_load_valid  (load_valid),
+      .client_ct_load_req    (load_req),
+      .ct_client_load_ready  (load_ready),
+      .ct_client_beat_valid  (beat_valid),
+      .ct_client_beat        (beat),
+      .ct_client_rec         (client_rec),
+      .ct_client_inval_valid (inval_valid),
+      .ct_client_inval_bank  (inval_bank)
   );
 
   // register accesses as the host interface makes them, one at a time with the tail held
@@ -118,7 +118,8 @@ module grl_ct_flip_formal
 
   always_comb begin
     if (rst_n) begin
-      access_held : assume (!access_q || (reg_valid && reg_write == reg_write_q
+      access_held :
+      assume (!access_q || (reg_valid && reg_write == reg_write_q
           && reg_addr == reg_addr_q && reg_wdata == reg_wdata_q && sq_tail == sq_tail_q));
       access_closed : assume (!ready_q || !reg_valid);
       tags_bound_jobs : assume (!job_start_valid || jobs_total < (COUNT_W + 2)'(TAGS));
@@ -155,7 +156,7 @@ module grl_ct_flip_formal
         bank_q <= !bank_q;
       end else if (flip_taken) begin
         pending_q <= 1'b1;
-        point_q <= sq_tail;
+        point_q   <= sq_tail;
       end
       if (!access_q) begin
         pending_at_request_q <= pending_q;

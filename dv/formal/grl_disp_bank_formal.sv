@@ -2,31 +2,31 @@ module grl_disp_bank_formal
   import grl_pkg::*;
   import grl_disp_pkg::*;
 #(
-  parameter bit SOFT = 1'b1,
-  parameter int unsigned RELEASE_BOUND = 6
+    parameter bit SOFT = 1'b1,
+    parameter int unsigned RELEASE_BOUND = 6
 ) (
-  input logic clk,
+    input logic clk,
 
-  input logic [DEC_BANKS-1:0] dec_bank_free,
+    input logic [DEC_BANKS-1:0] dec_bank_free,
 
-  input logic                  load_grant_valid,
-  input logic [DEC_BANK_W-1:0] load_grant_bank,
-  input logic [     TAG_W-1:0] load_grant_tag,
-  input logic                  load_grant_abort,
+    input logic                  load_grant_valid,
+    input logic [DEC_BANK_W-1:0] load_grant_bank,
+    input logic [     TAG_W-1:0] load_grant_tag,
+    input logic                  load_grant_abort,
 
-  input logic                  load_sent_valid,
-  input logic [DEC_BANK_W-1:0] load_sent_bank,
-  input logic                  load_sent_last,
-  input logic                  load_sent_error,
+    input logic                  load_sent_valid,
+    input logic [DEC_BANK_W-1:0] load_sent_bank,
+    input logic                  load_sent_last,
+    input logic                  load_sent_error,
 
-  input logic             seq_disp_abort_valid,
-  input logic [TAG_W-1:0] seq_disp_abort_tag,
+    input logic             seq_disp_abort_valid,
+    input logic [TAG_W-1:0] seq_disp_abort_tag,
 
-  input logic      dec_done_valid,
-  input dec_done_t dec_done,
-  input logic      done_take,
-  input logic      dec_cmd_ready,
-  input logic      drain_end_valid
+    input logic      dec_done_valid,
+    input dec_done_t dec_done,
+    input logic      done_take,
+    input logic      dec_cmd_ready,
+    input logic      drain_end_valid
 );
 
   // reset in the first cycle only
@@ -48,33 +48,33 @@ module grl_disp_bank_formal
   logic        [DEC_BANKS-1:0][TAG_W-1:0] bank_tag;
 
   grl_disp_bank #(
-    .SOFT(SOFT)
+      .SOFT(SOFT)
   ) u_bank (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .dec_bank_free       (dec_bank_free),
-    .bank_grantable      (bank_grantable),
-    .load_grant_valid    (load_grant_valid),
-    .load_grant_bank     (load_grant_bank),
-    .load_grant_tag      (load_grant_tag),
-    .load_grant_abort    (load_grant_abort),
-    .load_sent_valid     (load_sent_valid),
-    .load_sent_bank      (load_sent_bank),
-    .load_sent_last      (load_sent_last),
-    .load_sent_error     (load_sent_error),
-    .seq_disp_abort_valid(seq_disp_abort_valid),
-    .seq_disp_abort_tag  (seq_disp_abort_tag),
-    .dec_done_valid      (dec_done_valid),
-    .dec_done            (dec_done),
-    .done_drain          (done_drain),
-    .done_take           (done_take),
-    .done_report         (done_report),
-    .dec_cmd_valid       (dec_cmd_valid),
-    .dec_cmd             (dec_cmd),
-    .dec_cmd_ready       (dec_cmd_ready),
-    .drain_end_valid     (drain_end_valid),
-    .bank_state          (bank_state),
-    .bank_tag            (bank_tag)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dec_bank_free       (dec_bank_free),
+      .bank_grantable      (bank_grantable),
+      .load_grant_valid    (load_grant_valid),
+      .load_grant_bank     (load_grant_bank),
+      .load_grant_tag      (load_grant_tag),
+      .load_grant_abort    (load_grant_abort),
+      .load_sent_valid     (load_sent_valid),
+      .load_sent_bank      (load_sent_bank),
+      .load_sent_last      (load_sent_last),
+      .load_sent_error     (load_sent_error),
+      .seq_disp_abort_valid(seq_disp_abort_valid),
+      .seq_disp_abort_tag  (seq_disp_abort_tag),
+      .dec_done_valid      (dec_done_valid),
+      .dec_done            (dec_done),
+      .done_drain          (done_drain),
+      .done_take           (done_take),
+      .done_report         (done_report),
+      .dec_cmd_valid       (dec_cmd_valid),
+      .dec_cmd             (dec_cmd),
+      .dec_cmd_ready       (dec_cmd_ready),
+      .drain_end_valid     (drain_end_valid),
+      .bank_state          (bank_state),
+      .bank_tag            (bank_tag)
   );
 
   // the dispatcher and the decoder as grl_disp_sva checks them
@@ -112,12 +112,12 @@ module grl_disp_bank_formal
       end
     end
 
-    logic                   past_valid_q;
-    bank_state_e            past_state_q;
-    logic       [TAG_W-1:0] past_tag_q;
-    logic                   past_grant_q;
-    logic       [TAG_W-1:0] past_grant_tag_q;
-    logic                   past_stopped_q;
+    logic                    past_valid_q;
+    bank_state_e             past_state_q;
+    logic        [TAG_W-1:0] past_tag_q;
+    logic                    past_grant_q;
+    logic        [TAG_W-1:0] past_grant_tag_q;
+    logic                    past_stopped_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -139,20 +139,23 @@ module grl_disp_bank_formal
 
     always_comb begin
       if (rst_n) begin
-        state_legal : assert (bank_state[b] inside {BANK_FREE, BANK_FILL, BANK_BUSY,
-            BANK_RELEASE, BANK_DRAIN});
+        state_legal :
+        assert (bank_state[b] inside {BANK_FREE, BANK_FILL, BANK_BUSY, BANK_RELEASE, BANK_DRAIN});
 
         // one owner from grant to free
-        owner_kept : assert (!(past_valid_q && past_state_q != BANK_FREE
+        owner_kept :
+        assert (!(past_valid_q && past_state_q != BANK_FREE
             && bank_state[b] != BANK_FREE) || bank_tag[b] == past_tag_q);
-        owned_only_by_grant : assert (!(past_valid_q && past_state_q == BANK_FREE
+        owned_only_by_grant :
+        assert (!(past_valid_q && past_state_q == BANK_FREE
             && bank_state[b] != BANK_FREE) || (past_grant_q && bank_tag[b] == past_grant_tag_q));
-        grant_taken : assert (!(past_valid_q && past_grant_q)
+        grant_taken :
+        assert (!(past_valid_q && past_grant_q)
             || (bank_state[b] == BANK_FILL && bank_tag[b] == past_grant_tag_q));
 
         // a stopped decode is released, and a released bank is free within the bound
-        stopped_released : assert (!(past_valid_q && past_stopped_q)
-            || bank_state[b] == BANK_RELEASE);
+        stopped_released :
+        assert (!(past_valid_q && past_stopped_q) || bank_state[b] == BANK_RELEASE);
         release_bounded : assert (release_age_q[b] < 4'(RELEASE_BOUND));
       end
     end

@@ -1,13 +1,13 @@
 module grl_fifo_formal #(
-  parameter int unsigned WIDTH = 2,
-  parameter int unsigned DEPTH = 2,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH   = 2,
+    parameter  int unsigned DEPTH   = 2,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input logic             clk,
-  input logic             push_valid,
-  input logic [WIDTH-1:0] push_data,
-  input logic             pop_ready,
-  input logic             mark
+    input logic             clk,
+    input logic             push_valid,
+    input logic [WIDTH-1:0] push_data,
+    input logic             pop_ready,
+    input logic             mark
 );
 
   // reset in the first cycle only
@@ -26,18 +26,18 @@ module grl_fifo_formal #(
   logic [COUNT_W-1:0] count;
 
   grl_fifo #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push_valid(push_valid),
-    .push_ready(push_ready),
-    .push_data (push_data),
-    .pop_valid (pop_valid),
-    .pop_ready (pop_ready),
-    .pop_data  (pop_data),
-    .count     (count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(push_ready),
+      .push_data (push_data),
+      .pop_valid (pop_valid),
+      .pop_ready (pop_ready),
+      .pop_data  (pop_data),
+      .count     (count)
   );
 
   logic push;
@@ -71,8 +71,7 @@ module grl_fifo_formal #(
   logic [COUNT_W-1:0] behind;
 
   assign first_mark = push && mark && !first_in_q && !first_out_q;
-  assign second_mark = push && mark && (first_in_q || first_out_q) && !second_in_q
-      && !second_out_q;
+  assign second_mark = push && mark && (first_in_q || first_out_q) && !second_in_q && !second_out_q;
   assign behind = held_q - COUNT_W'(pop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -128,7 +127,8 @@ module grl_fifo_formal #(
       first_inside : assert (!first_in_q || first_ahead_q < held_q);
       second_inside : assert (!second_in_q || second_ahead_q < held_q);
       first_at_head : assert (!(first_in_q && first_ahead_q == '0) || pop_data == first_value_q);
-      second_at_head : assert (!(second_in_q && second_ahead_q == '0) || pop_data == second_value_q);
+      second_at_head :
+      assert (!(second_in_q && second_ahead_q == '0) || pop_data == second_value_q);
       second_behind_first : assert (!(first_in_q && second_in_q) || second_ahead_q > first_ahead_q);
       order_kept : assert (!second_out_q || first_out_q);
     end

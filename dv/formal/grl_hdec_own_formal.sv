@@ -1,21 +1,21 @@
 module grl_hdec_own_formal
   import grl_pkg::*;
 (
-  input logic clk,
+    input logic clk,
 
-  input logic       load_valid,
-  input hdec_load_t load,
-  input logic       done_ready,
-  input logic       cmd_valid,
-  input hdec_cmd_t  cmd,
-  input logic       drain_ready,
+    input logic       load_valid,
+    input hdec_load_t load,
+    input logic       done_ready,
+    input logic       cmd_valid,
+    input hdec_cmd_t  cmd,
+    input logic       drain_ready,
 
-  input logic          ct_load_ready,
-  input logic          ct_beat_valid,
-  input ct_load_beat_t ct_beat,
-  input code_rec_t     ct_rec,
-  input logic          ct_inval_valid,
-  input logic          ct_inval_bank
+    input logic          ct_load_ready,
+    input logic          ct_beat_valid,
+    input ct_load_beat_t ct_beat,
+    input code_rec_t     ct_rec,
+    input logic          ct_inval_valid,
+    input logic          ct_inval_bank
 );
 
   localparam logic [2:0] FREE = 3'd0;
@@ -34,44 +34,44 @@ module grl_hdec_own_formal
 
   assign rst_n = started_q;
 
-  logic                  load_ready;
-  logic [HDEC_BANKS-1:0] bank_free;
-  logic                  done_valid;
-  hdec_done_t            done;
-  logic                  cmd_ready;
-  logic                  drain_valid;
-  drain_col_t            drain;
-  logic                  iter_valid;
-  hdec_iter_t            iter;
-  logic                  ct_load_valid;
-  ct_load_req_t          ct_load_req;
+  logic                          load_ready;
+  logic         [HDEC_BANKS-1:0] bank_free;
+  logic                          done_valid;
+  hdec_done_t                    done;
+  logic                          cmd_ready;
+  logic                          drain_valid;
+  drain_col_t                    drain;
+  logic                          iter_valid;
+  hdec_iter_t                    iter;
+  logic                          ct_load_valid;
+  ct_load_req_t                  ct_load_req;
 
   grl_hdec u_hdec (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .disp_hdec_load_valid (load_valid),
-    .disp_hdec_load       (load),
-    .hdec_disp_load_ready (load_ready),
-    .hdec_disp_bank_free  (bank_free),
-    .hdec_disp_done_valid (done_valid),
-    .hdec_disp_done       (done),
-    .disp_hdec_done_ready (done_ready),
-    .disp_hdec_cmd_valid  (cmd_valid),
-    .disp_hdec_cmd        (cmd),
-    .hdec_disp_cmd_ready  (cmd_ready),
-    .hdec_disp_drain_valid(drain_valid),
-    .hdec_disp_drain      (drain),
-    .disp_hdec_drain_ready(drain_ready),
-    .hdec_iter_valid      (iter_valid),
-    .hdec_iter            (iter),
-    .hdec_ct_load_valid   (ct_load_valid),
-    .hdec_ct_load_req     (ct_load_req),
-    .ct_hdec_load_ready   (ct_load_ready),
-    .ct_hdec_beat_valid   (ct_beat_valid),
-    .ct_hdec_beat         (ct_beat),
-    .ct_hdec_rec          (ct_rec),
-    .ct_hdec_inval_valid  (ct_inval_valid),
-    .ct_hdec_inval_bank   (ct_inval_bank)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .disp_hdec_load_valid (load_valid),
+      .disp_hdec_load       (load),
+      .hdec_disp_load_ready (load_ready),
+      .hdec_disp_bank_free  (bank_free),
+      .hdec_disp_done_valid (done_valid),
+      .hdec_disp_done       (done),
+      .disp_hdec_done_ready (done_ready),
+      .disp_hdec_cmd_valid  (cmd_valid),
+      .disp_hdec_cmd        (cmd),
+      .hdec_disp_cmd_ready  (cmd_ready),
+      .hdec_disp_drain_valid(drain_valid),
+      .hdec_disp_drain      (drain),
+      .disp_hdec_drain_ready(drain_ready),
+      .hdec_iter_valid      (iter_valid),
+      .hdec_iter            (iter),
+      .hdec_ct_load_valid   (ct_load_valid),
+      .hdec_ct_load_req     (ct_load_req),
+      .ct_hdec_load_ready   (ct_load_ready),
+      .ct_hdec_beat_valid   (ct_beat_valid),
+      .ct_hdec_beat         (ct_beat),
+      .ct_hdec_rec          (ct_rec),
+      .ct_hdec_inval_valid  (ct_inval_valid),
+      .ct_hdec_inval_bank   (ct_inval_bank)
   );
 
   logic [HDEC_BANKS-1:0][2:0] state;
@@ -88,11 +88,13 @@ module grl_hdec_own_formal
   always_comb begin
     if (rst_n) begin
       first_into_free : assume (!(load_valid && load.first) || state[load.bank] == FREE);
-      next_into_own_bank : assume (!(load_valid && !load.first)
+      next_into_own_bank :
+      assume (!(load_valid && !load.first)
           || (state[load.bank] == LOADING && load.tag == owner[load.bank]));
-      command_known : assume (!cmd_valid || cmd.cmd inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE,
-          BANK_CMD_STOP});
-      end_after_report : assume (!(cmd_valid && cmd.cmd != BANK_CMD_STOP)
+      command_known :
+      assume (!cmd_valid || cmd.cmd inside {BANK_CMD_DRAIN, BANK_CMD_RELEASE, BANK_CMD_STOP});
+      end_after_report :
+      assume (!(cmd_valid && cmd.cmd != BANK_CMD_STOP)
           || (state[cmd.bank] == DONE && !u_hdec.done_pending_q[cmd.bank]));
     end
   end
@@ -128,23 +130,26 @@ module grl_hdec_own_formal
     always_comb begin
       if (rst_n) begin
         // one owner from the first column to free
-        owner_kept : assert (!(past_valid_q && past_state_q != FREE && state[b] != FREE)
+        owner_kept :
+        assert (!(past_valid_q && past_state_q != FREE && state[b] != FREE)
             || owner[b] == past_owner_q);
-        owned_only_by_claim : assert (!(past_valid_q && past_state_q == FREE && state[b] != FREE)
+        owned_only_by_claim :
+        assert (!(past_valid_q && past_state_q == FREE && state[b] != FREE)
             || (past_claim_q && owner[b] == past_claim_tag_q));
 
         // one writer at a time: columns while loading, decisions while decoding
         one_writer : assert (!(core_write && load_write));
         core_writes_decoding_bank : assert (!core_write || state[b] == DECODING);
-        drain_reads_draining_bank : assert (!(u_hdec.drain_active
+        drain_reads_draining_bank :
+        assert (!(u_hdec.drain_active
             && u_hdec.drain_bank == HDEC_BANK_W'(b)) || state[b] == DRAINING);
       end
     end
 
     always_comb begin
       if (rst_n) begin
-        reclaimed : cover (past_claim_q && past_owner_q != past_claim_tag_q
-            && state[1-b] == DECODING);
+        reclaimed :
+        cover (past_claim_q && past_owner_q != past_claim_tag_q && state[1-b] == DECODING);
       end
     end
   end
@@ -152,10 +157,9 @@ module grl_hdec_own_formal
   always_comb begin
     if (rst_n) begin
       core_on_decoding_bank : assert (!core_busy || state[core_bank] == DECODING);
-      finish_of_decoding_bank : assert (!u_hdec.core_finish_valid
-          || state[core_bank] == DECODING);
-      report_names_owner : assert (!done_valid || (state[done.bank] == DONE
-          && done.tag == owner[done.bank]));
+      finish_of_decoding_bank : assert (!u_hdec.core_finish_valid || state[core_bank] == DECODING);
+      report_names_owner :
+      assert (!done_valid || (state[done.bank] == DONE && done.tag == owner[done.bank]));
     end
   end
 

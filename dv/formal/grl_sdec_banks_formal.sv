@@ -1,28 +1,28 @@
 module grl_sdec_banks_formal
   import grl_pkg::*;
 (
-  input logic clk,
+    input logic clk,
 
-  // dispatcher at the soft decoder's ports
-  input logic                   port_load_valid,
-  input logic [SDEC_BANK_W-1:0] port_load_bank,
-  input logic                   port_load_first,
-  input logic                   port_load_last,
-  input logic [      TAG_W-1:0] port_load_tag,
-  input code_ref_t              port_load_code,
-  input logic                   port_cmd_valid,
-  input sdec_cmd_t              port_cmd,
-  input logic                   done_ready,
+    // dispatcher at the soft decoder's ports
+    input logic                        port_load_valid,
+    input logic      [SDEC_BANK_W-1:0] port_load_bank,
+    input logic                        port_load_first,
+    input logic                        port_load_last,
+    input logic      [      TAG_W-1:0] port_load_tag,
+    input code_ref_t                   port_load_code,
+    input logic                        port_cmd_valid,
+    input sdec_cmd_t                   port_cmd,
+    input logic                        done_ready,
 
-  // code copies, core and drain
-  input logic [  SDEC_BANKS-1:0] bank_copy_ready,
-  input geom_t                   start_geom,
-  input logic                    core_end,
-  input logic                    core_converged,
-  input logic                    core_stopped,
-  input logic [      ITER_W-1:0] core_iterations,
-  input logic [SYN_WEIGHT_W-1:0] core_final_weight,
-  input logic                    drain_end
+    // code copies, core and drain
+    input logic  [  SDEC_BANKS-1:0] bank_copy_ready,
+    input geom_t                    start_geom,
+    input logic                     core_end,
+    input logic                     core_converged,
+    input logic                     core_stopped,
+    input logic  [      ITER_W-1:0] core_iterations,
+    input logic  [SYN_WEIGHT_W-1:0] core_final_weight,
+    input logic                     drain_end
 );
 
   localparam logic [2:0] FREE = 3'd0;
@@ -43,14 +43,14 @@ module grl_sdec_banks_formal
   assign rst_n = started_q;
 
   // port registers of grl_sdec
-  logic                   load_fire_q;
-  logic [SDEC_BANK_W-1:0] load_bank_q;
-  logic                   load_first_q;
-  logic                   load_last_q;
-  logic [      TAG_W-1:0] load_tag_q;
-  code_ref_t              load_code_q;
-  logic                   cmd_fire_q;
-  sdec_cmd_t              cmd_q;
+  logic                        load_fire_q;
+  logic      [SDEC_BANK_W-1:0] load_bank_q;
+  logic                        load_first_q;
+  logic                        load_last_q;
+  logic      [      TAG_W-1:0] load_tag_q;
+  code_ref_t                   load_code_q;
+  logic                        cmd_fire_q;
+  sdec_cmd_t                   cmd_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,27 +71,27 @@ module grl_sdec_banks_formal
     cmd_q        <= port_cmd;
   end
 
-  logic [SDEC_BANKS-1:0] load_hit;
-  logic [SDEC_BANKS-1:0] load_claim;
-  logic [SDEC_BANKS-1:0] bank_free;
-  logic [SDEC_BANKS-1:0][TAG_W-1:0] bank_tag;
-  code_ref_t [SDEC_BANKS-1:0] bank_code;
-  geom_t [SDEC_BANKS-1:0] bank_geom;
-  logic [SDEC_BANKS-1:0] bank_active;
-  logic start_valid;
-  logic start_bank;
-  logic core_stop;
-  logic drain_start_valid;
-  logic drain_start_bank;
-  logic done_valid;
-  sdec_done_t done;
-  logic [SDEC_BANKS-1:0][2:0] bank_state;
-  logic [SDEC_BANKS-1:0] done_pending;
+  logic       [ SDEC_BANKS-1:0]            load_hit;
+  logic       [ SDEC_BANKS-1:0]            load_claim;
+  logic       [ SDEC_BANKS-1:0]            bank_free;
+  logic       [ SDEC_BANKS-1:0][TAG_W-1:0] bank_tag;
+  code_ref_t  [ SDEC_BANKS-1:0]            bank_code;
+  geom_t      [ SDEC_BANKS-1:0]            bank_geom;
+  logic       [ SDEC_BANKS-1:0]            bank_active;
+  logic                                    start_valid;
+  logic                                    start_bank;
+  logic                                    core_stop;
+  logic                                    drain_start_valid;
+  logic                                    drain_start_bank;
+  logic                                    done_valid;
+  sdec_done_t                              done;
+  logic       [ SDEC_BANKS-1:0][      2:0] bank_state;
+  logic       [ SDEC_BANKS-1:0]            done_pending;
 
   // core: busy from a start until its finish, which is reported a cycle after the end
-  logic                    core_busy_q;
-  logic [SDEC_BANK_W-1:0]  core_bank_q;
-  logic                    core_finish_q;
+  logic                                    core_busy_q;
+  logic       [SDEC_BANK_W-1:0]            core_bank_q;
+  logic                                    core_finish_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,45 +129,45 @@ module grl_sdec_banks_formal
   end
 
   grl_sdec_banks u_banks (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .load_fire               (load_fire_q),
-    .load_bank               (load_bank_q),
-    .load_first              (load_first_q),
-    .load_last               (load_last_q),
-    .load_tag                (load_tag_q),
-    .load_code               (load_code_q),
-    .load_hit                (load_hit),
-    .load_claim              (load_claim),
-    .bank_free               (bank_free),
-    .cmd_fire                (cmd_fire_q),
-    .cmd_q                   (cmd_q),
-    .bank_tag_q              (bank_tag),
-    .bank_code_q             (bank_code),
-    .bank_geom_q             (bank_geom),
-    .bank_active             (bank_active),
-    .bank_copy_ready         (bank_copy_ready),
-    .start_valid             (start_valid),
-    .start_bank              (start_bank),
-    .start_geom              (start_geom),
-    .core_stop               (core_stop),
-    .core_idle               (!core_busy_q),
-    .core_bank               (core_bank_q),
-    .core_finish_valid       (core_finish_q),
-    .core_finish_converged   (core_converged),
-    .core_finish_stopped     (core_stopped),
-    .core_finish_iterations  (core_iterations),
-    .core_finish_final_weight(core_final_weight),
-    .drain_start_valid       (drain_start_valid),
-    .drain_start_bank        (drain_start_bank),
-    .drain_active            (drain_active_q),
-    .drain_bank              (drain_bank_q),
-    .drain_finish_valid      (drain_finish),
-    .done_valid              (done_valid),
-    .done                    (done),
-    .done_ready              (done_ready),
-    .bank_state              (bank_state),
-    .done_pending            (done_pending)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .load_fire               (load_fire_q),
+      .load_bank               (load_bank_q),
+      .load_first              (load_first_q),
+      .load_last               (load_last_q),
+      .load_tag                (load_tag_q),
+      .load_code               (load_code_q),
+      .load_hit                (load_hit),
+      .load_claim              (load_claim),
+      .bank_free               (bank_free),
+      .cmd_fire                (cmd_fire_q),
+      .cmd_q                   (cmd_q),
+      .bank_tag_q              (bank_tag),
+      .bank_code_q             (bank_code),
+      .bank_geom_q             (bank_geom),
+      .bank_active             (bank_active),
+      .bank_copy_ready         (bank_copy_ready),
+      .start_valid             (start_valid),
+      .start_bank              (start_bank),
+      .start_geom              (start_geom),
+      .core_stop               (core_stop),
+      .core_idle               (!core_busy_q),
+      .core_bank               (core_bank_q),
+      .core_finish_valid       (core_finish_q),
+      .core_finish_converged   (core_converged),
+      .core_finish_stopped     (core_stopped),
+      .core_finish_iterations  (core_iterations),
+      .core_finish_final_weight(core_final_weight),
+      .drain_start_valid       (drain_start_valid),
+      .drain_start_bank        (drain_start_bank),
+      .drain_active            (drain_active_q),
+      .drain_bank              (drain_bank_q),
+      .drain_finish_valid      (drain_finish),
+      .done_valid              (done_valid),
+      .done                    (done),
+      .done_ready              (done_ready),
+      .bank_state              (bank_state),
+      .done_pending            (done_pending)
   );
 
   // the dispatcher loads a bank shown free from its first column to its last, and drains or
@@ -184,29 +184,31 @@ module grl_sdec_banks_formal
 
   always_comb begin
     if (rst_n) begin
-      first_to_free_bank : assume (!(port_load_valid && port_load_first)
+      first_to_free_bank :
+      assume (!(port_load_valid && port_load_first)
           || (bank_free[port_load_bank] && !sending_q[port_load_bank]));
-      next_to_sending_bank : assume (!(port_load_valid && !port_load_first)
-          || sending_q[port_load_bank]);
+      next_to_sending_bank :
+      assume (!(port_load_valid && !port_load_first) || sending_q[port_load_bank]);
       command_known : assume (!port_cmd_valid || port_cmd.cmd != 2'd3);
-      drain_after_report : assume (!(port_cmd_valid && port_cmd.cmd != BANK_CMD_STOP)
+      drain_after_report :
+      assume (!(port_cmd_valid && port_cmd.cmd != BANK_CMD_STOP)
           || (bank_state[port_cmd.bank] == DONE && !done_pending[port_cmd.bank]));
     end
   end
 
   // per bank: what has happened since its load began
-  logic [SDEC_BANKS-1:0] owned_q;
-  logic [SDEC_BANKS-1:0] loaded_q;
-  logic [SDEC_BANKS-1:0] decoded_q;
-  logic [SDEC_BANKS-1:0] reported_q;
-  logic [SDEC_BANKS-1:0] drained_q;
-  logic [SDEC_BANKS-1:0] stopped_queued_q;
-  logic [SDEC_BANKS-1:0][2:0] last_state_q;
-  logic                  stop_landed_q;
-  logic [SDEC_BANK_W-1:0] stop_bank_q;
-  logic [2:0]            stop_state_q;
-  logic                  stop_core_q;
-  logic                  core_stop_q;
+  logic [ SDEC_BANKS-1:0]      owned_q;
+  logic [ SDEC_BANKS-1:0]      loaded_q;
+  logic [ SDEC_BANKS-1:0]      decoded_q;
+  logic [ SDEC_BANKS-1:0]      reported_q;
+  logic [ SDEC_BANKS-1:0]      drained_q;
+  logic [ SDEC_BANKS-1:0]      stopped_queued_q;
+  logic [ SDEC_BANKS-1:0][2:0] last_state_q;
+  logic                        stop_landed_q;
+  logic [SDEC_BANK_W-1:0]      stop_bank_q;
+  logic [            2:0]      stop_state_q;
+  logic                        stop_core_q;
+  logic                        core_stop_q;
 
   for (genvar b = 0; b < SDEC_BANKS; b++) begin : g_bank
     logic start_hit;
@@ -272,19 +274,20 @@ module grl_sdec_banks_formal
 
         // one decode per load, started on a queued bank with its code copy in place
         start_once_per_load : assert (!start_hit || (loaded_q[b] && !decoded_q[b]));
-        start_queued_with_copy : assert (!start_hit || (bank_state[b] == QUEUED
-            && bank_copy_ready[b] && !core_busy_q));
+        start_queued_with_copy :
+        assert (!start_hit || (bank_state[b] == QUEUED && bank_copy_ready[b] && !core_busy_q));
 
         // one drain per load, after the done report
-        drain_once_after_report : assert (!drain_hit || (reported_q[b] && !drained_q[b]
-            && bank_state[b] == DRAINING));
+        drain_once_after_report :
+        assert (!drain_hit || (reported_q[b] && !drained_q[b] && bank_state[b] == DRAINING));
 
         // freed once per load, after its done report
         claim_only_unowned : assert (!load_claim[b] || !owned_q[b]);
         freed_once_after_report : assert (!freed || (owned_q[b] && reported_q[b]));
 
         // a bank stopped while queued reports a stop with no iterations
-        stopped_queued_reported : assert (!(done_valid && done.bank == 1'(b)
+        stopped_queued_reported :
+        assert (!(done_valid && done.bank == 1'(b)
             && stopped_queued_q[b]) || (done.stopped && !done.converged
             && done.iterations == '0));
       end
@@ -296,27 +299,29 @@ module grl_sdec_banks_formal
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stop_landed_q <= 1'b0;
-      stop_bank_q <= '0;
-      stop_state_q <= FREE;
-      stop_core_q <= 1'b0;
-      core_stop_q <= 1'b0;
+      stop_bank_q   <= '0;
+      stop_state_q  <= FREE;
+      stop_core_q   <= 1'b0;
+      core_stop_q   <= 1'b0;
     end else begin
       stop_landed_q <= cmd_fire_q && cmd_q.cmd == BANK_CMD_STOP;
-      stop_bank_q <= cmd_q.bank;
-      stop_state_q <= bank_state[cmd_q.bank];
-      stop_core_q <= core_busy_q && core_bank_q == cmd_q.bank;
-      core_stop_q <= core_stop;
+      stop_bank_q   <= cmd_q.bank;
+      stop_state_q  <= bank_state[cmd_q.bank];
+      stop_core_q   <= core_busy_q && core_bank_q == cmd_q.bank;
+      core_stop_q   <= core_stop;
     end
   end
 
   always_comb begin
     if (rst_n && stop_landed_q) begin
-      stop_queued_done : assert (stop_state_q != QUEUED
+      stop_queued_done :
+      assert (stop_state_q != QUEUED
           || (bank_state[stop_bank_q] == DONE && done_pending[stop_bank_q]));
       stop_reaches_core : assert (!(stop_state_q == DECODING && stop_core_q) || core_stop_q);
-      stop_keeps_decoding : assert (stop_state_q != DECODING
-          || bank_state[stop_bank_q] inside {DECODING, DONE});
-      stop_keeps_others : assert (stop_state_q inside {QUEUED, DECODING}
+      stop_keeps_decoding :
+      assert (stop_state_q != DECODING || bank_state[stop_bank_q] inside {DECODING, DONE});
+      stop_keeps_others :
+      assert (stop_state_q inside {QUEUED, DECODING}
           || bank_state[stop_bank_q] == stop_state_q
           || (stop_state_q == FREE && bank_state[stop_bank_q] inside {LOADING, QUEUED})
           || (stop_state_q == LOADING && bank_state[stop_bank_q] == QUEUED)

@@ -2,33 +2,33 @@ module grl_sdec_issue_formal
   import grl_pkg::*;
   import grl_sdec_pkg::*;
 #(
-  parameter int unsigned CHECK = 0,
-  parameter int unsigned COLUMNS = 2,
-  parameter int unsigned FIFO_DEPTH = 2,
-  parameter int unsigned ROW_EDGES_MAX = 2,
-  parameter int unsigned EDGES_MAX = 4,
-  parameter int unsigned PREFETCH = 4,
-  localparam int unsigned COLUMN_W = (COLUMNS > 1) ? $clog2(COLUMNS) : 1
+    parameter int unsigned CHECK = 0,
+    parameter int unsigned COLUMNS = 2,
+    parameter int unsigned FIFO_DEPTH = 2,
+    parameter int unsigned ROW_EDGES_MAX = 2,
+    parameter int unsigned EDGES_MAX = 4,
+    parameter int unsigned PREFETCH = 4,
+    localparam int unsigned COLUMN_W = (COLUMNS > 1) ? $clog2(COLUMNS) : 1
 ) (
-  input logic clk,
+    input logic clk,
 
-  // decode control of the core
-  input logic                  start_request,
-  input logic [EDGE_CNT_W-1:0] start_edges,
-  input logic [    ITER_W-1:0] start_iter_max,
-  input logic                  end_request,
-  input logic                  idle_request,
-  input logic                  stop_request,
+    // decode control of the core
+    input logic                  start_request,
+    input logic [EDGE_CNT_W-1:0] start_edges,
+    input logic [    ITER_W-1:0] start_iter_max,
+    input logic                  end_request,
+    input logic                  idle_request,
+    input logic                  stop_request,
 
-  // edge list of the running copy, rows and shifts left at zero
-  input logic [COLUMN_W-1:0] entry_col,
-  input logic                entry_last,
+    // edge list of the running copy, rows and shifts left at zero
+    input logic [COLUMN_W-1:0] entry_col,
+    input logic                entry_last,
 
-  // layer pipeline behind issue
-  input logic                write_request,
-  input logic [COLUMN_W-1:0] write_column,
-  input logic                pop_request,
-  input logic                close_request
+    // layer pipeline behind issue
+    input logic                write_request,
+    input logic [COLUMN_W-1:0] write_column,
+    input logic                pop_request,
+    input logic                close_request
 );
 
   // checks: 0 column hazard, 1 fifo and layer limits, 2 rows as issued
@@ -78,59 +78,59 @@ module grl_sdec_issue_formal
     end
   end
 
-  edge_t                                  edge_entry;
-  logic                                   issue_quiet;
-  logic                                   edge_read;
-  logic       [       EDGE_IDX_W-1:0]     edge_index;
-  logic                                   post_read;
-  logic       [            COL_W-1:0]     post_read_col;
-  sdec_edge_t                             post_read_edge;
-  logic       [POST_READ_COPIES-1:0]      bank_read;
-  logic [POST_READ_COPIES-1:0][COL_W-1:0] bank_read_col;
-  logic                                   a1_valid;
-  sdec_edge_t                             a1_edge;
-  logic       [          SHIFT_W-1:0]     a1_delta;
-  logic                                   a1_forward;
-  logic                                   write_valid;
-  logic       [            COL_W-1:0]     write_col;
+  edge_t                                        edge_entry;
+  logic                                         issue_quiet;
+  logic                                         edge_read;
+  logic       [      EDGE_IDX_W-1:0]            edge_index;
+  logic                                         post_read;
+  logic       [           COL_W-1:0]            post_read_col;
+  sdec_edge_t                                   post_read_edge;
+  logic       [POST_READ_COPIES-1:0]            bank_read;
+  logic       [POST_READ_COPIES-1:0][COL_W-1:0] bank_read_col;
+  logic                                         a1_valid;
+  sdec_edge_t                                   a1_edge;
+  logic       [         SHIFT_W-1:0]            a1_delta;
+  logic                                         a1_forward;
+  logic                                         write_valid;
+  logic       [           COL_W-1:0]            write_col;
 
-  assign edge_entry = '{last: entry_last, row: '0, col: COL_W'(entry_col), shift: '0};
+  assign edge_entry  = '{last: entry_last, row: '0, col: COL_W'(entry_col), shift: '0};
   assign write_valid = write_request;
-  assign write_col = COL_W'(write_column);
+  assign write_col   = COL_W'(write_column);
 
   grl_sdec_issue #(
-    .COLUMNS   (COLUMNS),
-    .FIFO_DEPTH(FIFO_DEPTH),
-    .PREFETCH  (PREFETCH)
+      .COLUMNS   (COLUMNS),
+      .FIFO_DEPTH(FIFO_DEPTH),
+      .PREFETCH  (PREFETCH)
   ) u_issue (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .start_valid   (start),
-    .start_edges   (start_edges),
-    .start_iter_max(start_iter_max),
-    .start_z512    (1'b1),
-    .start_shorten ('0),
-    .squash        (squash_q),
-    .stopping      (stopping_q),
-    .issue_quiet   (issue_quiet),
-    .edge_read     (edge_read),
-    .edge_index    (edge_index),
-    .edge_entry    (edge_entry),
-    .rotation      ('0),
-    .write_valid   (write_valid),
-    .write_col     (write_col),
-    .write_shift   ('0),
-    .msg_pop       (pop_request),
-    .layer_close   (close_request),
-    .post_read     (post_read),
-    .post_read_col (post_read_col),
-    .post_read_edge(post_read_edge),
-    .bank_read     (bank_read),
-    .bank_read_col (bank_read_col),
-    .a1_valid      (a1_valid),
-    .a1_edge       (a1_edge),
-    .a1_delta      (a1_delta),
-    .a1_forward    (a1_forward)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (start),
+      .start_edges   (start_edges),
+      .start_iter_max(start_iter_max),
+      .start_z512    (1'b1),
+      .start_shorten ('0),
+      .squash        (squash_q),
+      .stopping      (stopping_q),
+      .issue_quiet   (issue_quiet),
+      .edge_read     (edge_read),
+      .edge_index    (edge_index),
+      .edge_entry    (edge_entry),
+      .rotation      ('0),
+      .write_valid   (write_valid),
+      .write_col     (write_col),
+      .write_shift   ('0),
+      .msg_pop       (pop_request),
+      .layer_close   (close_request),
+      .post_read     (post_read),
+      .post_read_col (post_read_col),
+      .post_read_edge(post_read_edge),
+      .bank_read     (bank_read),
+      .bank_read_col (bank_read_col),
+      .a1_valid      (a1_valid),
+      .a1_edge       (a1_edge),
+      .a1_delta      (a1_delta),
+      .a1_forward    (a1_forward)
   );
 
   // a code: rows of two to ROW_EDGES_MAX edges, the list's last edge closing a row
@@ -197,16 +197,17 @@ module grl_sdec_issue_formal
   always_comb begin
     if (rst_n) begin
       row_has_two_edges : assume (!(entry_valid_q && row_position_q == '0) || !entry_last);
-      row_within_weight : assume (!(entry_valid_q && row_position_q == 4'(ROW_EDGES_MAX - 1))
-          || entry_last);
-      list_ends_a_row : assume (!(entry_valid_q && {1'b0, entry_index_q} == edges_q - 1'b1)
-          || entry_last);
-      edge_count_small : assume (!start || (start_edges >= 2 && start_edges <= EDGES_MAX
-          && start_iter_max <= 2));
-      column_in_range : assume ((entry_col < COLUMN_W'(COLUMNS) || COLUMNS == 2 ** COLUMN_W)
+      row_within_weight :
+      assume (!(entry_valid_q && row_position_q == 4'(ROW_EDGES_MAX - 1)) || entry_last);
+      list_ends_a_row :
+      assume (!(entry_valid_q && {1'b0, entry_index_q} == edges_q - 1'b1) || entry_last);
+      edge_count_small :
+      assume (!start || (start_edges >= 2 && start_edges <= EDGES_MAX && start_iter_max <= 2));
+      column_in_range :
+      assume ((entry_col < COLUMN_W'(COLUMNS) || COLUMNS == 2 ** COLUMN_W)
           && (write_column < COLUMN_W'(COLUMNS) || COLUMNS == 2 ** COLUMN_W));
-      write_of_held_column : assume (!write_request || (!squash_q
-          && in_flight_q[write_column] != '0));
+      write_of_held_column :
+      assume (!write_request || (!squash_q && in_flight_q[write_column] != '0));
       pop_of_held_word : assume (!pop_request || squash_q || alloc_q != '0);
       close_of_open_layer : assume (!close_request || squash_q || open_q != '0);
     end
@@ -228,8 +229,8 @@ module grl_sdec_issue_formal
 
     always_comb begin
       if (rst_n) begin
-        read_waits_for_write : assert (!(post_read && read_hazard)
-            || (write_valid && write_col == post_read_col));
+        read_waits_for_write :
+        assert (!(post_read && read_hazard) || (write_valid && write_col == post_read_col));
         forward_of_landing_write : assert (!a1_valid || a1_forward == forward_due_q);
         hazard_seen : cover (post_read && read_hazard);
       end
@@ -240,10 +241,10 @@ module grl_sdec_issue_formal
     always_comb begin
       if (rst_n) begin
         issue_within_fifo : assert (!post_read || alloc_q < 4'(FIFO_DEPTH));
-        issue_within_open_layers : assert (!(post_read && post_read_edge.first)
-            || open_q < 3'(OPEN_LAYERS_MAX));
-        open_limit_seen : cover (post_read && post_read_edge.first
-            && open_q == 3'(OPEN_LAYERS_MAX - 1));
+        issue_within_open_layers :
+        assert (!(post_read && post_read_edge.first) || open_q < 3'(OPEN_LAYERS_MAX));
+        open_limit_seen :
+        cover (post_read && post_read_edge.first && open_q == 3'(OPEN_LAYERS_MAX - 1));
         fifo_limit_seen : cover (post_read && alloc_q == 4'(FIFO_DEPTH - 1));
       end
     end
@@ -265,12 +266,13 @@ module grl_sdec_issue_formal
 
     always_comb begin
       if (rst_n) begin
-        issued_row_in_order : assert (!post_read
+        issued_row_in_order :
+        assert (!post_read
             || (post_read_edge.first == (issued_position_q == '0)
             && post_read_edge.k == K_W'(issued_position_q)
             && issued_position_q < 4'(ROW_EDGES_MAX)));
-        row_end_seen : cover (post_read && post_read_edge.last
-            && issued_position_q == 4'(ROW_EDGES_MAX - 1));
+        row_end_seen :
+        cover (post_read && post_read_edge.last && issued_position_q == 4'(ROW_EDGES_MAX - 1));
       end
     end
   end

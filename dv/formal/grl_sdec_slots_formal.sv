@@ -2,28 +2,28 @@ module grl_sdec_slots_formal
   import grl_pkg::*;
   import grl_sdec_pkg::*;
 #(
-  parameter int unsigned CHECK = 0,
-  parameter int unsigned COLUMNS = 2,
-  parameter int unsigned FIFO_DEPTH = 2,
-  parameter int unsigned ROW_EDGES_MAX = 2,
-  localparam int unsigned COLUMN_W = (COLUMNS > 1) ? $clog2(COLUMNS) : 1
+    parameter int unsigned CHECK = 0,
+    parameter int unsigned COLUMNS = 2,
+    parameter int unsigned FIFO_DEPTH = 2,
+    parameter int unsigned ROW_EDGES_MAX = 2,
+    localparam int unsigned COLUMN_W = (COLUMNS > 1) ? $clog2(COLUMNS) : 1
 ) (
-  input logic clk,
+    input logic clk,
 
-  // decode control of the core
-  input logic start_request,
-  input logic end_request,
-  input logic idle_request,
-  input logic go_on,
-  input logic acc_check_any,
+    // decode control of the core
+    input logic start_request,
+    input logic end_request,
+    input logic idle_request,
+    input logic go_on,
+    input logic acc_check_any,
 
-  // edges from issue, iterations one and two
-  input logic                issue_request,
-  input logic [COLUMN_W-1:0] issue_column,
-  input logic                issue_last,
-  input logic                issue_iter_first,
-  input logic                issue_iter_two,
-  input logic                watch_request
+    // edges from issue, iterations one and two
+    input logic                issue_request,
+    input logic [COLUMN_W-1:0] issue_column,
+    input logic                issue_last,
+    input logic                issue_iter_first,
+    input logic                issue_iter_two,
+    input logic                watch_request
 );
 
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
@@ -71,11 +71,11 @@ module grl_sdec_slots_formal
   end
 
   // issue: one edge a cycle while running, registered into a1 as in grl_sdec_issue
-  logic       issue;
-  logic [3:0] position_q;
-  sdec_edge_t issued;
-  logic       a1_valid;
-  sdec_edge_t a1_edge;
+  logic             issue;
+  logic       [3:0] position_q;
+  sdec_edge_t       issued;
+  logic             a1_valid;
+  sdec_edge_t       a1_edge;
 
   assign issue = running_q && !squash_q && issue_request;
 
@@ -109,67 +109,67 @@ module grl_sdec_slots_formal
     end
   end
 
-  logic                               a2_valid;
-  sdec_edge_t                         a2_edge;
-  logic                               a3_valid;
-  logic                               a4_valid;
-  sdec_edge_t                         a4_edge;
-  sdec_layer_t                        acc_layer;
-  logic                               move;
-  logic                               fill_slot;
-  logic       [     FIFO_PTR_W-1:0]   msg_write_ptr;
-  logic       [0:0][FIFO_PTR_W-1:0]   msg_read_ptr;
-  logic                               commit;
-  logic                               next_slot;
-  sdec_layer_t                        next_layer;
-  logic                               pop;
-  logic       [            K_W-1:0]   pop_k;
-  logic                               b1_valid;
-  logic                               b1_slot;
-  sdec_edge_t                         b1_edge;
-  logic                               b2_valid;
-  logic                               b3_valid;
-  sdec_edge_t                         b3_edge;
-  logic                               layer_close;
-  logic                               pipe_empty;
-  logic                               post_write;
+  logic                                         a2_valid;
+  sdec_edge_t                                   a2_edge;
+  logic                                         a3_valid;
+  logic                                         a4_valid;
+  sdec_edge_t                                   a4_edge;
+  sdec_layer_t                                  acc_layer;
+  logic                                         move;
+  logic                                         fill_slot;
+  logic        [FIFO_PTR_W-1:0]                 msg_write_ptr;
+  logic        [           0:0][FIFO_PTR_W-1:0] msg_read_ptr;
+  logic                                         commit;
+  logic                                         next_slot;
+  sdec_layer_t                                  next_layer;
+  logic                                         pop;
+  logic        [       K_W-1:0]                 pop_k;
+  logic                                         b1_valid;
+  logic                                         b1_slot;
+  sdec_edge_t                                   b1_edge;
+  logic                                         b2_valid;
+  logic                                         b3_valid;
+  sdec_edge_t                                   b3_edge;
+  logic                                         layer_close;
+  logic                                         pipe_empty;
+  logic                                         post_write;
 
   grl_sdec_slots #(
-    .FIFO_DEPTH(FIFO_DEPTH),
-    .MSG_SLICES(1)
+      .FIFO_DEPTH(FIFO_DEPTH),
+      .MSG_SLICES(1)
   ) u_slots (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .start            (start),
-    .run              (running_q),
-    .squash           (squash_q),
-    .go_on            (go_on),
-    .a1_valid         (a1_valid),
-    .a1_edge          (a1_edge),
-    .a2_valid_q       (a2_valid),
-    .a2_edge_q        (a2_edge),
-    .a3_valid_q       (a3_valid),
-    .a4_valid_q       (a4_valid),
-    .a4_edge_q        (a4_edge),
-    .acc_check_any    (acc_check_any),
-    .acc_layer_q      (acc_layer),
-    .move             (move),
-    .fill_slot_q      (fill_slot),
-    .msg_write_ptr_q  (msg_write_ptr),
-    .msg_read_ptr_copy(msg_read_ptr),
-    .commit           (commit),
-    .next_slot_q      (next_slot),
-    .next_layer       (next_layer),
-    .pop              (pop),
-    .pop_k            (pop_k),
-    .b1_valid_q       (b1_valid),
-    .b1_slot_q        (b1_slot),
-    .b1_edge          (b1_edge),
-    .b2_valid_q       (b2_valid),
-    .b3_valid_q       (b3_valid),
-    .b3_edge_q        (b3_edge),
-    .layer_close      (layer_close),
-    .pipe_empty       (pipe_empty)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (start),
+      .run              (running_q),
+      .squash           (squash_q),
+      .go_on            (go_on),
+      .a1_valid         (a1_valid),
+      .a1_edge          (a1_edge),
+      .a2_valid_q       (a2_valid),
+      .a2_edge_q        (a2_edge),
+      .a3_valid_q       (a3_valid),
+      .a4_valid_q       (a4_valid),
+      .a4_edge_q        (a4_edge),
+      .acc_check_any    (acc_check_any),
+      .acc_layer_q      (acc_layer),
+      .move             (move),
+      .fill_slot_q      (fill_slot),
+      .msg_write_ptr_q  (msg_write_ptr),
+      .msg_read_ptr_copy(msg_read_ptr),
+      .commit           (commit),
+      .next_slot_q      (next_slot),
+      .next_layer       (next_layer),
+      .pop              (pop),
+      .pop_k            (pop_k),
+      .b1_valid_q       (b1_valid),
+      .b1_slot_q        (b1_slot),
+      .b1_edge          (b1_edge),
+      .b2_valid_q       (b2_valid),
+      .b3_valid_q       (b3_valid),
+      .b3_edge_q        (b3_edge),
+      .layer_close      (layer_close),
+      .pipe_empty       (pipe_empty)
   );
 
   assign post_write = b3_valid && !squash_q;
@@ -206,12 +206,11 @@ module grl_sdec_slots_formal
   always_comb begin
     if (rst_n) begin
       row_has_two_edges : assume (!(issue_request && position_q == '0) || !issue_last);
-      row_within_weight : assume (!(issue_request && position_q == 4'(ROW_EDGES_MAX - 1))
-          || issue_last);
+      row_within_weight :
+      assume (!(issue_request && position_q == 4'(ROW_EDGES_MAX - 1)) || issue_last);
       column_in_range : assume (issue_column < COLUMN_W'(COLUMNS) || COLUMNS == 2 ** COLUMN_W);
       issue_within_fifo : assume (!issue || alloc_q < 4'(FIFO_DEPTH));
-      issue_within_open_layers : assume (!(issue && issued.first)
-          || open_q < 3'(OPEN_LAYERS_MAX));
+      issue_within_open_layers : assume (!(issue && issued.first) || open_q < 3'(OPEN_LAYERS_MAX));
     end
   end
 
@@ -357,7 +356,7 @@ module grl_sdec_slots_formal
         ahead_q <= '0;
       end else if (clear) begin
         unwritten_q <= '0;
-        watching_q <= 1'b0;
+        watching_q  <= 1'b0;
       end else begin
         unwritten_q <= unwritten_q + 4'(issue) - 4'(post_write);
         if (issue && watch_request && !watching_q) begin
@@ -378,10 +377,12 @@ module grl_sdec_slots_formal
       if (rst_n) begin
         watched_unwritten : assert (!watching_q || ahead_q < unwritten_q);
         unwritten_bounded : assert (unwritten_q <= 4'(FIFO_DEPTH + 7));
-        write_in_issue_order : assert (!(watching_q && post_write && ahead_q == '0)
+        write_in_issue_order :
+        assert (!(watching_q && post_write && ahead_q == '0)
             || b3_edge.col == COL_W'(watch_column_q));
         write_of_held_column : assert (!post_write || in_flight_q[b3_edge.col] != '0);
-        watched_write_seen : cover (watching_q && post_write && ahead_q == '0
+        watched_write_seen :
+        cover (watching_q && post_write && ahead_q == '0
             && in_flight_q[b3_edge.col] == 4'd1 && in_flight_q[~b3_edge.col[0]] != '0);
       end
     end

@@ -1,10 +1,10 @@
 module grl_seq_rr_formal #(
-  parameter  int unsigned WIDTH   = 3,
-  localparam int unsigned INDEX_W = $clog2(WIDTH)
+    parameter  int unsigned WIDTH   = 3,
+    localparam int unsigned INDEX_W = $clog2(WIDTH)
 ) (
-  input logic             clk,
-  input logic [WIDTH-1:0] request,
-  input logic             advance
+    input logic             clk,
+    input logic [WIDTH-1:0] request,
+    input logic             advance
 );
 
   // reset in the first cycle only
@@ -22,22 +22,23 @@ module grl_seq_rr_formal #(
   logic               grant_valid;
 
   grl_seq_rr #(
-    .WIDTH(WIDTH)
+      .WIDTH(WIDTH)
   ) u_rr (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (request),
-    .advance    (advance),
-    .grant      (grant),
-    .grant_index(grant_index),
-    .grant_valid(grant_valid)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (advance),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
   );
 
   always_comb begin
     if (rst_n) begin
       grant_one_hot : assert ((grant & (grant - 1'b1)) == '0);
       grant_requested : assert ((grant & ~request) == '0);
-      grant_when_requested : assert (grant_valid == (request != '0) && grant_valid == (grant != '0));
+      grant_when_requested :
+      assert (grant_valid == (request != '0) && grant_valid == (grant != '0));
       grant_index_names_grant : assert (!grant_valid || grant[grant_index]);
     end
   end
