@@ -243,7 +243,9 @@ def main():
         fail(unit, f"no file list in {variable}: {shown.stderr}")
     files = []
     for name in expand(shown.stdout.split(), tree):
-        if name.startswith("dv/") or name.endswith("_pkg.sv"):
+        if name.startswith("-I") or name.startswith("+incdir"):
+            files.append(name)
+        elif name.startswith("dv/") or name.endswith("_pkg.sv"):
             files.append(replace.get(name, name))
     models = []
     for macro in macros:

@@ -557,7 +557,7 @@ task automatic case_checks();
   logic bank;
   $display("case: descriptor checks");
   rings(4, 4, 64'h0000_0001_0030_0F00, 64'h0000_0002_0030_0000);
-  held[first_held] = 1;
+  held[first_held]  = 1;
   held[second_held] = 1;
   make_kind(first_held, 0, desc, bank);
   post(desc, bank, 1);
@@ -590,7 +590,7 @@ task automatic case_checks();
     consume();
   end
   if (exp_fail_cpl.size() != 0) fail("immediate completions missing");
-  held[first_held] = 0;
+  held[first_held]  = 0;
   held[second_held] = 0;
   settle();
 endtask
