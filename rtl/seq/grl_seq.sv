@@ -171,12 +171,14 @@ module grl_seq
   end
 
   // candidates of the three pickers
+  // A retry senses only once the buffer command of its failed check is issued, because the
+  // entry holds one command and the retry's own check would overwrite it.
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin
         ready_to_sense[stream][tag] = (entry[tag].phase == PHASE_SENSE)
                                       && (entry[tag].stream == STREAM_W'(stream))
-                                      && !fault_s1[stream];
+                                      && !fault_s1[stream] && !entry[tag].outbuf_pending;
       end
       ready_to_complete[tag] = (entry[tag].phase == PHASE_DRAIN) && (entry[tag].outstanding == '0)
                                && !tag_busy_s1[tag] && !entry[tag].outbuf_pending
