@@ -44,18 +44,19 @@ module grl_seq_job_formal
 );
 
   // completion time bound
-  // SENSE_TIME bounds the cycles from a job's acceptance or sense to its next sense: the groups
-  // of the other tags ahead of its pick, its own pick and request stages, the NAND answer, the
-  // decode and check reports, and the registers and decide step between them. FINISH_TIME
-  // bounds the rest of the job after its last sense's read: a stopped group's answers, the
-  // decode and check it still awaits, the buffer command behind those of the other tags, the
-  // payload write, the dispatcher's busy flag past the last of these and the completion behind
-  // those of the other tags. A job of budget b then completes within (b + 1) * SENSE_TIME +
-  // FINISH_TIME cycles of its acceptance.
+  // SENSE_TIME bounds the cycles from a job's acceptance or sense to its next sense: the groups of
+  // the other tags ahead of its pick, its own pick and request stages, the NAND answer, the decode
+  // and check reports, the buffer command of a failed check, which a retry's senses wait for behind
+  // those of the other tags, and the registers and decide step between them. FINISH_TIME bounds the
+  // rest of the job after its last sense's read: a stopped group's answers, the decode and check it
+  // still awaits, the buffer command behind those of the other tags, the payload write, the
+  // dispatcher's busy flag past the last of these and the completion behind those of the other
+  // tags. A job of budget b then completes within (b + 1) * SENSE_TIME + FINISH_TIME cycles of its
+  // acceptance.
   localparam int unsigned GROUP_MAX = 3;
   localparam int unsigned SENSE_SLOT = SENSE_WAIT + 1;
   localparam int unsigned SENSE_TIME = (TAGS - 1) * GROUP_MAX * SENSE_SLOT + 2 * SENSE_SLOT
-      + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + 8;
+      + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + (TAGS - 1) * (OUTBUF_WAIT + 1) + 8;
   localparam int unsigned FINISH_TIME = GROUP_MAX * (SENSE_SLOT + NAND_WAIT) + DECODE_WAIT
       + CHECK_WAIT + TAGS * (OUTBUF_WAIT + 1) + WRITE_WAIT + BUSY_WAIT + TAGS * (CPL_WAIT + 1)
       + CPL_WAIT + 14;
@@ -65,10 +66,11 @@ module grl_seq_job_formal
   localparam int unsigned WAIT_W = 4;
 
   // largest sense gap in each step of a job, as the timed task's induction needs them
-  localparam int unsigned GAP_PICK = 20;
+  localparam int unsigned GAP_PICK = 22;
   localparam int unsigned GAP_DECODE = 7;
   localparam int unsigned GAP_CHECK = 10;
   localparam int unsigned GAP_DECIDE = 11;
+  localparam int unsigned GAP_BUFFER = 13;
   localparam int unsigned GAP_SOFT_DECODE = 20;
   localparam int unsigned GAP_SOFT_CHECK = 24;
   localparam int unsigned GAP_DRAIN_ANSWER = 36;
@@ -322,9 +324,25 @@ module grl_seq_job_formal
         check_of_decode : assume (!tag_check[tag] || check_due_q[tag]);
         write_done_of_write : assume (!tag_wr_done[tag] || write_held_q[tag]);
         busy_while_held : assume (tag_busy[tag] || !held[tag]);
-        // the records follow one output buffer per tag, so a tag's next check waits for the
-        // command that frees or writes out its buffer
-        check_of_free_buffer : assume (!tag_check[tag] || !buffer_held_q[tag]);
+      end
+    end
+
+    // The records follow one output buffer per tag, so a tag's next check must come after the
+    // command that frees or writes out its buffer is taken. A retry senses once that command is
+    // issued, which with the buffer commands taken in time is well before its check, so the
+    // timed task proves the rule. Untimed, the command can be offered for as long as the read
+    // takes, and the rule is assumed.
+    if (TIMED) begin : g_checked
+      always_comb begin
+        if (rst_n) begin
+          check_of_free_buffer : assert (!tag_check[tag] || !buffer_held_q[tag]);
+        end
+      end
+    end else begin : g_assumed
+      always_comb begin
+        if (rst_n) begin
+          check_of_free_buffer : assume (!tag_check[tag] || !buffer_held_q[tag]);
+        end
       end
     end
   end
@@ -501,6 +519,9 @@ module grl_seq_job_formal
         one_buffer :
         assert (2'(entry.outbuf_pending) + 2'(command_staged[tag]) + 2'(check_staged[tag])
             <= 2'd1);
+        buffer_before_senses :
+        assert (!entry.outbuf_pending || entry.phase inside {PHASE_DECIDE, PHASE_DRAIN}
+            || entry.phase == PHASE_SENSE && entry.picked == '0 && quiet);
         write_pending :
         assert (entry.write_pending == (write_held_q[tag] || write_staged[tag]
             || command_staged[tag] && outbuf.write) && !(write_held_q[tag] && write_staged[tag])
@@ -627,6 +648,14 @@ module grl_seq_job_formal
         gap_of_check :
         assert (!(reading && !entry.is_soft && entry.phase == PHASE_CHECK)
             || gap <= GAP_W'(GAP_CHECK));
+        gap_of_buffer :
+        assert (!(reading && entry.phase == PHASE_SENSE && entry.outbuf_pending)
+            || gap <= GAP_W'(GAP_BUFFER));
+        command_taken :
+        assert (!(command_staged[tag] && !(entry.phase inside {PHASE_DECIDE, PHASE_DRAIN}))
+            || entry.phase inside {PHASE_SENSE, PHASE_DECODE} && outstanding_q[tag] == '0
+            && !sense_staged[tag] && !done_staged[tag]
+            && 32'(entry.picked) <= 32'(outbuf_wait_q));
         gap_of_decide :
         assert (!(reading && entry.phase == PHASE_DECIDE) || gap <= GAP_W'(GAP_DECIDE));
         gap_of_soft_decode :

@@ -256,7 +256,7 @@ module grl_seq_job_sva
   assign sense_slot = TIME_W'(sense_max_q) + 1;
   assign sense_time = TIME_W'((TAGS - 1) * GROUP_MAX) * sense_slot + 2 * sense_slot
       + TIME_W'(wait_max_q[WAIT_NAND]) + TIME_W'(wait_max_q[WAIT_DECODE])
-      + TIME_W'(wait_max_q[WAIT_CHECK]) + 8;
+      + TIME_W'(wait_max_q[WAIT_CHECK]) + TIME_W'(TAGS - 1) * (TIME_W'(outbuf_max_q) + 1) + 8;
   assign finish_time = TIME_W'(GROUP_MAX) * (sense_slot + TIME_W'(wait_max_q[WAIT_NAND]))
       + TIME_W'(wait_max_q[WAIT_DECODE]) + TIME_W'(wait_max_q[WAIT_CHECK])
       + TIME_W'(TAGS) * (TIME_W'(outbuf_max_q) + 1) + TIME_W'(wait_max_q[WAIT_WRITE])
@@ -271,7 +271,7 @@ module grl_seq_job_sva
     cpl_valid |-> outstanding_q[cpl_tag] == '0 && !held[cpl_tag]);
 
   // the job's entry holds one buffer command, so a tag's next check must wait for the command
-  // that frees or writes out its buffer, as the formal proofs assume
+  // that frees or writes out its buffer
   check_of_free_buffer :
   assert property (@(posedge clk) disable iff (!rst_n) check_valid |-> !buffer_held_q[check_tag]);
 
