@@ -633,25 +633,25 @@ Formal
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 4
-     - 6 s
+     - 8 s
    * - ``grl_seq``
      - the senses taken by the combiner never exceed the job's budget (``seq_job budget``)
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 4
-     - 6 s
+     - 8 s
    * - ``grl_seq``
      - with answers within the stated waits, each sense is taken within ``SENSE_TIME`` cycles of the job's acceptance or its previous sense, and the completion within ``SENSE_TIME + FINISH_TIME`` cycles of the last (``seq_job timed``)
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 12
-     - 19 s
+     - 29 s
    * - ``grl_seq``
      - from the two bounds above and the budget bound, taken as assumptions, a job completes within ``(budget + 1) * SENSE_TIME + FINISH_TIME`` cycles of its acceptance (``seq_job total``)
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 2
-     - 4 s
+     - 5 s
    * - ``grl_sdec_banks``
      - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
      - 2 banks
@@ -753,10 +753,10 @@ The ownership and budget properties are proved with every answer free in time. T
 
 With ``G`` the largest group of a stream (3 senses with one stream, 7 with two) and ``S = SENSE_WAIT + 1``, the bounds are
 
-* ``SENSE_TIME = (TAGS - 1) * G * S + 2 * S + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + 8``, the groups of the other tags ahead of the pick, the job's own pick and request stages, one read's answers, and the registers and decide step between them, and
+* ``SENSE_TIME = (TAGS - 1) * G * S + 2 * S + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + (TAGS - 1) * (OUTBUF_WAIT + 1) + 8``, the groups of the other tags ahead of the pick, the job's own pick and request stages, one read's answers, the buffer command of a failed check behind those of the other tags, and the registers and decide step between them, and
 * ``FINISH_TIME = G * (S + NAND_WAIT) + DECODE_WAIT + CHECK_WAIT + TAGS * (OUTBUF_WAIT + 1) + WRITE_WAIT + BUSY_WAIT + TAGS * (CPL_WAIT + 1) + CPL_WAIT + 14``, a stopped group's answers, the decode and check still awaited, the buffer command and the completion behind those of the other tags, and the payload write.
 
-At the size of the proofs these are 24 and 41 cycles. The ``total`` task takes the two gap bounds of ``timed`` and the budget bound of ``budget`` as assumptions and proves by k-induction that the age of a job from its acceptance, less the cycles since its last sense, never exceeds its senses times ``SENSE_TIME``. A job of budget ``b`` therefore completes within ``(b + 1) * SENSE_TIME + FINISH_TIME`` cycles, 809 at the largest budget. The extra ``SENSE_TIME`` covers the last read's answers. A run on a copy without that term fails the induction step on ``completion_in_time``. It is not a row of the deliberate test bugs, because no change of the RTL can reach a task whose assumptions are all on the harness's own counters. The bound is not tight, and a shorter bound that still holds was not sought. Since ``timed`` and ``budget`` prove these assumptions, the completion bound holds whenever the answers keep to the stated waits.
+At the size of the proofs these are 26 and 41 cycles. A retry's senses wait until the buffer command of its failed check is issued, and that command can wait behind one command of each other tag, each offered for up to ``OUTBUF_WAIT`` cycles. The first cycle of that wait falls in the decide step. The ``total`` task takes the two gap bounds of ``timed`` and the budget bound of ``budget`` as assumptions and proves by k-induction that the age of a job from its acceptance, less the cycles since its last sense, never exceeds its senses times ``SENSE_TIME``. A job of budget ``b`` therefore completes within ``(b + 1) * SENSE_TIME + FINISH_TIME`` cycles, 873 at the largest budget. The extra ``SENSE_TIME`` covers the last read's answers. A run on a copy without that term fails the induction step on ``completion_in_time``. It is not a row of the deliberate test bugs, because no change of the RTL can reach a task whose assumptions are all on the harness's own counters. The bound is not tight, and a shorter bound that still holds was not sought. Since ``timed`` and ``budget`` prove these assumptions, the completion bound holds whenever the answers keep to the stated waits.
 
 The four tasks are proved by k-induction. The harness asserts, beside each task's properties, invariants that rule out the unreachable states the induction step would otherwise start from. They are true properties of the design and hold in every task:
 
@@ -771,17 +771,19 @@ The four tasks are proved by k-induction. The harness asserts, beside each task'
    * - groups and budget
      - the picks of a group never exceed its size, a group under way holds the pick stage, and the senses taken plus the picks in flight plus those of the group still to come never exceed the budget
    * - read order
-     - a decode report is owed once every pick of a read is answered, a check is due only in the check step or while draining, a job in the check step awaits its check, a stopped job (aborted or with a NAND error) leaves its read steps at its next event, and the decode report, the check, the buffer command and the payload write of a job follow one another
+     - a decode report is owed once every pick of a read is answered, a check is due only in the check step or while draining, a job in the check step awaits its check, a job with a buffer command pending is in its decide step, draining, or waiting to sense with no pick made, a stopped job (aborted or with a NAND error) leaves its read steps at its next event, and the decode report, the check, the buffer command and the payload write of a job follow one another
    * - completion
      - the sequencer's copy of the busy flags is the dispatcher's flags of the cycle before, a job in the completion step has exactly one completion in the pick or offer stage, and nothing of it is outstanding, staged or held
    * - waits (``timed``)
-     - every wait counter within its limit, and the cycles since the last sense within a limit for each step of a job (``GAP_PICK`` to ``GAP_DRAIN_WRITE``), which the induction needs because a job can wait in some steps for longer than the induction depth
+     - every wait counter within its limit, a job whose buffer command is offered to the dispatcher has made no more picks of its next read than the cycles the command has been offered, and the cycles since the last sense within a limit for each step of a job (``GAP_PICK`` to ``GAP_DRAIN_WRITE``), which the induction needs because a job can wait in some steps for longer than the induction depth
 
 ``own`` and ``budget`` also run ``abc pdr``, which is stopped once the induction passes. For a deliberate test bug the induction step fails with no trace from reset, and ``abc pdr`` finds the counterexample past the base case's 4 cycles. ``timed`` passes at a depth of 12 and fails the induction step at 8, and its base case of 12 cycles reaches its deliberate test bug. ``make formal`` runs all four with their two cover tasks. ``make formal-seq`` runs the same six tasks alone.
 
-The harness follows one output buffer per tag, so it assumes that a tag's next check comes only after the buffer command of its previous check was taken, which the bound checker asserts in every simulation (``check_of_free_buffer``). The sequencer keeps a single pending buffer command in the job's entry. A check that reaches the table in the cycle the buffer command of the tag's previous check is issued is marked pending and then cleared by the issue, so the second buffer would never be freed or written. A cover run of the harness without the assumption reaches this at step 21, with the dispatcher holding off the other tag's buffer command for 8 cycles while the job retries. The product's dispatcher takes every buffer command in the cycle it is offered, so there a pending command waits only behind those of the other tags, and a retry's second check comes only after a whole read. No proof covers the product's case.
+The harness follows one output buffer per tag, so a tag's next check must come only after the buffer command of its previous check was taken (``check_of_free_buffer``). The sequencer keeps a single pending buffer command in the job's entry, and a retry's senses wait until the buffer command of its failed check is issued (the sense picker passes over an entry with a command pending). A retry's check can therefore never reach the table while the previous command is still pending. In ``timed`` and ``cover_timed`` the rule is an assertion and is proved, because a command issued is taken within ``OUTBUF_WAIT`` cycles, long before the retry's read ends. In the other tasks the dispatcher may hold a buffer command for any time, the retry's check can arrive while the previous command still waits in the command register, and the rule stays an assumption. The sequencer loses no command there either, since the issued command is kept in the register and the new one is pending in the entry, but the harness records cannot follow two buffers of one tag. The bound checker asserts the rule in every simulation.
 
-The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its sense-gap and completion time bounds use the formulas above with the longest wait of each answer seen since reset instead of the fixed waits, and ``TAGS`` of 64, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
+A bounded run of the untimed harness without the assumption, asserting only that a check never reaches an entry whose buffer command is pending, found no such check in steps 0 to 22 and was stopped in step 23 after 8 minutes. The same run on the sequencer without the sense picker's wait fails at step 21, with the dispatcher holding off the other tag's buffer command while the job retries, so that the check lands in the cycle the pending command is issued and the second buffer would never be freed or written. These runs are not part of ``make formal``, and no unbounded proof covers the untimed case.
+
+The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its sense-gap and completion time bounds use the formulas above with the longest wait of each answer seen since reset instead of the fixed waits (the buffer command's wait included in the sense gap), and ``TAGS`` of 64, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
 
 Each job-path proof task has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and in the README: F01 to F04 for the host interface, code table, hard decoder and output buffer proofs, and F05, F15 and F16 for the sequencer's ownership, budget and time proofs. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal``, makes the reduced packages there and expects the proof to fail with a counterexample. F16 keeps the sequencer's copy of the busy flags at its reset value of all ones, so no job completes. It would break ``finish_in_time`` only 65 cycles after a job's last sense, and it is caught at step 2 by the invariant that the copy follows the dispatcher's flags.
 
@@ -868,7 +870,7 @@ Deliberate test bugs
 
 The sequencer's three bugs are caught by invariants of the harness, which fail earlier than the property they support (``abc pdr`` found F05 at step 9 and F15 at step 16, and the base case of ``timed`` found F16 at step 2). In one run of the three rows F05 failed after 30 s, F15 after 180 s and F16 after 18 s, on a loaded machine.
 
-The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included. The sequencer's times are those of one ``make formal-seq`` run at a load of about 21, where its cover tasks took 18 and 16 s. In a ``make formal`` run of 49 tasks at a load of 25 to 37, whose tasks took 1,539 s together, ``own``, ``budget`` and ``timed`` took 17, 22 and 167 s.
+The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included. The sequencer's times are those of one ``make formal-seq`` run at a load of about 15, where its cover tasks took 26 and 24 s. In an earlier ``make formal`` run of 49 tasks at a load of 25 to 37, whose tasks took 1,539 s together, ``own``, ``budget`` and ``timed`` took 17, 22 and 167 s, before the sense picker waited for a pending buffer command.
 
 Not yet run
 -----------
