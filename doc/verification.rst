@@ -633,25 +633,25 @@ Formal
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 4
-     - 8 s
+     - 6 s
    * - ``grl_seq``
      - the senses taken by the combiner never exceed the job's budget (``seq_job budget``)
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 4
-     - 8 s
+     - 7 s
    * - ``grl_seq``
      - with answers within the stated waits, each sense is taken within ``SENSE_TIME`` cycles of the job's acceptance or its previous sense, and the completion within ``SENSE_TIME + FINISH_TIME`` cycles of the last (``seq_job timed``)
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 12
-     - 29 s
+     - 21 s
    * - ``grl_seq``
      - from the two bounds above and the budget bound, taken as assumptions, a job completes within ``(budget + 1) * SENSE_TIME + FINISH_TIME`` cycles of its acceptance (``seq_job total``)
      - 2 tags, one stream
      - ``smtbmc`` yices, k-induction
      - 2
-     - 5 s
+     - 4 s
    * - ``grl_sdec_banks``
      - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
      - 2 banks
@@ -870,7 +870,7 @@ Deliberate test bugs
 
 The sequencer's three bugs are caught by invariants of the harness, which fail earlier than the property they support (``abc pdr`` found F05 at step 9 and F15 at step 16, and the base case of ``timed`` found F16 at step 2). In one run of the three rows F05 failed after 30 s, F15 after 180 s and F16 after 18 s, on a loaded machine.
 
-The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included. The sequencer's times are those of one ``make formal-seq`` run at a load of about 15, where its cover tasks took 26 and 24 s. In an earlier ``make formal`` run of 49 tasks at a load of 25 to 37, whose tasks took 1,539 s together, ``own``, ``budget`` and ``timed`` took 17, 22 and 167 s, before the sense picker waited for a pending buffer command.
+The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included. The sequencer's times are those of one ``make formal-seq`` run at a load of about 14, where its cover tasks took 20 and 17 s. In an earlier ``make formal`` run of 49 tasks at a load of 25 to 37, whose tasks took 1,539 s together, ``own``, ``budget`` and ``timed`` took 17, 22 and 167 s, before the sense picker waited for a pending buffer command.
 
 Not yet run
 -----------
