@@ -779,7 +779,7 @@ The four tasks are proved by k-induction. The harness asserts, beside each task'
 
 ``own`` and ``budget`` also run ``abc pdr``, which is stopped once the induction passes. For a deliberate test bug the induction step fails with no trace from reset, and ``abc pdr`` finds the counterexample past the base case's 4 cycles. ``timed`` passes at a depth of 12 and fails the induction step at 8, and its base case of 12 cycles reaches its deliberate test bug. ``make formal`` runs all four with their two cover tasks. ``make formal-seq`` runs the same six tasks alone.
 
-The harness follows one output buffer per tag, so a tag's next check must come only after the buffer command of its previous check was taken (``check_of_free_buffer``). The sequencer keeps a single pending buffer command in the job's entry, and a retry's senses wait until the buffer command of its failed check is issued (the sense picker passes over an entry with a command pending). A retry's check can therefore never reach the table while the previous command is still pending. In ``timed`` and ``cover_timed`` the rule is an assertion and is proved, because a command issued is taken within ``OUTBUF_WAIT`` cycles, long before the retry's read ends. In the other tasks the dispatcher may hold a buffer command for any time, the retry's check can arrive while the previous command still waits in the command register, and the rule stays an assumption. The sequencer loses no command there either, since the issued command is kept in the register and the new one is pending in the entry, but the harness records cannot follow two buffers of one tag. The bound checker asserts the rule in every simulation.
+The harness follows one output buffer per tag, so a tag's next check must come only after the buffer command of its previous check was taken (``check_of_free_buffer``). The sequencer keeps a single pending buffer command in the job's entry, and a retry's senses wait until the buffer command of its failed check is issued (the sense picker passes over an entry with a command pending). A retry's check should therefore reach the table only after the previous command has left the entry, which is proved in the timed tasks and checked to a bounded depth in the others (below). In ``timed`` and ``cover_timed`` the rule is an assertion and is proved, because a command issued is taken within ``OUTBUF_WAIT`` cycles, long before the retry's read ends. In the other tasks the dispatcher may hold a buffer command for any time, the retry's check can arrive while the previous command still waits in the command register, and the rule stays an assumption. The sequencer loses no command there either, since the issued command is kept in the register and the new one is pending in the entry, but the harness records cannot follow two buffers of one tag. The bound checker asserts the rule in every simulation.
 
 A bounded run of the untimed harness without the assumption, asserting only that a check never reaches an entry whose buffer command is pending, found no such check in steps 0 to 22 and was stopped in step 23 after 8 minutes. The same run on the sequencer without the sense picker's wait fails at step 21, with the dispatcher holding off the other tag's buffer command while the job retries, so that the check lands in the cycle the pending command is issued and the second buffer would never be freed or written. These runs are not part of ``make formal``, and no unbounded proof covers the untimed case.
 
