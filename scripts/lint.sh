@@ -31,24 +31,16 @@ for variant in client enterprise client-macros enterprise-macros; do
   fi
   echo "slang $variant: $(grep -c 'warning:\|error:' "$log" || true) findings"
 done
-# every rtl and testbench file in verible's default format
-# the formal harnesses in dv/formal are not yet formatted, so they are listed but do not fail
+# every rtl, testbench and formal harness file in verible's default format
 unformatted=0
 while IFS= read -r file; do
   if ! verible-verilog-format --verify "$file" >/dev/null 2>&1; then
     echo "verible: $file is not formatted"
     unformatted=$((unformatted + 1))
   fi
-done < <(find rtl dv -path dv/formal -prune -o \( -name '*.sv' -o -name '*.svh' \) -print | sort)
+done < <(find rtl dv \( -name '*.sv' -o -name '*.svh' \) -print | sort)
 echo "verible format: $unformatted findings"
 [ "$unformatted" -eq 0 ] || status=1
-formal_unformatted=0
-while IFS= read -r file; do
-  if ! verible-verilog-format --verify "$file" >/dev/null 2>&1; then
-    formal_unformatted=$((formal_unformatted + 1))
-  fi
-done < <(find dv/formal \( -name '*.sv' -o -name '*.svh' \) | sort)
-echo "verible format: dv/formal not checked, $formal_unformatted files not formatted"
 
 if [ "$status" -ne 0 ]; then
   cat $lint_dir/*.log | grep -A3 '%Warning\|%Error\|warning:\|error:' | head -60

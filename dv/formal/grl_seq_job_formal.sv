@@ -2,45 +2,45 @@ module grl_seq_job_formal
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-  // largest budget admitted, in senses
-  parameter int unsigned BUDGET_MAX = 31,
+    // largest budget admitted, in senses
+    parameter int unsigned BUDGET_MAX = 31,
 
-  // answers within a bound, or at any time
-  parameter bit TIMED = 1'b0,
-  // the completion time from the sense gaps proved with TIMED
-  parameter bit TOTAL = 1'b0,
-  parameter int unsigned SENSE_WAIT = 1,
-  parameter int unsigned NAND_WAIT = 2,
-  parameter int unsigned DECODE_WAIT = 2,
-  parameter int unsigned CHECK_WAIT = 2,
-  parameter int unsigned OUTBUF_WAIT = 1,
-  parameter int unsigned WRITE_WAIT = 2,
-  parameter int unsigned CPL_WAIT = 1,
-  parameter int unsigned BUSY_WAIT = 0
+    // answers within a bound, or at any time
+    parameter bit TIMED = 1'b0,
+    // the completion time from the sense gaps proved with TIMED
+    parameter bit TOTAL = 1'b0,
+    parameter int unsigned SENSE_WAIT = 1,
+    parameter int unsigned NAND_WAIT = 2,
+    parameter int unsigned DECODE_WAIT = 2,
+    parameter int unsigned CHECK_WAIT = 2,
+    parameter int unsigned OUTBUF_WAIT = 1,
+    parameter int unsigned WRITE_WAIT = 2,
+    parameter int unsigned CPL_WAIT = 1,
+    parameter int unsigned BUSY_WAIT = 0
 ) (
-  input logic clk,
+    input logic clk,
 
-  input logic                       job_valid,
-  input seq_job_t                   job,
-  input logic                       abort_valid,
-  input logic      [     TAG_W-1:0] abort_tag,
-  input logic                       cpl_ready,
-  input page_cfg_t [PAGE_TYPES-1:0] page_cfg,
+    input logic                       job_valid,
+    input seq_job_t                   job,
+    input logic                       abort_valid,
+    input logic      [     TAG_W-1:0] abort_tag,
+    input logic                       cpl_ready,
+    input page_cfg_t [PAGE_TYPES-1:0] page_cfg,
 
-  input logic        sense_ready,
-  input logic        fault,
-  input logic        cutting,
-  input logic        done_valid,
-  input sense_done_t done,
+    input logic        sense_ready,
+    input logic        fault,
+    input logic        cutting,
+    input logic        done_valid,
+    input sense_done_t done,
 
-  input logic                   decode_valid,
-  input decode_res_t            decode,
-  input logic                   check_valid,
-  input check_res_t             check,
-  input logic                   outbuf_ready,
-  input logic        [TAGS-1:0] tag_busy,
-  input logic                   wr_done_valid,
-  input wr_done_t               wr_done
+    input logic                   decode_valid,
+    input decode_res_t            decode,
+    input logic                   check_valid,
+    input check_res_t             check,
+    input logic                   outbuf_ready,
+    input logic        [TAGS-1:0] tag_busy,
+    input logic                   wr_done_valid,
+    input wr_done_t               wr_done
 );
 
   // completion time bound
@@ -106,40 +106,40 @@ module grl_seq_job_formal
   logic                    hif_caught;
 
   grl_seq #(
-    .STREAMS(1)
+      .STREAMS(1)
   ) u_seq (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .hif_seq_job_valid    (job_valid),
-    .hif_seq_job          (job),
-    .seq_hif_job_ready    (job_ready),
-    .hif_seq_abort_valid  (abort_valid),
-    .hif_seq_abort_tag    (abort_tag),
-    .seq_hif_cpl_valid    (cpl_valid),
-    .seq_hif_cpl          (cpl),
-    .hif_seq_cpl_ready    (cpl_ready),
-    .hif_seq_page_cfg     (page_cfg),
-    .seq_comb_sense_valid (sense_valid),
-    .seq_comb_sense       (sense),
-    .comb_seq_sense_ready (sense_ready),
-    .comb_seq_done_valid  (done_valid),
-    .comb_seq_done        (done),
-    .comb_seq_fault       (fault),
-    .comb_seq_cutting     (cutting),
-    .seq_hif_fault        (hif_fault),
-    .seq_hif_caught       (hif_caught),
-    .disp_seq_decode_valid(decode_valid),
-    .disp_seq_decode      (decode),
-    .disp_seq_check_valid (check_valid),
-    .disp_seq_check       (check),
-    .seq_disp_outbuf_valid(outbuf_valid),
-    .seq_disp_outbuf      (outbuf),
-    .disp_seq_outbuf_ready(outbuf_ready),
-    .seq_disp_abort_valid (disp_abort_valid),
-    .seq_disp_abort_tag   (disp_abort_tag),
-    .disp_seq_tag_busy    (tag_busy),
-    .hif_wr_done_valid    (wr_done_valid),
-    .hif_wr_done          (wr_done)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .hif_seq_job_valid    (job_valid),
+      .hif_seq_job          (job),
+      .seq_hif_job_ready    (job_ready),
+      .hif_seq_abort_valid  (abort_valid),
+      .hif_seq_abort_tag    (abort_tag),
+      .seq_hif_cpl_valid    (cpl_valid),
+      .seq_hif_cpl          (cpl),
+      .hif_seq_cpl_ready    (cpl_ready),
+      .hif_seq_page_cfg     (page_cfg),
+      .seq_comb_sense_valid (sense_valid),
+      .seq_comb_sense       (sense),
+      .comb_seq_sense_ready (sense_ready),
+      .comb_seq_done_valid  (done_valid),
+      .comb_seq_done        (done),
+      .comb_seq_fault       (fault),
+      .comb_seq_cutting     (cutting),
+      .seq_hif_fault        (hif_fault),
+      .seq_hif_caught       (hif_caught),
+      .disp_seq_decode_valid(decode_valid),
+      .disp_seq_decode      (decode),
+      .disp_seq_check_valid (check_valid),
+      .disp_seq_check       (check),
+      .seq_disp_outbuf_valid(outbuf_valid),
+      .seq_disp_outbuf      (outbuf),
+      .disp_seq_outbuf_ready(outbuf_ready),
+      .seq_disp_abort_valid (disp_abort_valid),
+      .seq_disp_abort_tag   (disp_abort_tag),
+      .disp_seq_tag_busy    (tag_busy),
+      .hif_wr_done_valid    (wr_done_valid),
+      .hif_wr_done          (wr_done)
   );
 
   logic job_take;
@@ -489,17 +489,14 @@ module grl_seq_job_formal
             && entry.used == senses_q[tag][BUDGET_W-1:0] && !senses_q[tag][BUDGET_W]
             && entry.budget == budget_q[tag]));
         picks_counted :
-        assert (job_staged[tag] || !in_flight_q[tag]
-            || 32'(entry.outstanding) == in_table[tag]);
+        assert (job_staged[tag] || !in_flight_q[tag] || 32'(entry.outstanding) == in_table[tag]);
         picks_in_group : assert (in_pipe[tag] <= (OUTSTANDING_W + 1)'(entry.picked));
         group_legal :
         assert (entry.phase == PHASE_FREE || (entry.is_soft ? entry.group_size == GROUP_NARROW
             : entry.group_size == GROUP_HARD));
-        sensing :
-        assert (entry.phase != PHASE_SENSE || entry.picked < entry.group_size);
+        sensing : assert (entry.phase != PHASE_SENSE || entry.picked < entry.group_size);
         no_picks :
-        assert (!(entry.phase inside {PHASE_FREE, PHASE_CHECK, PHASE_DECIDE, PHASE_CPL})
-            || quiet);
+        assert (!(entry.phase inside {PHASE_FREE, PHASE_CHECK, PHASE_DECIDE, PHASE_CPL}) || quiet);
         group_within_budget :
         assert (entry.phase != PHASE_SENSE || job_staged[tag]
             || 32'(entry.used) + 32'(in_pipe[tag]) + 32'(entry.group_size) - 32'(entry.picked)
@@ -517,8 +514,7 @@ module grl_seq_job_formal
         assert (buffer_held_q[tag] == (entry.outbuf_pending || command_staged[tag]
             || check_staged[tag] && entry.phase inside {PHASE_CHECK, PHASE_DRAIN}));
         one_buffer :
-        assert (2'(entry.outbuf_pending) + 2'(command_staged[tag]) + 2'(check_staged[tag])
-            <= 2'd1);
+        assert (2'(entry.outbuf_pending) + 2'(command_staged[tag]) + 2'(check_staged[tag]) <= 2'd1);
         buffer_before_senses :
         assert (!entry.outbuf_pending || entry.phase inside {PHASE_DECIDE, PHASE_DRAIN}
             || entry.phase == PHASE_SENSE && entry.picked == '0 && quiet);
@@ -581,8 +577,7 @@ module grl_seq_job_formal
             && !check_staged[tag] && !decode_staged[tag] && !decode_open_q[tag]
             && !(entry.write_pending && entry.outbuf_pending)
             && (!entry.write_pending || buffer_held_q[tag] == command_staged[tag])));
-        one_completion :
-        assert (entry.phase != PHASE_CPL || cpl_staged[tag] != tag_offered[tag]);
+        one_completion : assert (entry.phase != PHASE_CPL || cpl_staged[tag] != tag_offered[tag]);
         completing :
         assert (!(entry.phase == PHASE_CPL || cpl_staged[tag] || tag_offered[tag])
             || (entry.phase == PHASE_CPL && quiet && !held[tag] && !entry.outbuf_pending
@@ -631,8 +626,7 @@ module grl_seq_job_formal
         gap_of_pick :
         assert (!(reading && entry.phase == PHASE_SENSE && entry.picked == '0)
             || gap <= GAP_W'(GAP_PICK));
-        gap_of_request :
-        assert (!(reading && in_pipe[tag] != '0) || gap <= GAP_W'(SENSE_TIME - 1));
+        gap_of_request : assert (!(reading && in_pipe[tag] != '0) || gap <= GAP_W'(SENSE_TIME - 1));
         gap_of_answer :
         assert (!(reading && in_pipe[tag] == '0 && outstanding_q[tag] != '0)
             || 32'(gap) + 32'(NAND_WAIT) - 32'(nand_wait_q[tag])
