@@ -63,11 +63,11 @@ The test command is `make ci`, which `.ci/run` calls after installing what it ne
 | target | what it does |
 |---|---|
 | `make ci` | the five CI phases side by side (`scripts/ci.sh`); `CI_PHASES` picks some of them |
-| `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models; every RTL and testbench file in Verible's default format (`verible-verilog-format --verify`) |
+| `make lint` | Verilator `-Wall` and slang on both builds, and on both builds with the RAM wrappers' macro bodies and the macro models; every RTL, testbench and formal harness file in Verible's default format (`verible-verilog-format --verify`) |
 | `make coverage` | every unit and top-level test in one run with line, branch and cover-point counters, a closing count, and the figures per unit; fails on a failed test, a missed figure or a missing report line |
 | `make test` | the same test list without counters, with a closing count (outside CI) |
-| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the job path (tags and completions, code table flips, hard decoder banks, output buffers), the soft decoder's bank control and the soft core's issue and layer control, the sequencer's completion-time bound from its sense-gap and budget bounds, with their cover tasks (`dv/formal`) |
-| `make formal-seq` | the sequencer's job proofs by `abc pdr` (completions, held resources, budget, sense gaps) and their bounded check, outside CI; fails while the `abc pdr` tasks are undecided |
+| `make formal` | SymbiYosys proofs of the FIFO, the tag pool, the dispatcher's bank table, the round-robin arbiter, the job path (tags and completions, code table flips, hard decoder banks, output buffers), the soft decoder's bank control and the soft core's issue and layer control, the sequencer's job ownership, budget, sense-gap and completion-time properties, with their cover tasks (`dv/formal`) |
+| `make formal-seq` | the sequencer's six job tasks of `make formal` alone |
 | `make formal-planted` | each deliberate test bug of `dv/formal/planted.tsv` on a copy, its proof expected to fail (outside CI) |
 | `make elab` | Yosys elaboration, failing on latches, combinational loops, undriven or multiply driven nets (see below) |
 | `make elab-plants` | the elaboration on copies of the RTL holding a loop through a decoder core, a loop between the sequencer and the combiner, and a latch, each of which must be reported (deliberate test bugs, outside CI) |
@@ -129,7 +129,7 @@ One run of `.ci/run` on a clean clone of this release, with an empty HOME, took 
 
 ## Formal proofs
 
-`make formal` runs the SymbiYosys tasks of `dv/formal` and fails on anything but a pass; the sequencer's tasks run apart, with `make formal-seq`. The job-path proofs of the host interface, the code table, the hard decoder and the output buffers are unbounded (`abc pdr`). The sequencer is checked on a copy of `grl_pkg` with 2 tags and one stream. Of its properties only the in-flight rule of its completions and the arithmetic of the completion-time bound are proved. The held-resource, budget and sense-gap properties are checked to a bound only, because `abc pdr` did not decide them in 7 to 21 minutes, so those tasks run apart with `make formal-seq`. Each task has a cover task that reaches the case its properties are about. Sizes are set through module parameters of the harness or the unit, at the smallest size at which requests meet. The properties and the harnesses' assumptions are listed in the verification document's section "Formal", and each property is asserted again in the unit's bound checker in every simulation.
+`make formal` runs the SymbiYosys tasks of `dv/formal` and fails on anything but a pass. The job-path proofs of the host interface, the code table, the hard decoder and the output buffers are unbounded (`abc pdr`). The sequencer is checked on a copy of `grl_pkg` with 2 tags and one stream, and its four proofs are unbounded by k-induction, with invariants that relate its job table to its pick, request and completion stages and to the harness's records. Each task has a cover task that reaches the case its properties are about. Sizes are set through module parameters of the harness or the unit, at the smallest size at which requests meet. The properties and the harnesses' assumptions are listed in the verification document's section "Formal", and each property is asserted again in the unit's bound checker in every simulation.
 
 | proof (task) | what is proved | size | depth | time |
 |---|---|---|---|---|
@@ -137,12 +137,11 @@ One run of `.ci/run` on a clean clone of this release, with an empty HOME, took 
 | `ct_flip prove` | the active bank changes only at the tail recorded with the flip; a second flip refused while one is pending; no write into the active bank, a pending flip's bank or a bank with a job in flight | 64 tags, 2 banks | unbounded | 54 s |
 | `hdec_own prove` | each hard decoder bank has one owner from its first column to free; the core, the drain and the loads use a bank only in its own state; a report names the owner | 2 banks, datapath cut | unbounded | 53 s |
 | `disp_obuf prove` | each output buffer has one owner from allocation to free; the write engine reads and names only the buffer it writes out; a write done frees at most one buffer | 2 buffers | unbounded | 34 s |
-| `seq_job own` (`make formal-seq`, outside CI) | a completion offered only for a job in flight, so once per acceptance (decided in under a minute); no completion offered while a sense is outstanding, a decode or check is awaited, or an output buffer or payload write is held (undecided) | 2 tags, one stream | undecided, not a proof | stopped after 21 min |
-| `seq_job budget` (`make formal-seq`, outside CI) | senses taken never above the budget | 2 tags, one stream | undecided, not a proof | stopped after 21 min |
-| `seq_job timed` (`make formal-seq`, outside CI) | with every answer within the harness's waits, each sense within `SENSE_TIME` (24) cycles of the acceptance or of the sense before, and the completion within `FINISH_TIME` (41) of the last | 2 tags, one stream | undecided, not a proof | stopped after 7 min |
-| `seq_job total` | with the sense-gap and budget bounds as assumptions, the completion within (budget + 1) x `SENSE_TIME` + `FINISH_TIME` cycles of the acceptance (809 at a budget of 31) | 2 tags, one stream | unbounded (k-induction at depth 2), conditional on the undecided tasks | 3 s |
-| `seq_job bounded` (`make formal-seq`, outside CI) | the ownership and budget properties | 2 tags, one stream | bounded, 19 cycles from reset (not a proof) | 12.5 min |
-| `seq_job cover`, `seq_job cover_timed` | both jobs with senses out at step 8, a completion at 11, a completion with more than one sense of its budget spent at 13, a first retry at 14 | 2 tags, one stream | 24 | 15 and 13 s |
+| `seq_job own` | a completion offered only for a job in flight, so once per acceptance, and never while a sense is outstanding, a decode or check is awaited, or an output buffer or payload write is held | 2 tags, one stream | unbounded (k-induction, depth 4) | 6 s |
+| `seq_job budget` | senses taken never above the budget | 2 tags, one stream | unbounded (k-induction, depth 4) | 7 s |
+| `seq_job timed` | with every answer within the harness's waits, each sense within `SENSE_TIME` (26) cycles of the acceptance or of the sense before, the completion within `FINISH_TIME` (41) of the last, and a tag's next check only after the buffer command of its previous check is taken | 2 tags, one stream | unbounded (k-induction, depth 12) | 21 s |
+| `seq_job total` | from the sense-gap and budget bounds, the completion within (budget + 1) x `SENSE_TIME` + `FINISH_TIME` cycles of the acceptance (873 at a budget of 31) | 2 tags, one stream | unbounded (k-induction, depth 2) | 4 s |
+| `seq_job cover`, `seq_job cover_timed` | both jobs with senses out at step 8, a completion at 11, a completion with more than one sense of its budget spent at 13, a first retry at 14 | 2 tags, one stream | 24 | 20 and 17 s |
 | `sdec_banks prove` | a bank is loaded only while free, decoded and drained at most once per load and freed once per load after its done report, a decode starts only on a queued bank with its code copy, and a stop leaves every bank in a defined state (`grl_sdec_banks`) | 2 banks | unbounded | 10 s (2 s CPU) |
 | `sdec_issue hazard` | a column with a posterior write in flight is read only with that write forwarded (`grl_sdec_issue`) | 2 columns, FIFO of 2 words | unbounded | 16 s (3 s CPU) |
 | `sdec_issue limits` | issue keeps to the FIFO depth and the open-layer limit (`grl_sdec_issue`) | 2 columns, FIFO of 2 words | unbounded | 7 s (1 s CPU) |
@@ -154,7 +153,7 @@ One run of `.ci/run` on a clean clone of this release, with an empty HOME, took 
 | `sdec_slots writes` | posterior writes land in issue order, each of a column in flight (`grl_sdec_slots`) | FIFO of 2 words | unbounded | 237 s (53 s CPU) |
 | cover tasks | the properties' antecedents are reached | as above | 16, 12, 24, 16 and 14 | 6, 7, 56, 2 and 356 s |
 
-The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 25 on 8 cores). The whole `make formal` took 310 s then, 260 s of it in the job-path tasks, and 645 s with 46 tasks in the clean-clone CI run beside the other phases. The sequencer's `abc pdr` tasks and its bounded check are left out of it for their time.
+The times are those of one `make formal` run and one `make formal-seq` run on this machine while other jobs ran (a load of about 14 to 25 on 8 cores). The sequencer's proofs found that its job entry kept one buffer command, so a retry's check arriving before the command of its failed check was issued overwrote it and the buffer would never have been freed. A retry now senses only once that command is issued (`grl_seq`), and the timed task proves the one-buffer rule.
 
 Each proof has a cover task that reaches its antecedent. The issue and slot proofs each assume what the others prove, and the issue proofs take edge lists of up to 4 edges in rows of up to 2 and iteration limits up to 2. The same properties run as bound assertions (`grl_sdec_banks_sva`, `grl_sdec_layers_sva`) in the soft decoder's unit and top-level tests.
 
@@ -166,7 +165,7 @@ Deliberate test bugs of the proofs are kept apart from `dv/mutants/mutants.tsv`,
 | F02 | a flip records the submission head instead of the tail | `ct_flip prove` | `flip_at_point` |
 | F03 | the hard decoder drains the wrong bank when only bank 1 waits | `hdec_own prove` | `drain_reads_draining_bank` |
 | F04 | the output buffer's write command takes the tag of the previous buffer | `disp_obuf prove` | `command_names_owner` |
-| F05 | the sequencer completes a draining job with a sense outstanding | `seq_job own` | `completion_holds_nothing` |
+| F05 | the sequencer completes a draining job with a sense outstanding | `seq_job own` | `completing`, `no_picks`, `pick_phase` (invariants) |
 | F06 | `grl_sdec_banks` queues a loading bank on the last column of any bank's load | `sdec_banks prove` | `load_into_loading` |
 | F07 | `grl_sdec_issue` takes any write that lands in a read's cycle as forwarded, whatever its column | `sdec_issue hazard` | `read_waits_for_write` |
 | F08 | `grl_sdec_issue` also issues a layer's first edge at the open-layer limit | `sdec_issue limits` | `issue_within_open_layers` |
@@ -176,10 +175,10 @@ Deliberate test bugs of the proofs are kept apart from `dv/mutants/mutants.tsv`,
 | F12 | `grl_sdec_slots` leaves the slots, the FIFO pointers and phase B as they are at a squash | `sdec_slots squash` | `write_of_live_edge` |
 | F13 | `grl_sdec_slots` takes the B3 edge from B1 instead of B2 | `sdec_slots writes` | `write_in_issue_order` |
 | F14 | `grl_sdec_slots` moves a finished layer only when both slots are free | `sdec_slots layers_deep` | `finished_layer_kept` |
-| F15 | the sequencer starts a soft read with two senses of the budget left | `seq_job budget` | `senses_within_budget` |
-| F16 | the sequencer's copy of the dispatcher's busy flags never falls once raised | `seq_job timed` | not caught: `abc pdr` ran out its 900 s, because the bug breaks `finish_in_time` only about 65 cycles after a job's last sense |
+| F15 | the sequencer starts a soft read with two senses of the budget left | `seq_job budget` | `group_within_budget` (invariant) |
+| F16 | the sequencer's copy of the dispatcher's busy flags never falls once raised | `seq_job timed` | `busy_copy` (invariant) |
 
-In one run of `make formal-planted` each failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run. In the sequencer's run F05 failed in 5 s and F15 in 114 s. F16 was not caught, so it is not counted as shown.
+In one run of `make formal-planted` each failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run. In the sequencer's own run F05 failed after 13 s, F15 after 18 s and F16 after 10 s, each on an invariant, which fails earlier than the property it supports.
 
 ## Measured results
 
@@ -274,7 +273,8 @@ Weaknesses found:
 - The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
 - The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the host interface's completion path with two tags in use and queues of two, the sequencer at 2 tags and one stream, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
-- The sequencer's held-resource, budget and sense-gap properties are undecided by `abc pdr` after 7 to 21 minutes at 2 tags and one stream (`make formal-seq`, outside CI), so they are checked to 19 cycles only (`seq_job bounded`), and the completion-time bound of `seq_job total` rests on them. Only the in-flight rule of the completions is proved. The deliberate test bug F16 is not caught, for the same reason. The bound checker asserts every one of these properties in every simulation, with the completion-time bound taken from the longest waits seen since reset.
+- The untimed sequencer proofs (`own`, `budget`, `total`) assume that a tag's next check comes only after the buffer command of its previous check is taken, because their harness records one buffer per tag. A dispatcher that held a buffer command for as long as a whole read would let a retry's check arrive while the previous command is still offered, which the sequencer keeps but the harness cannot record. The timed proof shows the rule under the harness's waits, and a bounded run without the assumption found no check landing on a pending command in 23 steps (the sequencer before the fix fails at step 21). The product's dispatcher takes every buffer command in the cycle it is offered, and the sequencer's checker asserts the rule in every simulation (`check_of_free_buffer`).
+- A retry waits for the buffer command of its failed check before its first sense, so that sense can come up to (TAGS - 1) x (buffer-command wait + 1) cycles later than before, up to 63 cycles at 64 tags with the product's dispatcher when every other tag has a command pending.
 - The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. A run of that proof with sequencer completions allowed one cycle after the job's acceptance found an abort, held while its job was still offered, reaching the sequencer after the job's completion had been taken and without being counted as ignored. The sequencer takes at least four cycles from acceptance to its completion offer, so this cannot happen in the product; the proof assumes at least three.
 - The hard decoder proof cuts the bank arrays, the edge lists and the syndrome weight to free values, so it covers the bank table and the core's and drain's control, not the decisions.
 - The sequencer proofs see the decoder bank and the output buffer only through the dispatcher's busy flag, which they assume raised from the done of a group's last sense to its decode report, from a converged or soft report to its check, and while the buffer or payload write is held. A read cut short by the time-out or with a failed sense may end without a decode report. The time bound takes the flag to fall as the last of these ends.
