@@ -215,7 +215,7 @@ The worst setup paths of both builds are inside the combiner, from its beat coun
 
 ### Unit layout
 
-Layout runs one unit at a time through the stock OpenROAD flow, from synthesis to the finished design, with the configuration and constraints of synthesis (`syn/config.mk`, `syn/constraints.sdc`): a 2,500 ps clock, separate minimum and maximum delays on every port, and the slow (WC) and fast (BC) corners. The figures are read from the routed design with extracted parasitics and propagated clocks, and the slacks include the recovery and removal checks of the reset. Only the top's `rst_n` is a false path, because its release reaches the flops through the reset synchronizer. A unit laid out alone takes `rst_n` from that synchronizer, so its reset is timed like any other input.
+Layout runs one unit at a time through the stock OpenROAD flow, from synthesis to the finished design, with the configuration and constraints of synthesis (`syn/config.mk`, `syn/constraints.sdc`): a 2,500 ps clock, separate minimum and maximum delays on every port, and the slow (WC) and fast (BC) corners. The figures are read from the routed design with extracted parasitics and propagated clocks, and the slacks include the recovery and removal checks of the reset. Only the top's `rst_n` is a false path, because its release reaches the flops through the reset synchronizer. A unit laid out alone takes `rst_n` from that synchronizer, so its reset is timed like any other input. Every flop that a port feeds directly needs a hold buffer once the clock tree delays its clock (about 200 ps against the minimum input delay of 125 ps), and the dispatcher has more such flops than the resizer's default limit of buffers (a fifth of the instances), so the repair after clock tree synthesis and after global routing may insert up to half the instance count (`syn/hold_repair.tcl`). The dispatcher's first run stopped at that limit during clock tree synthesis with 4,808 hold buffers inserted and -93.1 ps left.
 
 Each unit is built at one setting, given in `syn/config.mk`. A unit whose enterprise parameters change its logic is built at the enterprise setting. A unit past about 40,000 cells is built at a reduced size where its test passes at one, set by its parameters (`GRL_LAYOUT_<module>`) or by package size constants that the flow writes into a copy of `grl_pkg`, or of a unit's own package (`DESC_DEPTH` of `grl_hif_pkg`), in the run's folder (`GRL_LAYOUT_PKG_<module>`). The RTL is not changed. `make pnr-test PNR_UNIT=<module>` runs the unit's own test on a copy of the repository at those sizes, and a size the test does not pass is not used.
 
