@@ -867,11 +867,13 @@ Deliberate test bugs
      - ``seq_job timed``
      - ``busy_copy``
 
-The sequencer's three bugs are caught by invariants of the harness, which fail earlier than the property they support (``abc pdr`` found F05 at step 9 and F15 at step 16, and the base case of ``timed`` found F16 at step 2). In one run of the three rows F05 failed after 30 s, F15 after 180 s and F16 after 18 s, on a loaded machine.
+The sequencer's three bugs are caught by invariants of the harness, which fail earlier than the property they support. In one run of the three rows on the harness with the buffer-command wait, F05 failed after 13 s (``completing``, ``no_picks``, ``pick_phase``), F15 after 18 s (``group_within_budget``) and F16 after 10 s (``busy_copy``).
 
 The times above are those of one ``make formal`` run on a machine shared with other jobs, where the load was several times the core count. The whole target took 660 s, 563 s of it for the soft decoder's 18 jobs, whose processes used 129 s of CPU time, with the cover jobs included. The sequencer's times are those of one ``make formal-seq`` run at a load of about 14, where its cover tasks took 20 and 17 s. In an earlier ``make formal`` run of 49 tasks at a load of 25 to 37, whose tasks took 1,539 s together, ``own``, ``budget`` and ``timed`` took 17, 22 and 167 s, before the sense picker waited for a pending buffer command.
 
 Not yet run
 -----------
 
-Layout and gate-level simulation have not been run for this release. Synthesis of both whole builds (``make synth-client`` and ``make synth-enterprise``) was run before placement, with ideal clocks, and its figures are in the README. A whole build is made in parts: the hard decoder and one soft core are synthesized alone, the rest of the top is synthesized with the two as black boxes, and the three netlists are joined and timed as one design. The enterprise build's second soft core reuses the first core's netlist, which differs from its own only in the constant that selects its code-table beats. ``make coverage`` runs for about two hours, so it is outside CI.
+Layout runs one unit at a time at reduced sizes (``make pnr``), and the README lists which units have finished and with what figures. Synthesis of both whole builds (``make synth-client`` and ``make synth-enterprise``) was run before placement, with ideal clocks, and its figures are in the README. A whole build is made in parts: the hard decoder and one soft core are synthesized alone, the rest of the top is synthesized with the two as black boxes, and the three netlists are joined and timed as one design. The enterprise build's second soft core reuses the first core's netlist, which differs from its own only in the constant that selects its code-table beats.
+
+Gate-level simulation has run on units only. ``make gl-test`` runs a unit's own test on its netlist in Verilator, with the cell functions read from the platform's Liberty files, and has passed on the routed checker and on the synthesized netlists of the sequencer, the combiner and the hard decoder. ``make gl-reset`` starts a routed netlist from unknown values in Icarus Verilog and checks that its control outputs are known after reset. The whole client netlist has not been simulated, because ``make synth-client`` takes about five hours.
