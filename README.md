@@ -250,45 +250,45 @@ Targets missed or not yet measured:
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run. The flow repairs hold after clock tree synthesis, which has been run on three units alone (see the layout items below) but not on a whole build.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
 - CI takes 35.0 minutes on a clean clone (CI time above), against an aim of 30 minutes; the ceiling of 60 is met. The lane of lint, formal and elaboration (34.7 minutes) was the longest, ahead of the coverage run (32.0), so running the elaboration beside formal is the next step.
-- M46's equivalence proof takes the sequencer's sense order as given (a group's senses back to back in position order from its center, none after a fault ends the group) and the time-out registers' write rules (a non-zero limit, a clear refused while a caught job remains). The sequencer's bound checker asserts that order in every simulation (`group_contiguous`) and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
-- M13 (a loop over the job table's tags run one past the end) was killed in earlier releases only through the simulator wrapping a write past the end of an array. With the loop no longer unrolled it survives, and it is now proved equivalent in the mutant run.
+- M46's equivalence proof takes the sequencer's sense order as given and also the time-out registers' write rules. In that order, a group's senses come back to back in position order from its center, and none comes after a fault ends the group. The register rules are a non-zero limit and a clear refused while a caught job remains. The sequencer's bound checker asserts the order in every simulation (`group_contiguous`), and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
+- M13 (a loop over the job table's tags run one past the end) is proved equivalent in the mutant run, because the extra pass writes nothing. Earlier releases killed it only because the simulator wrapped a write past the end of an array.
 - Only the sequencer (at 16 tags) has finished layout with no negative slack (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The checker (at 64 lanes) is routed with no router violation and no unrouted net, but fails hold at the slow corner by 2.2 ps on the path from the input `ct_chk_beat` to the write data of its edge-list RAM macro, which the flow's hold repair left; a register between the port and the macro would remove it. The statistics unit (at one stream) reached detailed routing (after global routing setup +368.1 ps and hold +28.9 ps; after clock tree synthesis hold repaired to +0.006 ps), and its router was killed by the machine running out of memory in its second pass, with 2,032 violations left at 80% of that pass, when a CI run started beside it. The code table's run after the lookup change is described in its own item. On three cores of the shared machine the sequencer took about 2 hours 50 minutes, the checker (two cores) about 1 hour 40 minutes.
 - The code table's record lookup is registered (`ct_hif_rec` answers the `hif_ct_rec_ref` of the cycle before) and admission has a check stage after the descriptor register, so the lookup path that failed the code table's first layout by -86.8 ps after global routing is gone. The load grant no longer waits for the write refusal: every access to the edge window holds the loads for its cycle, a refused write among them, so the path from `hif_ct_job_start_bank` through the refusal to `ct_client_load_ready` (+8.65 ps after clock tree synthesis in the second layout) is gone. Register accesses reach the edge-list RAMs one cycle after they are accepted, so no input port drives a RAM macro, and an edge-window read is answered one cycle later than before. Synthesis of the code table alone gives setup +200.2 ps at the slow corner (`make synth-unit-grl_code_table`, was +90.8 ps), its worst path from the input `hif_ct_sq_head` to the output `ct_hif_active_bank`, both ends ports with 500 ps left between them by the port budgets. The hold slack of -103.1 ps from the input `client_ct_load_req` to the load address register seen before repair is left to the flow's hold repair, because that register is already the first behind the port.
 - Admission keeps one descriptor per cycle. A descriptor whose record was read in the bank that a flip has just left sends its code again and waits two cycles. The host interface's worst setup path at synthesis is now from the input `ct_hif_active_bank` through the admission decision to the output `hif_ct_job_start_valid`, +176.6 ps (`make synth-unit-grl_hif`, +216.6 ps before).
 - The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, because the shared popcount counted whole 1,024-bit blocks only, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` now pads its own input to whole 1,024-bit blocks, so its users pass their own width.
 - The soft decoder core has no package size under 40,000 cells at which its test passes. Its lane logic (kernel, row-state units, shifter) is 57,668 cells at 64 lanes and 28,454 at 32, and the rest of the core is about 23,000 cells at 32 lanes before any array built as flops (the flow's synthesis with the hierarchy kept, run by hand). At 32 lanes with 32 columns and one bank slice (`NB_MAX=32 POST_READ_COPIES=1`) its test, the hard decoder's and the checker's pass, but the edge lists of its code copies (256 x 15 bits) and its column sign arrays fall under the 4,096-bit macro limit, and the flow's synthesis gives 109,044 cells. It stays at 64 lanes (104,613 cells) and has not been laid out. The model fits each test code to smaller base-matrix limits by folding rows and removing information columns from the end (`dv/model/grl_model/sizes.py`). Trying those sizes found that the soft decoder's rotation files covered only whole groups of 16 columns, so an `NB_MAX` that is not a multiple of 16 left the last columns without a rotation. The last group now takes the columns left over, and the logic at 80 columns is unchanged.
 - The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
-- The encoder, the combiner and the dispatcher (236,317, 102,922 and 127,884 cells at full size, `make pnr-synth`) are built for layout at 64 lanes, where the flow's synthesis gives 28,186, 20,968 and 20,492 cells, and their unit tests pass there (`make pnr-test`). The combiner's NAND beat (`NAND_BEAT_W=32`) and the dispatcher's bus (`AXI_DATA_W=32`) are reduced with the lanes, because a beat holds half a column in each; a top-level build at reduced lanes that keeps the 256-bit beat and bus is not correct, and no elaboration check refuses it. Two widths derived by hand were fixed on the way (the combiner's ones count over a fixed 16 groups, the encoder's CRC tail slice, which is empty at 64 lanes), each leaving the logic at 512 lanes unchanged. None of the three has been laid out.
+- The encoder, the combiner and the dispatcher (236,317, 102,922 and 127,884 cells at full size, `make pnr-synth`) are built for layout at 64 lanes, where the flow's synthesis gives 28,186, 20,968 and 20,492 cells, and their unit tests pass there (`make pnr-test`). The combiner's NAND beat (`NAND_BEAT_W=32`) and the dispatcher's bus (`AXI_DATA_W=32`) are reduced with the lanes, because each beat and each bus word holds half a column. A top-level build at reduced lanes that keeps the 256-bit beat and bus would place its beats wrongly, and no elaboration check refuses it yet. The product's builds are not affected, because they take all three widths from the package at 512 lanes. Two widths derived by hand were fixed on the way (the combiner's ones count over a fixed 16 groups, and the encoder's CRC tail slice, which is empty at 64 lanes), and neither fix changes the logic at 512 lanes. The encoder has not been laid out, and the runs of the combiner and the dispatcher are described in the layout item above.
 - The host interface is built for layout at 8 tags with a 3-bit tag, a descriptor FIFO of 4 entries, 4 AXI bursts in flight and an encode queue of 2 (39,585 cells after the flow's synthesis of the enterprise build, `make pnr-synth`). The fetch never requests more descriptors than there are free tags, so a FIFO deeper than the tag count is never filled. At a 3-bit tag every descriptor and completion field above the tag sits 3 bits lower than the interface specification gives, so the layout does not have the specified formats. Its unit test passes at this size (`make pnr-test PNR_UNIT=grl_hif`) but runs the client build only. It has not been laid out.
 - The full client netlist has not been simulated at gate level, because `make synth-client` takes about five hours from nothing and was not made. The largest parts run are units: `make gl-test` runs a unit's own test on its netlist and has passed on the routed checker and on the synthesized netlists of the sequencer, the combiner and the hard decoder (32,278 cells, the largest), and `make gl-reset` has run on the routed sequencer and checker. No top-level test has run on a netlist. The gate-level tests run without delays, so they check function and not timing, and `gl-test` runs in Verilator, which is two-state, so its flops start from random values rather than unknown ones (only `gl-reset` starts from X). The sequencer's netlist is built at two streams, so the one-stream half of its test is not run at gate level.
 
 Not built:
 
 - Synthesis builds arrays below the macro threshold as flops (`--no-implicit-memories`), so a plain array over 4,096 bits in unit RTL would become flops instead of being refused.
-- The read-hold select of the RAM wrappers (`HOLD_READ`) is a flop without reset, because the wrappers have no reset port; its output is undefined only until the first read, which every user waits for.
+- The read-hold select of the RAM wrappers (`HOLD_READ`) is a flop without reset, because the wrappers have no reset port. It takes the read enable of the cycle before, so it is defined from the first cycle in reset in which the user holds its read enable low, and the held word is undefined only until the first read. Every user of `HOLD_READ` reads a bank or row only after writing it.
 
 Weaknesses found:
 
 - The first recovery set does not separate the options (the model recovers it whole with 3 senses and without retries). The second set (`uc3-stress`) does. Its miscorrections come from pages that hold another codeword of the code, because the plant's noise at these rates never brings a decode to a wrong codeword. Its LLR tables follow the plant's symmetric Gaussian model, so no table has sides of different strength.
-- The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses and the setup taken from a record, so a wrong word in a copy shows only as a decode that differs from the model.
-- The RAM tests' check that an undefined read is undefined is statistical: Verilator has no X, so an X read is a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
+- The records and edge lists held in the decoders' local code copies are not compared with the code table by an assertion. The checkers compare only the copies' tags, the copy each bank and decode uses, and the setup taken from a record. A wrong word in a copy therefore shows only as a decode that differs from the model. In the product it cannot produce wrong data reported as OK, because the checker tests every result against its own edge lists and the CRC before completion.
+- The RAM tests' check that an undefined read is undefined is statistical. Verilator has no X, so an X read gives a random value, and a case fails when more than a quarter of its undefined reads equal the old word.
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the host interface's completion path with two tags in use and queues of two, the sequencer at 2 tags and one stream, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
 - The untimed sequencer proofs (`own`, `budget`, `total`) assume that a tag's next check comes only after the buffer command of its previous check is taken, because their harness records one buffer per tag. A dispatcher that held a buffer command for as long as a whole read would let a retry's check arrive while the previous command is still offered, which the sequencer keeps but the harness cannot record. The timed proof shows the rule under the harness's waits, and a bounded run without the assumption found no check landing on a pending command in 23 steps (the sequencer before the fix fails at step 21). The product's dispatcher takes every buffer command in the cycle it is offered, and the sequencer's checker asserts the rule in every simulation (`check_of_free_buffer`).
 - A retry waits for the buffer command of its failed check before its first sense, so that sense can come up to (TAGS - 1) x (buffer-command wait + 1) cycles later than before, up to 63 cycles at 64 tags with the product's dispatcher when every other tag has a command pending.
-- The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. A run of that proof with sequencer completions allowed one cycle after the job's acceptance found an abort, held while its job was still offered, reaching the sequencer after the job's completion had been taken and without being counted as ignored. The sequencer takes at least four cycles from acceptance to its completion offer, so this cannot happen in the product; the proof assumes at least three.
+- The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. An abort for a job that is still offered is held and sent two cycles after the job is accepted, and the proof assumes that the sequencer offers no completion within three cycles of acceptance. With completions allowed one cycle after acceptance, the proof found such an abort reaching the sequencer after the job's completion had been taken, without being counted as ignored. This cannot happen in the product, because the sequencer's input register, table and two completion stages take at least four cycles, and every simulation asserts that an abort reaches the sequencer only for a job in flight (`abort_before_completion`).
 - The hard decoder proof cuts the bank arrays, the edge lists and the syndrome weight to free values, so it covers the bank table and the core's and drain's control, not the decisions.
-- The sequencer proofs see the decoder bank and the output buffer only through the dispatcher's busy flag, which they assume raised from the done of a group's last sense to its decode report, from a converged or soft report to its check, and while the buffer or payload write is held. A read cut short by the time-out or with a failed sense may end without a decode report. The time bound takes the flag to fall as the last of these ends.
+- The sequencer proofs see the decoder bank and the output buffer only through the dispatcher's busy flag. They assume the flag is raised from the done of a group's last sense to its decode report, from a converged or soft report to its check, and while the buffer or payload write is held. A read cut short by the time-out or with a failed sense may end without a decode report, and the time bound then takes the flag to fall when the last of these ends. A completion while the flag is raised is asserted against in every simulation (`complete_when_idle`).
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - The sequencer unit test accepts, for a job that was in flight while its stream was in fault and had no sense cut, either its normal completion or the NAND_ERROR completion of a job stopped before its next sense, because the test does not follow the sequencer's picks. Jobs with a cut sense are checked exactly, and the top-level time-out tests check every job against the time-out rules of the reference model.
 - The time-out tests see a stream enter fault at the ports only through a withdrawn request, the data channel held ready from the fifth cycle after the limit, `NAND_FAULT` reads and the interrupt. When the stall is an outstanding request with data ready already high, the bound of four cycles after the limit is checked through the interrupt, which the testbench allows eight cycles because the specification does not fix its path.
-- A hard bank lost to a time-out shows in the time-out tests only as a hard decode rate above 600 cycles per default codeword after the faults; the loss of one soft core bank or one output buffer is not measured, only the loss of all of them, which hangs the jobs that follow.
-- The clear test keeps a caught job from completing by a full completion ring. A clear refused while a caught job still holds a decoder bank is reached only when the firmware model's first clear happens to come early enough, and no test requires it.
+- A bank or output buffer of the dispatcher is always owned by a tag (`tag_busy_covers_bank`, `tag_busy_covers_buffer`), and the sequencer holds that tag's completion until the dispatcher holds nothing for it, so losing one would leave its job without a completion, which every top-level test reports. Each decoder also keeps its own bank table, and a bank is granted only when both tables show it free. No assertion bounds how long a decoder may keep a bank that the dispatcher has freed. Such a bank would never be granted again, which lowers the decode rate without failing a test, and losing every bank of a decoder hangs the jobs that follow. The time-out tests see the loss of a hard bank only as a hard decode rate above 600 cycles per default codeword after the faults.
+- The clear test keeps a caught job from completing by a full completion ring. A clear is refused while a caught job still holds a decoder bank, because the caught bit stays set until the job's completion is offered and a completion waits until the dispatcher holds nothing for the job. The tests reach that case only when the firmware model's first clear happens to come early enough, and no test requires it.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
-- Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so testbenches fill a multi-dimensional packed value through a flat vector.
+- Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so the testbenches fill a multi-dimensional packed value through a flat vector.
 - The top-level abort tests reach the stages after the last sense (decoding, draining, checked) by timing, and cannot observe the stage inside the block.
 - The dispatcher drains an information column at Z = 512 in two cycles, so the default code drains in about 136 cycles; this is hidden behind the other bank's decode.
-- The host interface unit test runs the client build only and has no encode cases; the encode path is tested at the top level.
+- The host interface unit test runs the client build only and has no encode cases. The encode path is tested at the top level.
 - Erased bits, saturated channel values, shortened columns and columns shared by consecutive layers cannot be seen at the block's ports. Their cover points sit in the soft core's layer checker (`cover_sdec_erasure`, `cover_sdec_saturated_llr`, `cover_sdec_shortened_column`, `cover_sdec_shared_column`), and their top-level tests (`test-top-soft-erasure-*`, `test-top-soft-saturated-*`, `test-top-soft-conflict-*`, and the shortened code in the soft tests) stop with an error when their case is not built. The saturated-value point cannot tell whether the value's sign is wrong.
-- Outside the time-out tests no top-level test checks a job's completion against a bound from its budget; the others check only the limit of each wait. The 99% recovery rate is checked only outside CI (`make uc3-enterprise`); the CI slices check that every page equals the model.
+- Outside the time-out tests no top-level test checks a job's completion against a bound from its budget, and the others check only the limit of each wait. The sequencer's checker asserts a completion bound from the budget in every simulation (`completion_in_time`), but it is taken with the longest waits of the neighbours seen so far, so a neighbour that stops answering shows only as a job that never completes. The 99% recovery rate is checked only outside CI (`make uc3-enterprise`), and the CI slices check that every page equals the model.
 - Testbench statements of the form `if (...) statement;` stay on one line, because Verible joins them again unless they get `begin` and `end`. Some testbench names keep their abbreviations (`cyc`, `rnd`, `wr`, `rd`). Testbench modules are named `grl_<unit>_tb`, and a testbench's other modules and included parts `grl_<unit>_tb_<part>`. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.
