@@ -38,6 +38,10 @@ export CORE_UTILIZATION = 40
 export GRL_MAX_BUFFER_PERCENT ?= 50
 export PRE_CTS_TCL = $(GRL_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GRL_ROOT)/syn/hold_repair.tcl
+
+# the router moves wires after the last hold repair, which cost the checker's second run 7.2 ps
+# on a register-to-macro path at the fast corner, so the repair leaves a margin
+export HOLD_SLACK_MARGIN ?= 20
 export PLACE_DENSITY = 0.5
 
 # a whole build is synthesized in parts: the cores alone, then the rest with the
