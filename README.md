@@ -240,8 +240,25 @@ The table is written by `make pnr-report` from the finished runs; the two rows c
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-| `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 15,633 | 2 | 2,661 | +1,040.1 ps | -2.2 ps | +1,279.8 ps | +24.2 ps | 0 | 0 |
+| `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 16,167 | 2 | 2,724 | +1,033.7 ps | +42.5 ps | +1,266.7 ps | -7.2 ps | 0 | 0 |
 | `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 32,190 | 0 | 3,946 | +297.6 ps | +41.7 ps | +969.4 ps | +36.7 ps | 0 | 0 |
+
+Every layout run so far is listed below, each at the unit's setting above. A run stopped before detailed routing finished gives its figures after global routing, which come from the routing estimate and the flow's last hold repair.
+
+| unit | run | RTL and flow | furthest stage | figures | end |
+|---|---|---|---|---|---|
+| `grl_seq` | 1 | | finished | in the table above | clean |
+| `grl_chk` | 1 | | finished | setup +1,040.1 ps WC, hold -2.2 ps WC (input `ct_chk_beat` to the edge-list RAM's write data), +24.2 ps BC | hold missed |
+| `grl_chk` | 2 | each code-table beat registered before the RAM | finished (the router, killed once when the machine ran out of memory, was resumed from global routing) | in the table above; hold -7.2 ps BC from the beat register `beat_index_s1` to the RAM's write address | hold missed |
+| `grl_code_table` | 1 | | global routing | setup -86.8 ps on the record lookup | setup missed, lookup registered since |
+| `grl_code_table` | 2 | registered record lookup | global routing, stopped when its session ended | after clock tree synthesis setup +8.65 ps WC through the write refusal, hold -103.1 ps before repair | stopped |
+| `grl_code_table` | 3 | load grant free of the write refusal, register accesses registered before the RAMs | detailed routing, first pass, stopped to free memory for a CI run | setup +8.7 ps WC (input `client_ct_load_valid` to output `ct_client_load_ready`, through the unit), hold +8.3 ps BC | stopped |
+| `grl_stats` | 1 | | detailed routing, second pass, killed when the machine ran out of memory | setup +368.1 ps, hold +28.9 ps | stopped |
+| `grl_comb` | 1 | | detailed routing, second pass, stopped to free memory for a CI run | setup +497.5 ps WC, hold +1.2 ps BC; 5,382 violations after the router's first pass | stopped |
+| `grl_disp` | 1 | | clock tree synthesis | the hold repair stopped at the resizer's buffer limit with 4,808 buffers and -93.1 ps left | hold missed |
+| `grl_disp` | 2 | hold repair up to half the instance count | detailed routing, first pass, stopped to free memory for a CI run | setup +6.2 ps WC (input `hdec_disp_done` to output `disp_sdec_done_ready`, through the unit), hold -0.9 ps BC (output buffer write address register to its RAM) | stopped |
+
+The hard decoder, the encoder and the host interface have not been laid out, and the soft decoder core has no size under 40,000 cells. The router leaves a few picoseconds of hold slack on register-to-RAM paths that the repair before it had met, so the repair now leaves a margin of 20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`), which no run has used yet. Runs of about 20,000 to 35,000 cells peak at 5 to 11 GB in detailed routing, so at most two run beside a CI run on this machine.
 
 ## Known issues
 
@@ -252,7 +269,7 @@ Targets missed or not yet measured:
 - CI takes 35.0 minutes on a clean clone (CI time above), against an aim of 30 minutes; the ceiling of 60 is met. The lane of lint, formal and elaboration (34.7 minutes) was the longest, ahead of the coverage run (32.0), so running the elaboration beside formal is the next step.
 - M46's equivalence proof takes the sequencer's sense order as given and also the time-out registers' write rules. In that order, a group's senses come back to back in position order from its center, and none comes after a fault ends the group. The register rules are a non-zero limit and a clear refused while a caught job remains. The sequencer's bound checker asserts the order in every simulation (`group_contiguous`), and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
 - M13 (a loop over the job table's tags run one past the end) is proved equivalent in the mutant run, because the extra pass writes nothing. Earlier releases killed it only because the simulator wrapped a write past the end of an array.
-- Only the sequencer (at 16 tags) has finished layout with no negative slack (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. The checker (at 64 lanes) is routed with no router violation and no unrouted net, but fails hold at the slow corner by 2.2 ps on the path from the input `ct_chk_beat` to the write data of its edge-list RAM macro, which the flow's hold repair left; a register between the port and the macro would remove it. The statistics unit (at one stream) reached detailed routing (after global routing setup +368.1 ps and hold +28.9 ps; after clock tree synthesis hold repaired to +0.006 ps), and its router was killed by the machine running out of memory in its second pass, with 2,032 violations left at 80% of that pass, when a CI run started beside it. The code table's run after the lookup change is described in its own item. On three cores of the shared machine the sequencer took about 2 hours 50 minutes, the checker (two cores) about 1 hour 40 minutes.
+- Only the sequencer (at 16 tags) has finished layout with no negative slack (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. A build must not be taped out before every unit meets it, because a hold violation left on a RAM's write data or address corrupts the stored word. The checker has had two runs and misses the rule with its best figure from the second, which is routed with no router violation and no unrouted net and meets setup at both corners and hold at the slow corner (+42.5 ps), but fails hold at the fast corner by 7.2 ps on the path from its beat register to the write address of its edge-list RAM, which the router changed after the last hold repair. The code table has had three runs and the dispatcher two, none of them finished, and the statistics unit and the combiner one each (the layout runs table above). The hard decoder, the encoder and the host interface have not been laid out, and the soft decoder core has no size under 40,000 cells. Runs were stopped by the machine's memory, by the end of a session or to make room for a CI run more often than by a failure of the flow.
 - The code table's record lookup is registered (`ct_hif_rec` answers the `hif_ct_rec_ref` of the cycle before) and admission has a check stage after the descriptor register, so the lookup path that failed the code table's first layout by -86.8 ps after global routing is gone. The load grant no longer waits for the write refusal: every access to the edge window holds the loads for its cycle, a refused write among them, so the path from `hif_ct_job_start_bank` through the refusal to `ct_client_load_ready` (+8.65 ps after clock tree synthesis in the second layout) is gone. Register accesses reach the edge-list RAMs one cycle after they are accepted, so no input port drives a RAM macro, and an edge-window read is answered one cycle later than before. Synthesis of the code table alone gives setup +200.2 ps at the slow corner (`make synth-unit-grl_code_table`, was +90.8 ps), its worst path from the input `hif_ct_sq_head` to the output `ct_hif_active_bank`, both ends ports with 500 ps left between them by the port budgets. The hold slack of -103.1 ps from the input `client_ct_load_req` to the load address register seen before repair is left to the flow's hold repair, because that register is already the first behind the port.
 - Admission keeps one descriptor per cycle. A descriptor whose record was read in the bank that a flip has just left sends its code again and waits two cycles. The host interface's worst setup path at synthesis is now from the input `ct_hif_active_bank` through the admission decision to the output `hif_ct_job_start_valid`, +176.6 ps (`make synth-unit-grl_hif`, +216.6 ps before).
 - The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, because the shared popcount counted whole 1,024-bit blocks only, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` now pads its own input to whole 1,024-bit blocks, so its users pass their own width.
