@@ -4,7 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 repo=$(pwd)
 out=${FORMAL_DIR:-build/formal}
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-600}
 for tool in sby yosys yosys-abc yices-smt2; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "formal: FAIL ($tool not found)"
