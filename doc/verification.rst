@@ -474,7 +474,7 @@ The scenarios of the test plan that can be seen at a unit's ports are ``cover pr
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 124 tests of the list. Every one of the 50 cover points was hit.
+The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 140 tests of the list. Every one of the 54 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -486,9 +486,9 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - hit
      - coverage
    * - ``rtl/chk``
-     - 127
+     - 133
      - 12
-     - 126
+     - 132
      - 99.2 %
    * - ``rtl/comb``
      - 106
@@ -496,15 +496,15 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 106
      - 100 %
    * - ``rtl/common``
-     - 109
-     - 10
-     - 109
-     - 100 %
+     - 159
+     - 11
+     - 158
+     - 99.4 %
    * - ``rtl/ct``
-     - 85
+     - 91
      - 2
-     - 84
-     - 98.8 %
+     - 90
+     - 98.9 %
    * - ``rtl/disp``
      - 242
      - 3
@@ -516,19 +516,19 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 182
      - 98.9 %
    * - ``rtl/hdec``
-     - 328
-     - 2
-     - 326
-     - 99.4 %
+     - 280
+     - 1
+     - 279
+     - 99.6 %
    * - ``rtl/hif``
      - 485
      - 0
      - 484
      - 99.8 %
    * - ``rtl/sdec``
-     - 471
-     - 2
-     - 461
+     - 423
+     - 1
+     - 414
      - 97.9 %
    * - ``rtl/seq``
      - 190
@@ -546,17 +546,17 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 1
      - 100 %
    * - whole design
-     - 2,425
-     - 31
-     - 2,408
+     - 2,391
+     - 30
+     - 2,375
      - 99.3 %
 
-The run took 1,912 s with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases.
+The run took 2,809 s with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases and, for part of it, unit layouts and other test runs.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 57 deliberate test bugs, half on control lines: 30 drawn once across the units, then rows for each unit or soft-read change when its tests first passed (``dv/mutants/README.rst``). ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. Its results are given in the README.
+``dv/mutants/mutants.tsv`` holds 60 deliberate test bugs, half on control lines: 30 drawn once across the units, then rows for each unit or soft-read change when its tests first passed (``dv/mutants/README.rst``). ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. Its results are given in the README.
 
 Formal
 ------
