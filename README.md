@@ -100,7 +100,7 @@ The long runs keep their full size in CI: the 2,000 random soft codewords run as
 
 ### Coverage
 
-The figure counts the lines and branch arms of the shipped RTL, every file under `rtl/` except the bound checkers (`*_sva.sv` and `rtl/bind/`), summed over instances, builds and tests. Each unit must reach 90%, as must the whole. The bound checkers are given in a table of their own and are not part of the target. Every cover point of the test plan (`dv/coverage/points.txt`, 50 points) must be hit. The report is `build/coverage/report/summary.txt`, with the points that were missed in `uncovered-<unit>.txt` beside it.
+The figure counts the lines and branch arms of the shipped RTL, every file under `rtl/` except the bound checkers (`*_sva.sv` and `rtl/bind/`), summed over instances, builds and tests. Each unit must reach 90%, as must the whole. The bound checkers are given in a table of their own and are not part of the target. Every cover point of the test plan (`dv/coverage/points.txt`, 54 points) must be hit. The report is `build/coverage/report/summary.txt`, with the points that were missed in `uncovered-<unit>.txt` beside it.
 
 Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, each with its reason. A rule names a module and either a function (constant functions evaluated during elaboration) or the default arm of a case statement by the signal the arm assigns, so it follows its code when lines move. A rule that matches no place, more than one place or no coverage point fails the report, and an excluded point that was hit is reported.
 
@@ -236,7 +236,7 @@ The settings and the sizes after synthesis are:
 
 The sizes after synthesis are those of the flow's synthesis alone (`make pnr-synth`), except where a make target is named. Each unit's own test passes at its setting (`make pnr-test PNR_UNIT=<module>`), the sequencer's at 16 tags for both stream counts. The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes its shifts modulo the smaller circulant size.
 
-The table is written by `make pnr-report` from the finished runs; the two rows come from runs in two checkouts, each read by `scripts/pnr_report.py`. `make gl-reset` passes on the routed sequencer, whose 5 control outputs are known in every one of the 32 cycles after reset, and on the routed checker, whose 3 control outputs are.
+The table is written by `make pnr-report` from the finished runs; the two rows come from runs in two checkouts, each read by `scripts/pnr_report.py`. `make gl-reset` passes on the routed sequencer, whose 5 control outputs are known in every one of the 32 cycles after reset, and on the routed checker of both runs, whose 3 control outputs are. `make gl-test` passes on the routed checker of both runs (35,354 and 35,412 cycles), and on the flow's synthesized netlists of the sequencer (the two-stream half of its test, 8,000 jobs in 79,364 cycles), the combiner (43,050 cycles) and the hard decoder (2,000 codewords in 741,199 cycles). On a copy of each netlist with one XNOR gate swapped for an XOR gate (`make gl-test-planted`) the unit test fails.
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
