@@ -69,6 +69,11 @@ module grl_top
     output logic irq
 );
 
+  // the combiner builds a column from two nand beats and the dispatcher cuts it into two bus words
+  if ((2 * NAND_BEAT_W != Z_MAX) || (2 * AXI_DATA_W != Z_MAX) || (2 * Z_HALF != Z_MAX)) begin : g_beat_check
+    $error("grl_top needs a nand beat and a bus word of half a column");
+  end
+
   logic rst_sync_n;
 
   // host interface to sequencer
