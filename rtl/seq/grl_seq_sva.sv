@@ -160,6 +160,35 @@ module grl_seq_sva
     cpl_fire |-> outstanding_q[seq_hif_cpl.tag] == '0 && !issue_now[seq_hif_cpl.tag]
                  && !disp_seq_tag_busy[seq_hif_cpl.tag]);
 
+  // the host interface holds an abort for a just accepted job and relies on this margin
+  localparam int unsigned CPL_MARGIN = 3;
+
+  logic [CPL_MARGIN-1:0] accepted_q;
+  logic [CPL_MARGIN-1:0][TAG_W-1:0] accepted_tag_q;
+  logic early_completion;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= '0;
+      accepted_tag_q <= '0;
+    end else begin
+      accepted_q <= {accepted_q[CPL_MARGIN-2:0], job_fire};
+      accepted_tag_q <= {accepted_tag_q[CPL_MARGIN-2:0], hif_seq_job.tag};
+    end
+  end
+
+  always_comb begin
+    early_completion = 1'b0;
+    for (int unsigned age = 0; age < CPL_MARGIN; age++) begin
+      if (accepted_q[age] && accepted_tag_q[age] == seq_hif_cpl.tag) begin
+        early_completion = seq_hif_cpl_valid;
+      end
+    end
+  end
+
+  no_completion_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) !early_completion);
+
   complete_senses_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_fire |-> seq_hif_cpl.senses == issued_q[seq_hif_cpl.tag]);
