@@ -320,6 +320,12 @@ module grl_disp_sva
     assign done_stopped[1+k] = sdec_disp_done[k].stopped;
   end
 
+  // decoder release lag
+  // The hard decoder frees a released bank at the same edge as the dispatcher, and the soft core
+  // a cycle later because it registers its commands. The bound leaves room for the dispatcher
+  // unit test's decoder models, which free a bank after a random delay.
+  localparam int unsigned FREE_BOUND = 4;
+
   // cycles in which a decoder holds off a command do not count toward the release bound
   logic [DECODERS-1:0] cmd_held_off;
 
@@ -357,6 +363,21 @@ module grl_disp_sva
         end
       end
 
+      logic free_wait;
+      logic [3:0] free_wait_q;
+
+      assign free_wait = bank_state[d][b] == BANK_FREE && !dec_bank_free[d][b];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          free_wait_q <= '0;
+        end else if (!free_wait) begin
+          free_wait_q <= '0;
+        end else if (free_wait_q != '1) begin
+          free_wait_q <= free_wait_q + 1'b1;
+        end
+      end
+
       bank_state_legal :
       assert property (@(posedge clk) disable iff (!rst_n)
         bank_state[d][b] inside {BANK_FREE, BANK_FILL, BANK_BUSY, BANK_RELEASE, BANK_DRAIN});
@@ -383,6 +404,14 @@ module grl_disp_sva
 
       release_bounded :
       assert property (@(posedge clk) disable iff (!rst_n) 32'(release_age_q) < RELEASE_BOUND);
+
+      // a bank the decoder never returns would never be granted again
+      decoder_free_bounded :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        free_wait |-> 32'(free_wait_q) < FREE_BOUND);
+
+      cover_disp_free_wait :
+      cover property (@(posedge clk) disable iff (!rst_n) free_wait);
     end
   end
 
