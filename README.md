@@ -275,7 +275,7 @@ Targets missed or not yet measured:
 - The checker and the hard decoder are built for layout at 64 lanes (`Z_MAX=64 Z_HALF=32 SHIFT_W=6` in a copy of `grl_pkg`), where the flow's synthesis gives 15,444 and 32,726 cells, and their unit tests pass at that size (`make pnr-test PNR_UNIT=grl_chk`, `grl_hdec`). The unit tests build their codes at the package's lane count: the model keeps each test code's base matrix and takes the shifts modulo the smaller circulant size. Making them run found five widths derived by hand that were wrong below 512 lanes (a syndrome weight of 0 below 1,024 bits, because the shared popcount counted whole 1,024-bit blocks only, counts over groups of 128 lanes that had no group, a sign RAM with no read copy, unused lanes masked per 64-lane slice); each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. `grl_popcount` now pads its own input to whole 1,024-bit blocks, so its users pass their own width.
 - The soft decoder core has no package size under 40,000 cells at which its test passes. Its lane logic (kernel, row-state units, shifter) is 57,668 cells at 64 lanes and 28,454 at 32, and the rest of the core is about 23,000 cells at 32 lanes before any array built as flops (the flow's synthesis with the hierarchy kept, run by hand). At 32 lanes with 32 columns and one bank slice (`NB_MAX=32 POST_READ_COPIES=1`) its test, the hard decoder's and the checker's pass, but the edge lists of its code copies (256 x 15 bits) and its column sign arrays fall under the 4,096-bit macro limit, and the flow's synthesis gives 109,044 cells. It stays at 64 lanes (104,613 cells) and has not been laid out. The model fits each test code to smaller base-matrix limits by folding rows and removing information columns from the end (`dv/model/grl_model/sizes.py`). Trying those sizes found that the soft decoder's rotation files covered only whole groups of 16 columns, so an `NB_MAX` that is not a multiple of 16 left the last columns without a rotation. The last group now takes the columns left over, and the logic at 80 columns is unchanged.
 - The statistics unit is built for layout at the client setting (one stream, 32,044 cells). At the enterprise setting it has 41,162 cells, past the 40,000-cell limit, and its 63 counters of 32 bits, live and snapshot, are fixed in the unit, so it has no other reduced size.
-- The encoder, the combiner and the dispatcher (236,317, 102,922 and 127,884 cells at full size, `make pnr-synth`) are built for layout at 64 lanes, where the flow's synthesis gives 28,186, 20,968 and 20,492 cells, and their unit tests pass there (`make pnr-test`). The combiner's NAND beat (`NAND_BEAT_W=32`) and the dispatcher's bus (`AXI_DATA_W=32`) are reduced with the lanes, because each beat and each bus word holds half a column. A top-level build at reduced lanes that keeps the 256-bit beat and bus would place its beats wrongly, and no elaboration check refuses it yet. The product's builds are not affected, because they take all three widths from the package at 512 lanes. Two widths derived by hand were fixed on the way (the combiner's ones count over a fixed 16 groups, and the encoder's CRC tail slice, which is empty at 64 lanes), and neither fix changes the logic at 512 lanes. The encoder has not been laid out, and the runs of the combiner and the dispatcher are described in the layout item above.
+- The encoder, the combiner and the dispatcher (236,317, 102,922 and 127,884 cells at full size, `make pnr-synth`) are built for layout at 64 lanes, where the flow's synthesis gives 28,186, 20,968 and 20,492 cells, and their unit tests pass there (`make pnr-test`). The combiner's NAND beat (`NAND_BEAT_W=32`) and the dispatcher's bus (`AXI_DATA_W=32`) are reduced with the lanes, because each beat and each bus word holds half a column. `grl_top` refuses at elaboration a build whose beat or bus word is not half a column. Two widths derived by hand were fixed on the way (the combiner's ones count over a fixed 16 groups, and the encoder's CRC tail slice, which is empty at 64 lanes), and neither fix changes the logic at 512 lanes. The encoder has not been laid out, and the runs of the combiner and the dispatcher are described in the layout item above.
 - The host interface is built for layout at 8 tags with a 3-bit tag, a descriptor FIFO of 4 entries, 4 AXI bursts in flight and an encode queue of 2 (39,585 cells after the flow's synthesis of the enterprise build, `make pnr-synth`). The fetch never requests more descriptors than there are free tags, so a FIFO deeper than the tag count is never filled. At a 3-bit tag every descriptor and completion field above the tag sits 3 bits lower than the interface specification gives, so the layout does not have the specified formats. Its unit test passes at this size (`make pnr-test PNR_UNIT=grl_hif`) but runs the client build only. It has not been laid out.
 - The full client netlist has not been simulated at gate level, because `make synth-client` takes about five hours from nothing and was not made. The largest parts run are units: `make gl-test` runs a unit's own test on its netlist and has passed on the routed checker and on the synthesized netlists of the sequencer, the combiner and the hard decoder (32,278 cells, the largest), and `make gl-reset` has run on the routed sequencer and checker. No top-level test has run on a netlist. The gate-level tests run without delays, so they check function and not timing, and `gl-test` runs in Verilator, which is two-state, so its flops start from random values rather than unknown ones (only `gl-reset` starts from X). The sequencer's netlist is built at two streams, so the one-stream half of its test is not run at gate level.
 
@@ -292,13 +292,13 @@ Weaknesses found:
 - The proofs run at small sizes: the tag pool's count at 8 and 16 tags, the arbiter at up to 8 requesters, the host interface's completion path with two tags in use and queues of two, the sequencer at 2 tags and one stream, the soft core's issue and layer control at 2 columns and a message FIFO of 2 words. Two soft core properties are bounded checks, not proofs, because `abc pdr` did not finish them in 5 minutes: the row order of the issued edges (20 cycles) and the layer properties at a FIFO of 6 words, the smallest size at which a finished layer waits for a slot (20 cycles).
 - The untimed sequencer proofs (`own`, `budget`, `total`) assume that a tag's next check comes only after the buffer command of its previous check is taken, because their harness records one buffer per tag. A dispatcher that held a buffer command for as long as a whole read would let a retry's check arrive while the previous command is still offered, which the sequencer keeps but the harness cannot record. The timed proof shows the rule under the harness's waits, and a bounded run without the assumption found no check landing on a pending command in 23 steps (the sequencer before the fix fails at step 21). The product's dispatcher takes every buffer command in the cycle it is offered, and the sequencer's checker asserts the rule in every simulation (`check_of_free_buffer`).
 - A retry waits for the buffer command of its failed check before its first sense, so that sense can come up to (TAGS - 1) x (buffer-command wait + 1) cycles later than before, up to 63 cycles at 64 tags with the product's dispatcher when every other tag has a command pending.
-- The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. An abort for a job that is still offered is held and sent two cycles after the job is accepted, and the proof assumes that the sequencer offers no completion within three cycles of acceptance. With completions allowed one cycle after acceptance, the proof found such an abort reaching the sequencer after the job's completion had been taken, without being counted as ignored. This cannot happen in the product, because the sequencer's input register, table and two completion stages take at least four cycles, and every simulation asserts that an abort reaches the sequencer only for a job in flight (`abort_before_completion`).
+- The host interface proof models the sequencer and the encode path at their ports, so the encode path's own completion and abort rules are not part of it. An abort for a job that is still offered is held and sent two cycles after the job is accepted, and the proof assumes that the sequencer offers no completion within two cycles of acceptance. With completions allowed one cycle after acceptance, the proof found such an abort reaching the sequencer after the job's completion had been taken, without being counted as ignored. This cannot happen in the product. The sequencer's input register, table and two completion stages take at least four cycles, and its checker asserts in every simulation that no completion is offered within three cycles of acceptance (`no_completion_after_accept`) and that an abort reaches the sequencer only for a job in flight (`abort_before_completion`).
 - The hard decoder proof cuts the bank arrays, the edge lists and the syndrome weight to free values, so it covers the bank table and the core's and drain's control, not the decisions.
 - The sequencer proofs see the decoder bank and the output buffer only through the dispatcher's busy flag. They assume the flag is raised from the done of a group's last sense to its decode report, from a converged or soft report to its check, and while the buffer or payload write is held. A read cut short by the time-out or with a failed sense may end without a decode report, and the time bound then takes the flag to fall when the last of these ends. A completion while the flag is raised is asserted against in every simulation (`complete_when_idle`).
 - A soft group whose first sense has been issued runs to its end after an abort or a NAND error, because the combiner merges whole groups; the specification says so.
 - The sequencer unit test accepts, for a job that was in flight while its stream was in fault and had no sense cut, either its normal completion or the NAND_ERROR completion of a job stopped before its next sense, because the test does not follow the sequencer's picks. Jobs with a cut sense are checked exactly, and the top-level time-out tests check every job against the time-out rules of the reference model.
 - The time-out tests see a stream enter fault at the ports only through a withdrawn request, the data channel held ready from the fifth cycle after the limit, `NAND_FAULT` reads and the interrupt. When the stall is an outstanding request with data ready already high, the bound of four cycles after the limit is checked through the interrupt, which the testbench allows eight cycles because the specification does not fix its path.
-- A bank or output buffer of the dispatcher is always owned by a tag (`tag_busy_covers_bank`, `tag_busy_covers_buffer`), and the sequencer holds that tag's completion until the dispatcher holds nothing for it, so losing one would leave its job without a completion, which every top-level test reports. Each decoder also keeps its own bank table, and a bank is granted only when both tables show it free. No assertion bounds how long a decoder may keep a bank that the dispatcher has freed. Such a bank would never be granted again, which lowers the decode rate without failing a test, and losing every bank of a decoder hangs the jobs that follow. The time-out tests see the loss of a hard bank only as a hard decode rate above 600 cycles per default codeword after the faults.
+- A bank or output buffer of the dispatcher is always owned by a tag (`tag_busy_covers_bank`, `tag_busy_covers_buffer`), and the sequencer holds that tag's completion until the dispatcher holds nothing for it. Losing one would leave its job without a completion, which every top-level test reports. Each decoder also keeps its own bank table, and a bank is granted only when both tables show it free. The dispatcher's checker asserts in every simulation that a decoder shows a bank busy for at most 4 cycles after the dispatcher has freed it (`decoder_free_bounded`). The decoders take at most one cycle, and the bound is looser because the dispatcher unit test's decoder models free a bank a few cycles late.
 - The clear test keeps a caught job from completing by a full completion ring. A clear is refused while a caught job still holds a decoder bank, because the caught bit stays set until the job's completion is offered and a completion waits until the dispatcher holds nothing for the job. The tests reach that case only when the firmware model's first clear happens to come early enough, and no test requires it.
 - The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot; counter saturation is checked only in the unit test.
 - Each test runs on one fixed seed in CI. Other seeds run outside CI: the top-level tests with `make regress`, a unit test with `UNIT_SEED` and `SIM_SEED`.
