@@ -474,7 +474,7 @@ The scenarios of the test plan that can be seen at a unit's ports are ``cover pr
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 140 tests of the list. Every one of the 54 cover points was hit.
+The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 140 tests of the list. Every one of the 55 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -551,7 +551,7 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 2,375
      - 99.3 %
 
-The run took 2,809 s with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases and, for part of it, unit layouts and other test runs.
+The run took 1,930 s with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases.
 
 Mutants
 -------

@@ -100,7 +100,7 @@ The long runs keep their full size in CI: the 2,000 random soft codewords run as
 
 ### Coverage
 
-The figure counts the lines and branch arms of the shipped RTL, every file under `rtl/` except the bound checkers (`*_sva.sv` and `rtl/bind/`), summed over instances, builds and tests. Each unit must reach 90%, as must the whole. The bound checkers are given in a table of their own and are not part of the target. Every cover point of the test plan (`dv/coverage/points.txt`, 54 points) must be hit. The report is `build/coverage/report/summary.txt`, with the points that were missed in `uncovered-<unit>.txt` beside it.
+The figure counts the lines and branch arms of the shipped RTL, every file under `rtl/` except the bound checkers (`*_sva.sv` and `rtl/bind/`), summed over instances, builds and tests. Each unit must reach 90%, as must the whole. The bound checkers are given in a table of their own and are not part of the target. Every cover point of the test plan (`dv/coverage/points.txt`, 55 points) must be hit. The report is `build/coverage/report/summary.txt`, with the points that were missed in `uncovered-<unit>.txt` beside it.
 
 Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, each with its reason. A rule names a module and either a function (constant functions evaluated during elaboration) or the default arm of a case statement by the signal the arm assigns, so it follows its code when lines move. A rule that matches no place, more than one place or no coverage point fails the report, and an excluded point that was hit is reported.
 
@@ -114,16 +114,16 @@ Points that cannot run by design are excluded in `dv/coverage/exclusions.txt`, e
 
 CI runs `bash .ci/run` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. `make ci` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (`TEST_PARALLEL=5`), the mutant phase three rows with four compile jobs each (`MUTANT_JOBS=3`, `MUTANT_BUILD_JOBS=4`), the elaboration two runs at a time (`ELAB_PARALLEL=2`) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of `.ci/run` on a clean clone of this release (commit cb43492), with an empty HOME, took 47.2 minutes (2,831 s), of which `make ci` took 2,809 s. For its first 25 minutes up to three unit layouts in detailed routing, a gate-level unit test and other unit and top-level test runs shared the machine, so the figures are above those of an idle machine. The coverage lane was the longest. The commits after it change documents, the layout flow's settings, the gate-level test script and two wall-clock limits (a formal task's, from 4 to 10 minutes, and an elaboration run's, from 30 to 60 minutes).
+One run of `.ci/run` on a clean clone of this release (commit 3854aa1), with an empty HOME, took 32.4 minutes (1,947 s), of which `make ci` took 1,930 s, with no other work on the machine. The coverage lane was the longest. The commits after it change documents only. An earlier run on commit cb43492, before the assertions on the decoders' bank release and the completion margin, also passed, in 47.2 minutes, with up to three unit layouts and other test runs beside it for its first 25 minutes.
 
 | phase | make target | lane | minutes |
 |---|---|---|---|
-| set-up (Python environment) | | | 0.4 |
-| lint, both builds with either RAM body, and Verible's format | `make lint` | 4 | 17.4 |
-| formal, 49 tasks | `make formal` | 4 | 14.3 |
-| elaboration, the three cores alone and both builds around them | `make elab` | 3 | 36.0 |
-| tests with coverage, 140 tests | `make coverage` | 1 | 46.8 |
-| mutants, 60 rows | `make mutants` | 2 | 39.6 |
+| set-up (Python environment) | | | 0.3 |
+| lint, both builds with either RAM body, and Verible's format | `make lint` | 4 | 6.5 |
+| formal, 49 tasks | `make formal` | 4 | 11.2 |
+| elaboration, the three cores alone and both builds around them | `make elab` | 3 | 21.7 |
+| tests with coverage, 140 tests | `make coverage` | 1 | 32.2 |
+| mutants, 60 rows | `make mutants` | 2 | 24.5 |
 
 `dv/model/compile_codes.py` turns code files into the bank image that firmware writes through `CT_ADDR` and `CT_DATA`. The register header is `include/grl_regs.h`.
 
@@ -204,7 +204,7 @@ In one run of `make formal-planted` each failed with the assertion listed, F01 t
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords); 12 failures, all in testbenches or model self-tests, fixed; no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | one clean-clone CI run of this release: lint 0 findings in both builds with either RAM body and every RTL, testbench and formal harness file in Verible's format, 140 of 140 tests pass, 49 of 49 formal tasks pass, elaboration passes for the three cores alone and both builds around them; `make elab-plants` reports all three planted bugs (run once in an earlier release, outside CI) | `make ci` |
 | RAM wrappers' macro bodies against the plain bodies, every shape of both builds and odd shapes | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | one clean-clone CI run of this release: 99.3% (2,375 of 2,391 points, 30 excluded), every unit 97.9% or more (chk 99.2, comb 100, common 99.4, ct 98.9, disp 100, enc 98.9, hdec 99.6, hif 99.8, sdec 97.9, seq 100, stats 100, top 100); bound checkers apart, 96.3% or more; 54 of 54 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | 90% | one clean-clone CI run of this release: 99.3% (2,375 of 2,391 points, 30 excluded), every unit 97.9% or more (chk 99.2, comb 100, common 99.4, ct 98.9, disp 100, enc 98.9, hdec 99.6, hif 99.8, sdec 97.9, seq 100, stats 100, top 100); bound checkers apart, 96.3% or more; 55 of 55 cover points hit | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | one clean-clone CI run of this release, 60 rows: 52 killed, 6 proved equivalent (five loop bounds past an array, and M46, whose sequential proof shows that the reset value of the combiner's LLR table is never read), M07 and M27 waived; M12, M15 and M18, which had left the table when the soft read rewrote their lines, are back with their original faults and killed | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns; setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns; setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
@@ -266,7 +266,7 @@ Targets missed or not yet measured:
 
 - Both builds have -2.3 ps of hold slack at the fast corner before placement, as the soft core has alone (`make synth-sdec`). The clocks are ideal and no hold repair has run. The flow repairs hold after clock tree synthesis, which has been run on three units alone (see the layout items below) but not on a whole build.
 - A whole build is synthesized in parts (`make synth-client`, `make synth-enterprise`), because one soft core flattened peaks at 12.7 GB and the flattened enterprise build would not fit this machine's 23 GB. Each part is optimized alone, so no logic moves across the boundaries of the two decoders. The enterprise build's second soft core is timed with the first core's netlist: the two differ only in the constant that picks their code-table beats.
-- CI takes 47.2 minutes on a clean clone (CI time above), against an aim of 30 minutes, within the limit of 120 minutes. The run shared the machine with unit layouts and other tests for its first 25 minutes. The coverage lane (46.8 minutes) was the longest, with the elaboration (36.0) and the mutants (39.6) behind it. This release added 16 top-level tests, three mutant rows and three sequencer proofs, and the next step is to shorten the longest tests of the coverage run, which are the recovery slices (up to 27 minutes each).
+- CI takes 32.4 minutes on a clean clone (CI time above), against an aim of 30 minutes, within the limit of 120 minutes. The coverage lane (32.2 minutes) was the longest, with the mutants (24.5) and the elaboration (21.7) behind it, and the longest tests of the coverage run are the recovery slices, which are the next to shorten.
 - M46's equivalence proof takes the sequencer's sense order as given and also the time-out registers' write rules. In that order, a group's senses come back to back in position order from its center, and none comes after a fault ends the group. The register rules are a non-zero limit and a clear refused while a caught job remains. The sequencer's bound checker asserts the order in every simulation (`group_contiguous`), and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
 - M13 (a loop over the job table's tags run one past the end) is proved equivalent in the mutant run, because the extra pass writes nothing. Earlier releases killed it only because the simulator wrapped a write past the end of an array.
 - Only the sequencer (at 16 tags) has finished layout with no negative slack (`make pnr`), so the release's layout rule (every unit routed with no router violation and no negative slack at either corner) is not met. A build must not be taped out before every unit meets it, because a hold violation left on a RAM's write data or address corrupts the stored word. The checker has had two runs and misses the rule with its best figure from the second, which is routed with no router violation and no unrouted net and meets setup at both corners and hold at the slow corner (+42.5 ps), but fails hold at the fast corner by 7.2 ps on the path from its beat register to the write address of its edge-list RAM, which the router changed after the last hold repair. The code table has had three runs and the dispatcher two, none of them finished, and the statistics unit and the combiner one each (the layout runs table above). The hard decoder, the encoder and the host interface have not been laid out, and the soft decoder core has no size under 40,000 cells. Runs were stopped by the machine's memory, by the end of a session or to make room for a CI run more often than by a failure of the flow.
