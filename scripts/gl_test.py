@@ -217,9 +217,9 @@ def main():
             shutil.copy2(ROOT / name, tree / name)
     sizes = os.environ.get("PNR_SIZES") or setting(f"GRL_LAYOUT_PKG_{unit}")
     if sizes:
-        subprocess.run([sys.executable, str(ROOT / "scripts" / "sized_files.py"), str(work / "sized"),
-                        "rtl/client.f"] + sizes.split(), check=True, cwd=ROOT, capture_output=True)
-        shutil.copy2(work / "sized" / "grl_pkg.sv", tree / "rtl" / "common" / "grl_pkg.sv")
+        subprocess.run([sys.executable, str(ROOT / "scripts" / "sized_files.py"), "--tree", str(tree),
+                        str(work / "sized"), "rtl/client.f"] + sizes.split(),
+                       check=True, cwd=ROOT, capture_output=True)
     parameters = re.findall(r"-G\s*(\w+)=(\S+)", setting(f"GRL_LAYOUT_{unit}"))
 
     macros, cells = flatten(unit, netlist, work, flow)

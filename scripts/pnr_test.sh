@@ -20,10 +20,7 @@ tree=build/pnr_test/$unit
 rm -rf "$tree"
 mkdir -p "$tree"
 git ls-files -z --cached --others --exclude-standard | xargs -0 cp --parents -t "$tree"
-scripts/sized_files.py "$tree/sized" rtl/client.f $sizes
-for package in "$tree"/sized/*_pkg.sv; do
-  cp "$package" "$tree/$(git ls-files "rtl/*/$(basename "$package")")"
-done
+scripts/sized_files.py --tree "$tree" "$tree/sized" rtl/client.f $sizes
 
 if ! make --no-print-directory -C "$tree" $test JOBS="${JOBS:-2}" PYTHON="${PYTHON:-python3}" \
   >"$tree/test.log" 2>&1; then

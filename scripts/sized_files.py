@@ -4,6 +4,8 @@
 A size NAME=value is looked up in grl_pkg first, then in the other packages of the file list
 (files named *_pkg.sv), and must be defined exactly once among them. Each package that a size
 changes is written to the output folder under its own name, and the file list points at it.
+With --tree, each changed package is also written over its own file in that copy of the
+repository, so a test run there builds at the same sizes.
 """
 import argparse
 import pathlib
@@ -37,6 +39,7 @@ def main():
     parser.add_argument("out")
     parser.add_argument("file_list")
     parser.add_argument("sizes", nargs="+", help="NAME=value")
+    parser.add_argument("--tree", help="a copy of the repository whose packages take the sizes")
     args = parser.parse_args()
     root = pathlib.Path(__file__).resolve().parent.parent
     out = pathlib.Path(args.out).resolve()
@@ -72,6 +75,8 @@ def main():
         copy = out / pathlib.Path(path).name
         copy.write_text(texts[path])
         lines[lines.index(path)] = str(copy)
+        if args.tree:
+            (pathlib.Path(args.tree) / pathlib.Path(path).relative_to(root)).write_text(texts[path])
     (out / pathlib.Path(args.file_list).name).write_text("\n".join(lines) + "\n")
 
 
