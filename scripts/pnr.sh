@@ -25,8 +25,15 @@ build=${build:-client}
 params=$(setting "GRL_LAYOUT_$unit")
 sizes=$(setting "GRL_LAYOUT_PKG_$unit")
 
-# the flow tracks only its own files, not the file list, so every run starts clean
-rm -rf "$work"
+# the flow tracks only its own files, not the file list, so every run starts clean, except that
+# PNR_RESUME=1 goes on from the last finished stage of a stopped run in the same folder
+resume=${PNR_RESUME:-}
+if [ -n "$resume" ] && [ -z "$stop" ] && [ -f "$work/size.txt" ]; then
+  echo "pnr $unit: resuming in $work"
+else
+  resume=
+  rm -rf "$work"
+fi
 mkdir -p "$work"
 # the setting as the readme's table gives it
 setting_text=${params//-G /}
@@ -38,7 +45,8 @@ echo $setting_text $sizes >"$work/size.txt"
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
   WORK_HOME="$PWD/$work" DESIGN_NAME="$unit" GRL_BUILD="$build" GRL_LAYOUT=1 NUM_CORES="${NUM_CORES:-3}")
 if [ -n "$sizes" ]; then
-  scripts/sized_files.py "$work/sized" "rtl/$build.f" $sizes
+  # a resumed run keeps its sized copies, since newer ones would make the flow synthesize again
+  [ -n "$resume" ] || scripts/sized_files.py "$work/sized" "rtl/$build.f" $sizes
   flow+=(GRL_FILES="$PWD/$work/sized/$build.f")
 fi
 
@@ -64,7 +72,7 @@ if [ "$stop" = synth ]; then
   exit 0
 fi
 
-if ! "${flow[@]}" finish >"$work/flow.log" 2>&1; then
+if ! "${flow[@]}" finish >>"$work/flow.log" 2>&1; then
   tail -30 "$work/flow.log"
   echo "pnr $unit: FAIL, see $work/flow.log"
   exit 1
