@@ -18,7 +18,7 @@ Synthesis and layout use the stock OpenROAD flow on ASAP7 at 400 MHz, with the f
    * - ``make pnr``, ``make pnr PNR_UNIT=<module>``
      - layout of every unit, or of the units named, each in ``build/pnr/<module>``, then the checks of ``make pnr-report`` without writing the README. ``PNR_RESUME=1`` goes on from the last finished stage of a stopped run
    * - ``make pnr-report PNR_UNIT=...``
-     - reads the runs' reports into the unit layout table of the README (``scripts/pnr_report.py``), and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation
+     - reads the runs' reports into the unit layout table of the README (``scripts/pnr_report.py``), replacing the rows of the units named and keeping the others, and fails on a missing report, an unparsed line, negative slack, an unrouted net or a router violation
    * - ``make pnr-synth PNR_UNIT=...``
      - the flow's synthesis alone at each unit's layout setting, in ``build/pnr-synth/<module>``, with the cell count
    * - ``make pnr-test PNR_UNIT=...``

@@ -101,7 +101,17 @@ def write_readme(path, rows):
         end += 1
     if start == end:
         raise ReportError(f"no table after {ANCHOR!r} in {path}")
-    lines[start:end] = table(rows)
+
+    # rows of units not given here stay, so runs from several checkouts share one table
+    units = {unit for unit, _ in rows}
+    kept = {}
+    for line in lines[start + 2 : end]:
+        unit = line.split("|")[1].strip().strip("`")
+        if unit not in units:
+            kept[unit] = line
+    new = dict(zip((unit for unit, _ in rows), table(rows)[2:]))
+    merged = {**kept, **new}
+    lines[start:end] = table([])[:2] + [merged[unit] for unit in sorted(merged)]
     path.write_text("\n".join(lines))
 
 

@@ -122,7 +122,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 
 ### Unit layout
 
-The table is written by `make pnr-report` from the finished runs, here from runs in four checkouts, each row as `scripts/pnr_report.py` printed it. The layout document gives each unit's setting and lists every run so far, finished or not, and the gate-level runs.
+The table is written by `make pnr-report` from the finished runs, here from runs in several checkouts. A run replaces its own unit's row and keeps the others. The layout document gives each unit's setting and lists every run so far, finished or not, and the gate-level runs.
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
