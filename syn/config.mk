@@ -35,8 +35,10 @@ export ADDER_MAP_FILE :=
 # a unit with more ports than pin slots on the edge of its die at 40% takes a lower utilization
 export CORE_UTILIZATION = $(or $(GRL_UTILIZATION_$(DESIGN_NAME)),40)
 
-# hold repair may buffer every port-fed flop (syn/hold_repair.tcl)
-export GRL_MAX_BUFFER_PERCENT ?= 50
+# hold repair may buffer every port-fed flop (syn/hold_repair.tcl). The posterior array's run is
+# mostly port-fed flops and macro pins, each needing several buffers, so its limit is the instance count
+GRL_MAX_BUFFER_PERCENT_grl_sdec_ram = 100
+export GRL_MAX_BUFFER_PERCENT ?= $(or $(GRL_MAX_BUFFER_PERCENT_$(DESIGN_NAME)),50)
 export PRE_CTS_TCL = $(GRL_ROOT)/syn/hold_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(GRL_ROOT)/syn/hold_repair.tcl
 

@@ -6,13 +6,26 @@
 # The resizer ends its hold repair after the first pass in which it backs out a buffer that
 # cost setup slack, even with violations left (the code table's repair after clock tree
 # synthesis stopped at -117.7 ps), so the hold repair is run again while it gains.
+#
+# The resizer raises an error when it reaches its buffer limit. That is caught, and the repair
+# is run again from there, so the final slack decides, as pnr-report checks it.
 if {[info procs grl_flow_repair_timing_helper] eq ""} {
   rename repair_timing_helper grl_flow_repair_timing_helper
   proc repair_timing_helper {args} {
-    grl_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(GRL_MAX_BUFFER_PERCENT)
+    grl_limited_repair {*}$args
     if {"-setup" ni $args} {
       grl_repeat_hold_repair
     }
+  }
+}
+
+proc grl_limited_repair {args} {
+  set limit $::env(GRL_MAX_BUFFER_PERCENT)
+  if {[catch {grl_flow_repair_timing_helper {*}$args -max_buffer_percent $limit} message]} {
+    if {![string match "*RSZ-0060*" $message]} {
+      error $message
+    }
+    puts "repair stopped at the buffer limit of $limit% of the instances"
   }
 }
 
@@ -23,7 +36,7 @@ proc grl_worst_hold {} {
 proc grl_repeat_hold_repair {} {
   set worst [grl_worst_hold]
   for {set repeat 1} {$repeat <= 8 && $worst < $::env(HOLD_SLACK_MARGIN)} {incr repeat} {
-    grl_flow_repair_timing_helper -hold -max_buffer_percent $::env(GRL_MAX_BUFFER_PERCENT)
+    grl_limited_repair -hold
     set now [grl_worst_hold]
     puts [format "hold repair %d again: worst hold slack %.1f ps, was %.1f ps" $repeat $now $worst]
     if {$now <= $worst} {
