@@ -132,6 +132,9 @@ GRL_LAYOUT_PKG_grl_sdec_banks = $(SDEC_LAYOUT_PKG)
 # pin layers, so the pin placer stops; at 25% it has about as many slots per port as the
 # auxiliary units at 40% (3,679 ports on 4,160 slots)
 GRL_UTILIZATION_grl_sdec_kernel = 25
+# the posterior array's 5,700 hold buffers on its port-fed flops and macro pins do not fit
+# beside its eight macros at 40%
+GRL_UTILIZATION_grl_sdec_ram = 20
 
 # the logic of grl_sdec and grl_sdec_core outside their submodules has no run of its own,
 # because either module with its submodules is past 40,000 cells; the flow's synthesis with the
