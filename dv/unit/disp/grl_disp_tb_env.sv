@@ -9,8 +9,8 @@ module grl_disp_tb_env
 );
 
   localparam int CORES = STREAMS;
-  localparam int DECS = 1 + CORES;
-  localparam int COLS = NB_MAX;
+  localparam int DECODERS = 1 + CORES;
+  localparam int COLUMNS = NB_MAX;
   localparam int GEOMS = 6;
   localparam int WATCHDOG = 20000;
 
@@ -23,14 +23,14 @@ module grl_disp_tb_env
   localparam int PLAN_CHECKED = 5;
 
   // decoder bank states of the model
-  localparam int HB_FREE = 0;
-  localparam int HB_LOADING = 1;
-  localparam int HB_QUEUED = 2;
-  localparam int HB_DECODING = 3;
-  localparam int HB_DONE = 4;
-  localparam int HB_DONE_TAKEN = 5;
-  localparam int HB_DRAINING = 6;
-  localparam int HB_RELEASING = 7;
+  localparam int BANK_FREE = 0;
+  localparam int BANK_LOADING = 1;
+  localparam int BANK_QUEUED = 2;
+  localparam int BANK_DECODING = 3;
+  localparam int BANK_DONE = 4;
+  localparam int BANK_DONE_TAKEN = 5;
+  localparam int BANK_DRAINING = 6;
+  localparam int BANK_RELEASING = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -150,53 +150,53 @@ module grl_disp_tb_env
   );
 
   // test codes: Z = 512 with S = 0 and S = 256, Z = 256, a short code and the largest one
-  bit g_z512[GEOMS] = '{1, 1, 1, 0, 0, 1};
-  int g_cols[GEOMS] = '{72, 72, 16, 40, 40, 80};
-  int g_rows[GEOMS] = '{8, 8, 4, 4, 4, 4};
-  int g_shorten[GEOMS] = '{0, 1, 3, 0, 3, 0};
+  bit geom_z512[GEOMS] = '{1, 1, 1, 0, 0, 1};
+  int geom_columns[GEOMS] = '{72, 72, 16, 40, 40, 80};
+  int geom_rows[GEOMS] = '{8, 8, 4, 4, 4, 4};
+  int geom_shorten[GEOMS] = '{0, 1, 3, 0, 3, 0};
 
-  function automatic int g_z(int g);
-    return g_z512[g] ? Z_MAX : Z_HALF;
+  function automatic int geom_z(int g);
+    return geom_z512[g] ? Z_MAX : Z_HALF;
   endfunction
 
   function automatic int info_bits(int g);
-    return (g_cols[g] - g_rows[g]) * g_z(g) - g_shorten[g] * Z_HALF;
+    return (geom_columns[g] - geom_rows[g]) * geom_z(g) - geom_shorten[g] * Z_HALF;
   endfunction
 
   // jobs, one decode each, by tag
   bit live[TAGS];
-  int j_stream[TAGS];
-  int j_geom[TAGS];
-  int j_plan[TAGS];
-  bit j_soft[TAGS];
-  bit j_error[TAGS];
-  longint j_abort_cyc[TAGS];
-  bit j_abort_req[TAGS];
-  bit j_early_abort[TAGS];
-  bit j_abort_in_fill[TAGS];
-  longint j_abort_decode_cyc[TAGS];
-  longint j_done_first_cyc[TAGS];
-  bit j_conv[TAGS];
-  int j_iter[TAGS];
-  int j_iw[TAGS];
-  int j_fw[TAGS];
-  int j_corr[TAGS];
-  int j_first_col[TAGS];
-  int j_load_next[TAGS];
-  bit j_drain_exp[TAGS];
-  bit j_write[TAGS];
+  int job_stream[TAGS];
+  int job_geom[TAGS];
+  int job_plan[TAGS];
+  bit job_soft[TAGS];
+  bit job_error[TAGS];
+  longint job_abort_cycle[TAGS];
+  bit job_abort_request[TAGS];
+  bit job_early_abort[TAGS];
+  bit job_abort_in_fill[TAGS];
+  longint job_abort_decode_cycle[TAGS];
+  longint job_done_first_cycle[TAGS];
+  bit job_converged[TAGS];
+  int job_iterations[TAGS];
+  int job_initial_weight[TAGS];
+  int job_final_weight[TAGS];
+  int job_corrected[TAGS];
+  int job_first_column[TAGS];
+  int job_load_next[TAGS];
+  bit job_drain_expected[TAGS];
+  bit job_write[TAGS];
   bit bank_held[TAGS];
-  bit buf_held[TAGS];
-  bit j_finished[TAGS];
-  int j_finish_wait[TAGS];
-  int j_free_delay[TAGS];
-  logic [Z_MAX-1:0] j_cols[TAGS][COLS];
-  logic [Z_MAX-1:0][LLR_W-1:0] j_llr[TAGS][COLS];
-  logic [Z_MAX-1:0] j_drained[TAGS][COLS];
-  int j_chk_next[TAGS];
-  logic [15:0] j_fold[TAGS];
+  bit buffer_held[TAGS];
+  bit job_finished[TAGS];
+  int job_finish_wait[TAGS];
+  int job_free_delay[TAGS];
+  logic [Z_MAX-1:0] job_columns[TAGS][COLUMNS];
+  logic [Z_MAX-1:0][LLR_W-1:0] job_llr[TAGS][COLUMNS];
+  logic [Z_MAX-1:0] job_drained[TAGS][COLUMNS];
+  int job_check_next[TAGS];
+  logic [15:0] job_fold[TAGS];
 
-  longint cyc = 0;
+  longint cycle = 0;
   bit reset_done = 0;
   int reset_left = 0;
   longint last_progress = 0;
@@ -233,8 +233,8 @@ module grl_disp_tb_env
   int cov_drain_sources[3];
   int jobs_lost = 0;
 
-  task automatic fail(string msg);
-    $display("ERROR streams %0d cycle %0d: %s", STREAMS, cyc, msg);
+  task automatic fail(string message);
+    $display("ERROR streams %0d cycle %0d: %s", STREAMS, cycle, message);
     errors++;
     error_count = errors;
     if (errors > 20) begin
@@ -244,12 +244,12 @@ module grl_disp_tb_env
   endtask
 
   // stream drivers
-  int s_tag[2];
-  int s_col[2];
-  bit s_busy[2];
-  int s_gap[2];
-  bit s_waiting[2];
-  int s_passed[2];
+  int stream_tag[2];
+  int stream_column[2];
+  bit stream_busy[2];
+  int stream_gap[2];
+  bit stream_waiting[2];
+  int stream_passed[2];
   int cov_max_passed = 0;
 
   // sequencer side
@@ -259,7 +259,7 @@ module grl_disp_tb_env
     bit write;
     longint at;
   } outbuf_cmd_s;
-  outbuf_cmd_s ob_queue[$];
+  outbuf_cmd_s outbuf_queue[$];
   int abort_queue[$];
 
   typedef struct {
@@ -271,8 +271,8 @@ module grl_disp_tb_env
     int initial_weight;
     int final_weight;
     longint at;
-  } decode_exp_s;
-  decode_exp_s decode_exp[$];
+  } decode_expected_s;
+  decode_expected_s decode_expected[$];
 
   typedef struct {
     int tag;
@@ -281,35 +281,35 @@ module grl_disp_tb_env
     int weight;
     int corrected;
     longint at;
-  } check_exp_s;
-  check_exp_s check_exp[$];
+  } check_expected_s;
+  check_expected_s check_expected[$];
 
   // decoder models, the hard decoder then the soft cores
-  int hb_state[DECS][HDEC_BANKS];
-  int hb_tag[DECS][HDEC_BANKS];
-  bit hb_stopped[DECS][HDEC_BANKS];
-  int hb_timer[DECS][HDEC_BANKS];
-  bit done_shown[DECS][HDEC_BANKS];
-  logic [Z_MAX-1:0] hb_mem[DECS][HDEC_BANKS][COLS];
-  int decode_queue[DECS][$];
-  int decoding[DECS];
-  int decode_timer[DECS];
-  int done_queue[DECS][$];
-  int drain_dec = -1;
+  int bank_state[DECODERS][HDEC_BANKS];
+  int bank_tag[DECODERS][HDEC_BANKS];
+  bit bank_stopped[DECODERS][HDEC_BANKS];
+  int bank_timer[DECODERS][HDEC_BANKS];
+  bit done_shown[DECODERS][HDEC_BANKS];
+  logic [Z_MAX-1:0] bank_memory[DECODERS][HDEC_BANKS][COLUMNS];
+  int decode_queue[DECODERS][$];
+  int decoding[DECODERS];
+  int decode_timer[DECODERS];
+  int done_queue[DECODERS][$];
+  int drain_decoder = -1;
   int drain_bank = -1;
   int drain_col = 0;
-  bit s_wait_soft[2];
+  bit stream_wait_soft[2];
 
   // checker model
   int verdict_tag[$];
   longint verdict_at[$];
 
   // host write model
-  int wr_tag = -1;
-  int wr_beats_left = 0;
-  int wr_beat_index = 0;
-  int wr_done_tag[$];
-  longint wr_done_at[$];
+  int write_tag = -1;
+  int write_beats_left = 0;
+  int write_beat_index = 0;
+  int write_done_tag[$];
+  longint write_done_at[$];
 
   `include "grl_disp_tb_jobs.svh"
 
@@ -342,17 +342,17 @@ module grl_disp_tb_env
     hif_disp_wr_beat_ready = 1'b0;
     hif_wr_done_valid = 1'b0;
     hif_wr_done = '0;
-    for (int d = 0; d < DECS; d++) begin
+    for (int d = 0; d < DECODERS; d++) begin
       decoding[d] = -1;
       decode_timer[d] = 0;
       for (int b = 0; b < HDEC_BANKS; b++) begin
-        hb_state[d][b]   = HB_FREE;
+        bank_state[d][b] = BANK_FREE;
         done_shown[d][b] = 0;
       end
     end
     for (int s = 0; s < 2; s++) begin
-      s_busy[s] = 0;
-      s_gap[s]  = 0;
+      stream_busy[s] = 0;
+      stream_gap[s]  = 0;
     end
     finished = 0;
     error_count = 0;
@@ -364,8 +364,8 @@ module grl_disp_tb_env
     if (finished) begin
       comb_disp_col_valid <= '0;
     end else if (reset_left > 0) begin
-      cyc++;
-      last_progress = cyc;
+      cycle++;
+      last_progress = cycle;
       check_reset_outputs();
       reset_left--;
       if (reset_left == 0) begin
@@ -374,20 +374,20 @@ module grl_disp_tb_env
         comb_disp_col_valid <= '0;
         for (int s = 0; s < STREAMS; s++) begin
           start_job(s);
-          if (s_busy[s]) begin
+          if (stream_busy[s]) begin
             comb_disp_col_valid[s] <= 1'b1;
             comb_disp_col[s] <= stream_col(s);
           end
         end
       end
     end else if (rst_n) begin
-      cyc++;
+      cycle++;
       check_held();
       sample_and_model();
       if (jobs_started >= JOBS * STREAMS && live_count() == 0) begin
         finish_test();
       end
-      if (cyc - last_progress > WATCHDOG) begin
+      if (cycle - last_progress > WATCHDOG) begin
         fail("no progress, possible hang");
         $display("FAIL test-disp");
         $fatal(1, "hang");
@@ -444,7 +444,7 @@ module grl_disp_tb_env
         cov_soft_error == 0 || cov_soft_wait == 0) begin
       ok = 0;
     end
-    for (int d = 0; d < DECS; d++) if (cov_drain_sources[d] == 0) ok = 0;
+    for (int d = 0; d < DECODERS; d++) if (cov_drain_sources[d] == 0) ok = 0;
     if (CORES == 2 && (cov_all_busy == 0 || cov_cores_loading == 0)) ok = 0;
     // both cores serve soft groups in turn
     if (CORES == 2 && (cov_core_groups[0] * 3 < cov_core_groups[1] ||
@@ -460,7 +460,7 @@ module grl_disp_tb_env
       ok = 0;
     end
     if (!ok) fail("a scenario was not reached");
-    if (decode_exp.size() != 0 || check_exp.size() != 0 || ob_queue.size() != 0) begin
+    if (decode_expected.size() != 0 || check_expected.size() != 0 || outbuf_queue.size() != 0) begin
       fail("reports or commands left over");
     end
     error_count = errors;

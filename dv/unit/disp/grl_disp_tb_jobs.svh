@@ -1,9 +1,9 @@
 function automatic bit payload_bit(int t, int p);
-  int g = j_geom[t];
-  int n = g_shorten[g] * Z_HALF + p;
-  int c = n / g_z(g);
-  int lane = n % g_z(g);
-  return j_drained[t][c][lane];
+  int g = job_geom[t];
+  int n = geom_shorten[g] * Z_HALF + p;
+  int c = n / geom_z(g);
+  int lane = n % geom_z(g);
+  return job_drained[t][c][lane];
 endfunction
 
 function automatic logic [AXI_DATA_W-1:0] payload_beat(int t, int beat);
@@ -34,78 +34,78 @@ task automatic start_job(int s);
   if (t < 0) return;
   g = $urandom_range(GEOMS - 1);
   live[t] = 1;
-  j_stream[t] = s;
-  j_geom[t] = g;
-  j_soft[t] = ($urandom_range(99) < 45);
-  j_error[t] = ($urandom_range(99) < 10);
+  job_stream[t] = s;
+  job_geom[t] = g;
+  job_soft[t] = ($urandom_range(99) < 45);
+  job_error[t] = ($urandom_range(99) < 10);
   r = $urandom_range(99);
-  j_plan[t] = r < 50 ? PLAN_NONE : r < 60 ? PLAN_FILL : r < 70 ? PLAN_DECODE :
+  job_plan[t] = r < 50 ? PLAN_NONE : r < 60 ? PLAN_FILL : r < 70 ? PLAN_DECODE :
       r < 80 ? PLAN_DONE : r < 88 ? PLAN_DRAIN : PLAN_CHECKED;
-  j_abort_cyc[t] = -1;
-  j_abort_req[t] = 0;
-  j_early_abort[t] = $urandom_range(1);
-  j_abort_in_fill[t] = 0;
-  j_abort_decode_cyc[t] = -1;
-  j_done_first_cyc[t] = -1;
-  j_conv[t] = ($urandom_range(99) < 70);
-  j_iter[t] = $urandom_range(1, 40);
-  j_iw[t] = $urandom_range(1, 8000);
-  j_fw[t] = j_conv[t] ? 0 : $urandom_range(1, 8000);
-  j_corr[t] = $urandom_range(0, 65535);
-  j_first_col[t] = g_shorten[g] * Z_HALF / g_z(g);
-  j_load_next[t] = j_first_col[t];
-  j_drain_exp[t] = 0;
-  j_write[t] = 0;
+  job_abort_cycle[t] = -1;
+  job_abort_request[t] = 0;
+  job_early_abort[t] = $urandom_range(1);
+  job_abort_in_fill[t] = 0;
+  job_abort_decode_cycle[t] = -1;
+  job_done_first_cycle[t] = -1;
+  job_converged[t] = ($urandom_range(99) < 70);
+  job_iterations[t] = $urandom_range(1, 40);
+  job_initial_weight[t] = $urandom_range(1, 8000);
+  job_final_weight[t] = job_converged[t] ? 0 : $urandom_range(1, 8000);
+  job_corrected[t] = $urandom_range(0, 65535);
+  job_first_column[t] = geom_shorten[g] * Z_HALF / geom_z(g);
+  job_load_next[t] = job_first_column[t];
+  job_drain_expected[t] = 0;
+  job_write[t] = 0;
   bank_held[t] = 0;
-  buf_held[t] = 0;
-  j_finished[t] = 0;
-  j_chk_next[t] = 0;
-  j_fold[t] = '0;
-  for (int c = 0; c < COLS; c++) begin
+  buffer_held[t] = 0;
+  job_finished[t] = 0;
+  job_check_next[t] = 0;
+  job_fold[t] = '0;
+  for (int c = 0; c < COLUMNS; c++) begin
     logic [Z_MAX*LLR_W-1:0] llr_bits;
-    for (int k = 0; k < Z_MAX / 32; k++) j_cols[t][c][32*k+:32] = $urandom;
+    for (int k = 0; k < Z_MAX / 32; k++) job_columns[t][c][32*k+:32] = $urandom;
     // filled flat, because a part-select of the lane array counts lanes rather than bits
-    if (j_soft[t]) begin
+    if (job_soft[t]) begin
       for (int k = 0; k < Z_MAX * LLR_W / 32; k++) llr_bits[32*k+:32] = $urandom;
-      j_llr[t][c] = llr_bits;
+      job_llr[t][c] = llr_bits;
     end
   end
-  s_tag[s]  = t;
-  s_col[s]  = j_first_col[t];
-  s_busy[s] = 1;
+  stream_tag[s] = t;
+  stream_column[s] = job_first_column[t];
+  stream_busy[s] = 1;
   cov_geom[g]++;
   jobs_started++;
 endtask
 
 function automatic comb_col_t stream_col(int s);
   comb_col_t col;
-  int t = s_tag[s];
-  int g = j_geom[t];
+  int t = stream_tag[s];
+  int g = job_geom[t];
   col = '0;
   col.tag = TAG_W'(t);
   col.code = '{bank: 1'b0, code: CT_CODE_W'(g)};
-  col.is_soft = j_soft[t];
-  col.llr = j_soft[t] ? j_llr[t][s_col[s]] : '0;
-  col.first = (s_col[s] == j_first_col[t]);
-  col.last = (s_col[s] == g_cols[g] - 1);
-  col.error = j_error[t] && (s_col[s] == g_cols[g] - 1 || s_col[s] == j_first_col[t] + 1);
-  col.col = COL_W'(s_col[s]);
-  col.hard = j_cols[t][s_col[s]];
+  col.is_soft = job_soft[t];
+  col.llr = job_soft[t] ? job_llr[t][stream_column[s]] : '0;
+  col.first = (stream_column[s] == job_first_column[t]);
+  col.last = (stream_column[s] == geom_columns[g] - 1);
+  col.error = job_error[t] && (stream_column[s] == geom_columns[g] - 1 || stream_column[s] == job_first_column[t] + 1);
+  col.col = COL_W'(stream_column[s]);
+  col.hard = job_columns[t][stream_column[s]];
   return col;
 endfunction
 
 task automatic request_abort(int t);
-  if (j_abort_req[t]) return;
-  j_abort_req[t] = 1;
+  if (job_abort_request[t]) return;
+  job_abort_request[t] = 1;
   abort_queue.push_back(t);
 endtask
 
 task automatic finish_job(int t);
-  j_finished[t] = 1;
-  j_finish_wait[t] = 0;
-  j_free_delay[t] = $urandom_range(0, 20);
+  job_finished[t] = 1;
+  job_finish_wait[t] = 0;
+  job_free_delay[t] = $urandom_range(0, 20);
 endtask
 
 function automatic bit aborted_by(int t, longint at);
-  return j_abort_cyc[t] >= 0 && j_abort_cyc[t] <= at;
+  return job_abort_cycle[t] >= 0 && job_abort_cycle[t] <= at;
 endfunction

@@ -266,7 +266,7 @@ module grl_hif_tb;
     end
   endfunction
 
-  function automatic int unsigned rnd(int unsigned lo, int unsigned hi);
+  function automatic int unsigned random_range(int unsigned lo, int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
   endfunction
 
@@ -312,7 +312,7 @@ module grl_hif_tb;
     end else begin
       ct_hif_reg_ready <= 1'b0;
       if (hif_ct_reg_valid && !ct_hif_reg_ready) begin
-        if (ct_delay == 0) ct_delay = rnd(1, 4);
+        if (ct_delay == 0) ct_delay = random_range(1, 4);
         ct_delay--;
         if (ct_delay == 0) begin
           ct_hif_reg_ready <= 1'b1;

@@ -34,23 +34,23 @@ task automatic consume(input int unsigned max_entries = 1000);
     if (cq_head_m == 0) cq_phase_m = !cq_phase_m;
   end
   if (taken != 0) begin
-    wr(A_CQ_HEAD, cq_head_m);
+    reg_write(A_CQ_HEAD, cq_head_m);
     cq_released += taken;
   end
 endtask
 
 task automatic settle(int unsigned limit = 200000);
   longint unsigned start = cycle;
-  while (exp_jobs.size() != 0 || exp_fail_cpl.size() != 0 || exp_seq_cpl.size() != 0
+  while (expected_jobs.size() != 0 || expected_fail_cpl.size() != 0 || expected_seq_cpl.size() != 0
            || running.size() != 0 || pay_cmd_q.size() != 0 || pay_done_q.size() != 0) begin
     consume();
-    wait_cycles(rnd(5, 40));
+    wait_cycles(random_range(5, 40));
     if (cycle - start > limit) begin
       fail($sformatf(
            "drain timeout: jobs %0d fail %0d seq %0d running %0d",
-           exp_jobs.size(),
-           exp_fail_cpl.size(),
-           exp_seq_cpl.size(),
+           expected_jobs.size(),
+           expected_fail_cpl.size(),
+           expected_seq_cpl.size(),
            running.size()
            ));
       break;
@@ -68,21 +68,21 @@ task automatic settle(int unsigned limit = 200000);
     fail($sformatf(
          "job ends %0d/%0d, expected %0d/%0d", ct_ends[0], ct_ends[1], ends_m[0], ends_m[1]));
   end
-  rd_check(A_STATUS, 0);
+  reg_check(A_STATUS, 0);
 endtask
 
 task automatic rings(int unsigned sq_n, int unsigned cq_n, longint unsigned sq_b,
                      longint unsigned cq_b);
-  wr(A_CTRL, 0);
+  reg_write(A_CTRL, 0);
   ring_setup(sq_n, cq_n, sq_b, cq_b);
   cq_write_slot = 0;
   cq_issued = 0;
   cq_released = 0;
-  wr(A_CTRL, 1);
+  reg_write(A_CTRL, 1);
 endtask
 
 function automatic longint unsigned buf_for(int unsigned tag);
-  return pay_region + 64'(tag) * 64'h4000 + 64'(rnd(0, 127)) * 32;
+  return pay_region + 64'(tag) * 64'h4000 + 64'(random_range(0, 127)) * 32;
 endfunction
 
 // descriptor of a given kind: 0 valid, 1..8 invalid variants, 9 bad code
@@ -96,13 +96,13 @@ function automatic desc_t kind_desc(int unsigned tag, int unsigned kind, output 
       desc.opcode = OP_ENCODE;
       desc.stream = 1'b1;
       desc.budget = 0;
-      desc.buf_addr[4:0] = 5'(rnd(1, 31));
+      desc.buf_addr[4:0] = 5'(random_range(1, 31));
     end
-    2: desc.opcode = 8'(chance(50) ? 0 : rnd(3, 255));
+    2: desc.opcode = 8'(chance(50) ? 0 : random_range(3, 255));
     3: desc.stream = 1'b1;
-    4: desc.retries = RETRY_W'(rnd(9, 15));
+    4: desc.retries = RETRY_W'(random_range(9, 15));
     5: desc.budget = 0;
-    6: desc.buf_addr[4:0] = 5'(rnd(1, 31));
+    6: desc.buf_addr[4:0] = 5'(random_range(1, 31));
     7: begin
       desc.budget = 0;
       desc.code   = 5;
@@ -128,7 +128,7 @@ function automatic int free_tag();
   int unsigned tags[$];
   foreach (fw_busy[i]) if (!fw_busy[i] && !held[i]) tags.push_back(i);
   if (tags.size() == 0) return -1;
-  return tags[rnd(0, tags.size()-1)];
+  return tags[random_range(0, tags.size()-1)];
 endfunction
 
 // one process builds and places descriptors, so their code is generated once
@@ -184,25 +184,25 @@ task automatic traffic(int unsigned total, int unsigned bad_pct, int unsigned co
       fail($sformatf("traffic stalled after %0d descriptors", sent));
       break;
     end
-    rd(A_SQ_HEAD, head);
+    reg_read(A_SQ_HEAD, head);
     room  = sq_room(head);
     batch = (room < 8) ? room : 8;
     if (batch > total - sent) batch = total - sent;
-    batch = (batch == 0) ? 0 : rnd(1, batch);
+    batch = (batch == 0) ? 0 : random_range(1, batch);
     for (int unsigned i = 0; i < batch; i++) begin
       int tag;
       logic bank;
       desc_t desc;
       tag = free_tag();
       if (tag < 0) break;
-      make_kind(tag, chance(bad_pct) ? rnd(1, 9) : 0, desc, bank);
+      make_kind(tag, chance(bad_pct) ? random_range(1, 9) : 0, desc, bank);
       post(desc, bank, 1);
       sent++;
       progress = cycle;
     end
     if (batch != 0) ring_doorbell();
-    if (chance(consume_pct)) consume(rnd(1, 8));
-    wait_cycles(rnd(1, 30));
+    if (chance(consume_pct)) consume(random_range(1, 8));
+    wait_cycles(random_range(1, 30));
   end
   settle();
 endtask
@@ -214,10 +214,10 @@ task automatic reset_with_access();
   rst_n = 1'b0;
   apb_psel = 1'b0;
   apb_penable = 1'b0;
-  wait_cycles(rnd(2, 6));
-  exp_jobs.delete();
-  exp_fail_cpl.delete();
-  exp_seq_cpl.delete();
+  wait_cycles(random_range(2, 6));
+  expected_jobs.delete();
+  expected_fail_cpl.delete();
+  expected_seq_cpl.delete();
   foreach (fw_busy[i]) fw_busy[i] = 0;
   foreach (held[i]) held[i] = 0;
   err_ranges.delete();
@@ -235,24 +235,24 @@ task automatic reset_with_access();
 endtask
 
 task automatic check_reset_values();
-  rd_check(A_CTRL, 0);
-  rd_check(A_STATUS, 0);
-  rd_check(A_INT_STATUS, 0);
-  rd_check(A_INT_ENABLE, 0);
-  rd_check(A_SQ_BASE_LO, 0);
-  rd_check(A_SQ_BASE_HI, 0);
-  rd_check(A_SQ_SIZE, 0);
-  rd_check(A_SQ_TAIL, 0);
-  rd_check(A_SQ_HEAD, 0);
-  rd_check(A_CQ_BASE_LO, 0);
-  rd_check(A_CQ_BASE_HI, 0);
-  rd_check(A_CQ_SIZE, 0);
-  rd_check(A_CQ_HEAD, 0);
-  rd_check(A_CQ_TAIL, 0);
-  rd_check(A_ABORT, 0);
-  rd_check(A_ABORT_IGNORED, 0);
-  rd_check(A_NAND_TIMEOUT, 32'h0010_0000);
-  rd_check(A_NAND_FAULT, 0);
+  reg_check(A_CTRL, 0);
+  reg_check(A_STATUS, 0);
+  reg_check(A_INT_STATUS, 0);
+  reg_check(A_INT_ENABLE, 0);
+  reg_check(A_SQ_BASE_LO, 0);
+  reg_check(A_SQ_BASE_HI, 0);
+  reg_check(A_SQ_SIZE, 0);
+  reg_check(A_SQ_TAIL, 0);
+  reg_check(A_SQ_HEAD, 0);
+  reg_check(A_CQ_BASE_LO, 0);
+  reg_check(A_CQ_BASE_HI, 0);
+  reg_check(A_CQ_SIZE, 0);
+  reg_check(A_CQ_HEAD, 0);
+  reg_check(A_CQ_TAIL, 0);
+  reg_check(A_ABORT, 0);
+  reg_check(A_ABORT_IGNORED, 0);
+  reg_check(A_NAND_TIMEOUT, 32'h0010_0000);
+  reg_check(A_NAND_FAULT, 0);
   if (hif_comb_timeout != 24'h10_0000) fail("time-out limit not at its reset value");
   if (irq) fail("irq after reset");
 endtask
@@ -267,68 +267,68 @@ end
 task automatic case_nand_fault();
   logic [31:0] data;
   $display("case: nand fault");
-  rd_check(A_NAND_TIMEOUT, 32'h0010_0000);
-  wr(A_NAND_TIMEOUT, 32'h0, 1);
-  wr(A_NAND_TIMEOUT, 32'h7F00_0000, 1);
-  rd_check(A_NAND_TIMEOUT, 32'h0010_0000);
-  wr(A_NAND_TIMEOUT, 32'hFFFF_FFFF);
-  rd_check(A_NAND_TIMEOUT, 32'h00FF_FFFF);
+  reg_check(A_NAND_TIMEOUT, 32'h0010_0000);
+  reg_write(A_NAND_TIMEOUT, 32'h0, 1);
+  reg_write(A_NAND_TIMEOUT, 32'h7F00_0000, 1);
+  reg_check(A_NAND_TIMEOUT, 32'h0010_0000);
+  reg_write(A_NAND_TIMEOUT, 32'hFFFF_FFFF);
+  reg_check(A_NAND_TIMEOUT, 32'h00FF_FFFF);
   if (hif_comb_timeout != 24'hFF_FFFF) fail("time-out limit not passed on");
-  wr(A_NAND_TIMEOUT, 32'h1);
-  rd_check(A_NAND_TIMEOUT, 32'h1);
-  wr(A_NAND_TIMEOUT, 32'h0000_0123);
+  reg_write(A_NAND_TIMEOUT, 32'h1);
+  reg_check(A_NAND_TIMEOUT, 32'h1);
+  reg_write(A_NAND_TIMEOUT, 32'h0000_0123);
   if (hif_comb_timeout != 24'h00_0123) fail("time-out limit not passed on");
 
   // a clear of a stream not in fault is accepted and passes nothing on
   fault_clears_seen = 0;
-  wr(A_NAND_FAULT, 32'hFFFF_FFFF);
-  rd_check(A_NAND_FAULT, 0);
-  rd_check(A_INT_STATUS, 0);
+  reg_write(A_NAND_FAULT, 32'hFFFF_FFFF);
+  reg_check(A_NAND_FAULT, 0);
+  reg_check(A_INT_STATUS, 0);
 
   // fault entry raises the interrupt once
-  wr(A_INT_ENABLE, 4);
+  reg_write(A_INT_ENABLE, 4);
   @(negedge clk);
   seq_hif_fault  = 1'b1;
   seq_hif_caught = 1'b1;
   wait_cycles(3);
   if (!irq) fail("no interrupt on fault entry");
-  rd_check(A_INT_STATUS, 4);
-  rd_check(A_NAND_FAULT, 32'h101);
-  wr(A_INT_STATUS, 4);
-  rd_check(A_INT_STATUS, 0);
+  reg_check(A_INT_STATUS, 4);
+  reg_check(A_NAND_FAULT, 32'h101);
+  reg_write(A_INT_STATUS, 4);
+  reg_check(A_INT_STATUS, 0);
   if (irq) fail("interrupt stays after its clear");
 
   // refused while a caught job is pending, and the client build ignores bit 1
-  wr(A_NAND_FAULT, 32'h1, 1);
-  wr(A_NAND_FAULT, 32'hFFFF_FFFF, 1);
-  wr(A_NAND_FAULT, 32'h2);
-  wr(A_NAND_FAULT, 32'h0);
+  reg_write(A_NAND_FAULT, 32'h1, 1);
+  reg_write(A_NAND_FAULT, 32'hFFFF_FFFF, 1);
+  reg_write(A_NAND_FAULT, 32'h2);
+  reg_write(A_NAND_FAULT, 32'h0);
   wait_cycles(3);
   if (fault_clears_seen != 0) fail("a refused or empty clear was passed on");
-  rd_check(A_NAND_FAULT, 32'h101);
+  reg_check(A_NAND_FAULT, 32'h101);
 
   // accepted once nothing is caught, passed on once
   @(negedge clk);
   seq_hif_caught = 1'b0;
-  rd_check(A_NAND_FAULT, 32'h1);
-  wr(A_NAND_FAULT, 32'h1);
+  reg_check(A_NAND_FAULT, 32'h1);
+  reg_write(A_NAND_FAULT, 32'h1);
   wait_cycles(3);
   if (fault_clears_seen != 1)
     fail($sformatf("%0d clears passed on, expected 1", fault_clears_seen));
   @(negedge clk);
   seq_hif_fault = 1'b0;
-  rd_check(A_NAND_FAULT, 0);
-  rd_check(A_INT_STATUS, 0);
+  reg_check(A_NAND_FAULT, 0);
+  reg_check(A_INT_STATUS, 0);
 
   // a second entry sets the interrupt again, and reset clears it with the limit
   @(negedge clk);
   seq_hif_fault = 1'b1;
   wait_cycles(3);
-  rd_check(A_INT_STATUS, 4);
+  reg_check(A_INT_STATUS, 4);
   @(negedge clk);
   seq_hif_fault = 1'b0;
-  wr(A_INT_ENABLE, 0);
-  wr(A_INT_STATUS, 4);
+  reg_write(A_INT_ENABLE, 0);
+  reg_write(A_INT_STATUS, 4);
 endtask
 
 // register map rules
@@ -338,9 +338,9 @@ logic [31:0] page_table_values[4][10];
 task automatic check_page_tables();
   for (int unsigned p = 0; p < 4; p++) begin
     for (int unsigned k = 0; k < 10; k++) begin
-      logic [31:0] exp;
-      exp = (k < 9) ? (page_table_values[p][k] & 32'hFF) : (page_table_values[p][k] & 32'h1FFF_00FF);
-      rd_check(12'(12'h100 + 64 * p + 4 * k), exp);
+      logic [31:0] expected;
+      expected = (k < 9) ? (page_table_values[p][k] & 32'hFF) : (page_table_values[p][k] & 32'h1FFF_00FF);
+      reg_check(12'(12'h100 + 64 * p + 4 * k), expected);
       if (k < 9 && hif_seq_page_cfg[p].offsets[k] != page_table_values[p][k][7:0]) begin
         fail($sformatf("page cfg %0d offset %0d", p, k));
       end
@@ -379,25 +379,25 @@ task automatic case_registers();
   logic [11:0] read_only[] = '{A_ID, A_STATUS, A_SQ_HEAD, A_CQ_TAIL, A_ABORT_IGNORED};
   $display("case: registers");
   check_reset_values();
-  wr(A_CTRL, 32'hFFFF_FFFF);
-  rd_check(A_CTRL, 1);
-  wr(A_CTRL, 0);
-  wr(A_INT_ENABLE, 32'hFFFF_FFFF);
-  rd_check(A_INT_ENABLE, 7);
-  wr(A_INT_ENABLE, 0);
-  wr(A_SQ_BASE_LO, 32'h1234_567F);
-  rd_check(A_SQ_BASE_LO, 32'h1234_5660);
-  wr(A_SQ_BASE_HI, 32'hDEAD_BEEF);
-  rd_check(A_SQ_BASE_HI, 32'hDEAD_BEEF);
-  wr(A_CQ_BASE_LO, 32'hFFFF_FFE0);
-  rd_check(A_CQ_BASE_LO, 32'hFFFF_FFE0);
-  wr(A_CQ_BASE_HI, 32'h0000_0001);
-  rd_check(A_CQ_BASE_HI, 32'h0000_0001);
+  reg_write(A_CTRL, 32'hFFFF_FFFF);
+  reg_check(A_CTRL, 1);
+  reg_write(A_CTRL, 0);
+  reg_write(A_INT_ENABLE, 32'hFFFF_FFFF);
+  reg_check(A_INT_ENABLE, 7);
+  reg_write(A_INT_ENABLE, 0);
+  reg_write(A_SQ_BASE_LO, 32'h1234_567F);
+  reg_check(A_SQ_BASE_LO, 32'h1234_5660);
+  reg_write(A_SQ_BASE_HI, 32'hDEAD_BEEF);
+  reg_check(A_SQ_BASE_HI, 32'hDEAD_BEEF);
+  reg_write(A_CQ_BASE_LO, 32'hFFFF_FFE0);
+  reg_check(A_CQ_BASE_LO, 32'hFFFF_FFE0);
+  reg_write(A_CQ_BASE_HI, 32'h0000_0001);
+  reg_check(A_CQ_BASE_HI, 32'h0000_0001);
 
   // unmapped addresses
   foreach (unmapped[i]) begin
-    rd(unmapped[i], data, 1);
-    wr(unmapped[i], 32'h1, 1);
+    reg_read(unmapped[i], data, 1);
+    reg_write(unmapped[i], 32'h1, 1);
   end
 
   // partial strobes change nothing
@@ -405,85 +405,85 @@ task automatic case_registers();
     apb_access(1, A_CTRL, 32'h1, 4'(strb), data, err);
     if (!err) fail($sformatf("partial strobe %h accepted", strb));
   end
-  rd_check(A_CTRL, 0);
-  wr(12'h104, 32'h3C);
+  reg_check(A_CTRL, 0);
+  reg_write(12'h104, 32'h3C);
   apb_access(1, 12'h104, 32'h55, 4'h7, data, err);
   if (!err) fail("partial strobe on retry table accepted");
-  rd_check(12'h104, 32'h3C);
+  reg_check(12'h104, 32'h3C);
   apb_access(1, A_SQ_BASE_HI, 32'h0, 4'hE, data, err);
   if (!err) fail("partial strobe on base accepted");
-  rd_check(A_SQ_BASE_HI, 32'hDEAD_BEEF);
+  reg_check(A_SQ_BASE_HI, 32'hDEAD_BEEF);
 
   // read-only registers
-  foreach (read_only[i]) wr(read_only[i], 32'hFFFF_FFFF, 1);
-  rd_check(A_ID, 32'h4C44_0112);
-  rd_check(A_STATUS, 0);
-  rd_check(A_SQ_HEAD, 0);
-  rd_check(A_CQ_TAIL, 0);
-  rd_check(A_ABORT_IGNORED, 0);
+  foreach (read_only[i]) reg_write(read_only[i], 32'hFFFF_FFFF, 1);
+  reg_check(A_ID, 32'h4C44_0112);
+  reg_check(A_STATUS, 0);
+  reg_check(A_SQ_HEAD, 0);
+  reg_check(A_CQ_TAIL, 0);
+  reg_check(A_ABORT_IGNORED, 0);
 
   // ring size and doorbell rules
-  wr(A_SQ_SIZE, 0, 1);
-  wr(A_SQ_SIZE, 13, 1);
-  wr(A_SQ_SIZE, 32'h13, 1);
-  wr(A_CQ_SIZE, 15, 1);
-  rd_check(A_SQ_SIZE, 0);
-  wr(A_SQ_TAIL, 1, 1);
-  wr(A_SQ_TAIL, 0);
-  wr(A_SQ_SIZE, 3);
-  wr(A_SQ_TAIL, 8, 1);
-  wr(A_SQ_TAIL, 32'h0001_0001, 1);
-  wr(A_SQ_TAIL, 7);
-  rd_check(A_SQ_TAIL, 7);
-  wr(A_SQ_SIZE, 12);
-  rd_check(A_SQ_TAIL, 0);
-  wr(A_SQ_TAIL, 4095);
-  wr(A_SQ_SIZE, 1);
-  rd_check(A_SQ_TAIL, 0);
-  wr(A_CQ_SIZE, 2);
-  wr(A_CQ_HEAD, 4, 1);
-  wr(A_CQ_HEAD, 3);
-  rd_check(A_CQ_HEAD, 3);
-  wr(A_CQ_SIZE, 2);
-  rd_check(A_CQ_HEAD, 0);
-  rd_check(A_CQ_TAIL, 32'h0001_0000);
+  reg_write(A_SQ_SIZE, 0, 1);
+  reg_write(A_SQ_SIZE, 13, 1);
+  reg_write(A_SQ_SIZE, 32'h13, 1);
+  reg_write(A_CQ_SIZE, 15, 1);
+  reg_check(A_SQ_SIZE, 0);
+  reg_write(A_SQ_TAIL, 1, 1);
+  reg_write(A_SQ_TAIL, 0);
+  reg_write(A_SQ_SIZE, 3);
+  reg_write(A_SQ_TAIL, 8, 1);
+  reg_write(A_SQ_TAIL, 32'h0001_0001, 1);
+  reg_write(A_SQ_TAIL, 7);
+  reg_check(A_SQ_TAIL, 7);
+  reg_write(A_SQ_SIZE, 12);
+  reg_check(A_SQ_TAIL, 0);
+  reg_write(A_SQ_TAIL, 4095);
+  reg_write(A_SQ_SIZE, 1);
+  reg_check(A_SQ_TAIL, 0);
+  reg_write(A_CQ_SIZE, 2);
+  reg_write(A_CQ_HEAD, 4, 1);
+  reg_write(A_CQ_HEAD, 3);
+  reg_check(A_CQ_HEAD, 3);
+  reg_write(A_CQ_SIZE, 2);
+  reg_check(A_CQ_HEAD, 0);
+  reg_check(A_CQ_TAIL, 32'h0001_0000);
 
   // configuration is locked while enabled
-  wr(A_SQ_BASE_LO, 32'h0000_1000);
-  wr(A_SQ_BASE_HI, 32'h0000_0000);
-  wr(A_CTRL, 1);
-  wr(A_SQ_BASE_LO, 32'h0000_2000, 1);
-  wr(A_SQ_BASE_HI, 32'h0000_0002, 1);
-  wr(A_SQ_SIZE, 4, 1);
-  wr(A_CQ_BASE_LO, 32'h0000_2000, 1);
-  wr(A_CQ_BASE_HI, 32'h0000_0002, 1);
-  wr(A_CQ_SIZE, 4, 1);
-  rd_check(A_SQ_BASE_LO, 32'h0000_1000);
-  rd_check(A_SQ_SIZE, 1);
-  rd_check(A_CQ_SIZE, 2);
-  rd_check(A_CQ_BASE_HI, 32'h0000_0001);
-  wr(A_CTRL, 0);
+  reg_write(A_SQ_BASE_LO, 32'h0000_1000);
+  reg_write(A_SQ_BASE_HI, 32'h0000_0000);
+  reg_write(A_CTRL, 1);
+  reg_write(A_SQ_BASE_LO, 32'h0000_2000, 1);
+  reg_write(A_SQ_BASE_HI, 32'h0000_0002, 1);
+  reg_write(A_SQ_SIZE, 4, 1);
+  reg_write(A_CQ_BASE_LO, 32'h0000_2000, 1);
+  reg_write(A_CQ_BASE_HI, 32'h0000_0002, 1);
+  reg_write(A_CQ_SIZE, 4, 1);
+  reg_check(A_SQ_BASE_LO, 32'h0000_1000);
+  reg_check(A_SQ_SIZE, 1);
+  reg_check(A_CQ_SIZE, 2);
+  reg_check(A_CQ_BASE_HI, 32'h0000_0001);
+  reg_write(A_CTRL, 0);
 
   // write-one-to-clear with nothing pending
-  wr(A_INT_STATUS, 32'hFFFF_FFFF);
-  rd_check(A_INT_STATUS, 0);
+  reg_write(A_INT_STATUS, 32'hFFFF_FFFF);
+  reg_check(A_INT_STATUS, 0);
 
   // retry and soft tables
   for (int unsigned p = 0; p < 4; p++) begin
     for (int unsigned k = 0; k < 10; k++) begin
       page_table_values[p][k] = $urandom;
-      wr(12'(12'h100 + 64 * p + 4 * k), page_table_values[p][k]);
+      reg_write(12'(12'h100 + 64 * p + 4 * k), page_table_values[p][k]);
     end
   end
   check_page_tables();
 
   // code table window goes over the register bus
   for (int unsigned a = 12'h080; a < 12'h090; a += 4) begin
-    rd_check(12'(a), 32'hC700_0000 | a);
+    reg_check(12'(a), 32'hC700_0000 | a);
   end
-  wr(12'h088, 32'h0001_0123);
+  reg_write(12'h088, 32'h0001_0123);
   if (ct_last_waddr != 12'h088 || ct_last_wdata != 32'h0001_0123) fail("ct write not forwarded");
-  wr(12'h08C, 32'h8000_0001, 1);
+  reg_write(12'h08C, 32'h8000_0001, 1);
   ct_last_waddr = 0;
   apb_access(1, 12'h08C, 32'h0000_0001, 4'h3, data, err);
   if (!err || ct_last_waddr != 0) fail("partial ct write forwarded");
@@ -493,14 +493,14 @@ endtask
 task automatic case_wrap();
   $display("case: ring wrap and random traffic");
   rings(3, 2, 64'h0000_0001_0000_0F00, 64'h0000_0002_0000_0FC0);
-  wr(A_INT_ENABLE, 1);
+  reg_write(A_INT_ENABLE, 1);
   traffic(1500, 20, 40);
-  rd_check(A_INT_STATUS, 1);
+  reg_check(A_INT_STATUS, 1);
   if (!irq) fail("irq not raised by completions");
-  wr(A_INT_STATUS, 1);
-  rd_check(A_INT_STATUS, 0);
+  reg_write(A_INT_STATUS, 1);
+  reg_check(A_INT_STATUS, 0);
   if (irq) fail("irq stuck");
-  wr(A_INT_ENABLE, 0);
+  reg_write(A_INT_ENABLE, 0);
 endtask
 
 // a completion ring with one usable entry and a slow consumer
@@ -520,9 +520,9 @@ task automatic case_cq_full();
   end
   ring_doorbell();
   wait_cycles(600);
-  while (exp_seq_cpl.size() + exp_fail_cpl.size() + exp_jobs.size() + running.size() != 0) begin
+  while (expected_seq_cpl.size() + expected_fail_cpl.size() + expected_jobs.size() + running.size() != 0) begin
     consume(1);
-    wait_cycles(rnd(20, 120));
+    wait_cycles(random_range(20, 120));
   end
   settle();
 endtask
@@ -541,11 +541,11 @@ task automatic case_all_tags();
     post(desc, 1'b0, 1);
   end
   ring_doorbell();
-  for (int unsigned i = 0; i < 400 && exp_jobs.size() != 0; i++) wait_cycles(10);
-  if (exp_jobs.size() != 0) fail("not every tag admitted");
-  rd(A_STATUS, status);
+  for (int unsigned i = 0; i < 400 && expected_jobs.size() != 0; i++) wait_cycles(10);
+  if (expected_jobs.size() != 0) fail("not every tag admitted");
+  reg_read(A_STATUS, status);
   if (status != TAGS << 8) fail($sformatf("status with %0d jobs: %h", TAGS, status));
-  rd_check(A_SQ_HEAD, TAGS);
+  reg_check(A_SQ_HEAD, TAGS);
   seq_hold = 0;
   job_ready_pct = 60;
   settle();
@@ -588,11 +588,11 @@ task automatic case_checks();
   post(desc, bank, 1);
   ring_doorbell();
   // the immediate completions arrive while the held jobs still run
-  for (int unsigned i = 0; i < 100 && exp_fail_cpl.size() != 0; i++) begin
+  for (int unsigned i = 0; i < 100 && expected_fail_cpl.size() != 0; i++) begin
     wait_cycles(30);
     consume();
   end
-  if (exp_fail_cpl.size() != 0) fail("immediate completions missing");
+  if (expected_fail_cpl.size() != 0) fail("immediate completions missing");
   held[first_held]  = 0;
   held[second_held] = 0;
   settle();
@@ -614,9 +614,9 @@ task automatic case_abort();
   rings(4, 4, 64'h0000_0001_0040_0000, 64'h0000_0002_0040_0000);
   pay_pct = 0;
   ignored = abort_ignored_m;
-  wr(A_ABORT, free_tag);
-  wr(A_ABORT, 32'hFFFF_FF00 | free_tag_high);
-  rd(A_ABORT_IGNORED, count);
+  reg_write(A_ABORT, free_tag);
+  reg_write(A_ABORT, 32'hFFFF_FF00 | free_tag_high);
+  reg_read(A_ABORT_IGNORED, count);
   if (abort_ignored_m != ignored + 2 || count != abort_ignored_m) begin
     fail($sformatf("abort ignored %0d, model %0d", count, abort_ignored_m));
   end
@@ -631,7 +631,7 @@ task automatic case_abort();
   while (seq_active[running_tag] == 0 || seq_active[aligned_tag] == 0) wait_cycles(5);
   ignored = abort_ignored_m;
   aborts_seen = 0;
-  wr(A_ABORT, running_tag);
+  reg_write(A_ABORT, running_tag);
   wait_cycles(5);
   if (aborts_seen != 1 || abort_ignored_m != ignored) fail("abort of a running job not forwarded");
 
@@ -640,15 +640,15 @@ task automatic case_abort();
   sync_armed = 1;
   sync_hit = 0;
   ignored = abort_same_cycle;
-  wr(A_ABORT, aligned_tag);
+  reg_write(A_ABORT, aligned_tag);
   wait_cycles(5);
   if (!sync_hit || abort_same_cycle != ignored + 1) fail("completion not aligned with the abort");
   if (aborts_seen != 1) fail("abort forwarded in the completion's cycle");
-  rd(A_ABORT_IGNORED, count);
+  reg_read(A_ABORT_IGNORED, count);
   if (count != abort_ignored_m)
     fail($sformatf("abort ignored %0d, model %0d", count, abort_ignored_m));
   // a second abort of a tag whose completion is already handed over
-  wr(A_ABORT, aligned_tag);
+  reg_write(A_ABORT, aligned_tag);
 
   // a job still waiting for the sequencer keeps its abort
   job_ready_pct = 0;
@@ -659,7 +659,7 @@ task automatic case_abort();
   ring_doorbell();
   while (!(hif_seq_job_valid && hif_seq_job.tag == offered_tag)) wait_cycles(1);
   ignored = abort_ignored_m;
-  wr(A_ABORT, offered_tag);
+  reg_write(A_ABORT, offered_tag);
   wait_cycles(20);
   if (aborts_seen != 1 || abort_ignored_m != ignored)
     fail("abort of an offered job forwarded early or dropped");
@@ -671,7 +671,7 @@ task automatic case_abort();
   held[aligned_tag] = 0;
   held[offered_tag] = 0;
   settle();
-  rd(A_ABORT_IGNORED, count);
+  reg_read(A_ABORT_IGNORED, count);
   if (count != abort_ignored_m) fail("abort ignored count");
   pay_pct = 50;
 endtask
@@ -689,9 +689,9 @@ task automatic case_payload();
     range.resp = (tag % 2) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
     err_ranges.push_back(range);
   end
-  wr_err_seen = 0;
+  write_error_seen = 0;
   traffic(300, 0, 60);
-  if (wr_err_seen == 0) fail("no payload write error seen");
+  if (write_error_seen == 0) fail("no payload write error seen");
   err_ranges.delete();
   pay_pct = 50;
 endtask
@@ -707,8 +707,8 @@ task automatic case_fetch_error();
   int unsigned posted = (TAGS < 9) ? TAGS : 9;
   $display("case: fetch error");
   rings(4, 4, 64'h0000_0001_0060_0000, 64'h0000_0002_0060_0000);
-  wr(A_INT_STATUS, 3);
-  wr(A_INT_ENABLE, 2);
+  reg_write(A_INT_STATUS, 3);
+  reg_write(A_INT_ENABLE, 2);
   seq_hold = 1;
   pay_pct = 100;
   range.lo = sq_base + 5 * 32;
@@ -723,15 +723,15 @@ task automatic case_fetch_error();
     post(desc, bank, 1);
   end
   // the descriptors from the failing one on are never admitted
-  repeat (posted - 5) void'(exp_jobs.pop_back());
-  dones = wr_done_seen;
+  repeat (posted - 5) void'(expected_jobs.pop_back());
+  dones = write_done_seen;
   ring_doorbell();
   wait_cycles(400);
-  rd_check(A_STATUS, 32'h0000_0503);
-  rd_check(A_INT_STATUS, 2);
-  rd_check(A_SQ_HEAD, 5);
+  reg_check(A_STATUS, 32'h0000_0503);
+  reg_check(A_INT_STATUS, 2);
+  reg_check(A_SQ_HEAD, 5);
   if (!irq) fail("irq not raised by the fatal error");
-  if (exp_jobs.size() != 0) fail("jobs before the fetch error not admitted");
+  if (expected_jobs.size() != 0) fail("jobs before the fetch error not admitted");
   ars = ar_count;
   cpls = aw_cpl_count;
   seq_hold = 0;
@@ -745,7 +745,7 @@ task automatic case_fetch_error();
   wait_cycles(3000);
   if (ar_count != ars) fail("fetch after a fatal error");
   if (aw_cpl_count != cpls) fail("completion written after a fatal error");
-  if (wr_done_seen != dones + 5) fail("payload writes stopped by a fatal error");
+  if (write_done_seen != dones + 5) fail("payload writes stopped by a fatal error");
   pay_pct = 50;
   reset_with_access();
   check_reset_values();
@@ -758,8 +758,8 @@ task automatic case_cpl_error();
   int unsigned cpls;
   $display("case: completion write error");
   rings(4, 3, 64'h0000_0001_0070_0000, 64'h0000_0002_0070_0000);
-  wr(A_INT_ENABLE, 2);
-  wr(A_INT_STATUS, 3);
+  reg_write(A_INT_ENABLE, 2);
+  reg_write(A_INT_STATUS, 3);
   range.lo = cq_base + 2 * 32;
   range.hi = range.lo + 31;
   range.is_write = 1;
@@ -773,10 +773,10 @@ task automatic case_cpl_error();
   end
   ring_doorbell();
   wait_cycles(400);
-  rd_check(A_STATUS, 32'h0000_0005);
-  rd_check(A_INT_STATUS, 3);
-  rd_check(A_CQ_TAIL, 32'h0001_0002);
-  rd_check(A_SQ_HEAD, 6);
+  reg_check(A_STATUS, 32'h0000_0005);
+  reg_check(A_INT_STATUS, 3);
+  reg_check(A_CQ_TAIL, 32'h0001_0002);
+  reg_check(A_SQ_HEAD, 6);
   if (!irq) fail("irq not raised by the fatal error");
   consume(2);
   ars  = ar_count;
@@ -802,12 +802,12 @@ task automatic case_reset_mid();
   for (int unsigned i = 0; i < 12; i++) begin
     desc_t desc;
     logic  bank;
-    make_kind(free_tag(), chance(20) ? rnd(1, 9) : 0, desc, bank);
+    make_kind(free_tag(), chance(20) ? random_range(1, 9) : 0, desc, bank);
     post(desc, bank, 1);
   end
   pay_pct = 100;
   ring_doorbell();
-  wait_cycles(rnd(60, 200));
+  wait_cycles(random_range(60, 200));
   reset_with_access();
   pay_pct = 50;
   check_reset_values();
@@ -898,7 +898,7 @@ initial begin
   wait_cycles(20);
   coverage_check();
   $display("completions %0d (immediate %0d), payload commands %0d, aborts forwarded %0d",
-           completions_seen, fail_seen, wr_done_seen, aborts_seen);
+           completions_seen, fail_seen, write_done_seen, aborts_seen);
   if (errors != 0) begin
     $display("FAIL test-hif: %0d errors", errors);
     $fatal(1);

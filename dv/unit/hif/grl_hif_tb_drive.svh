@@ -1,7 +1,7 @@
 // apb
 // one driver process does the bus protocol, the access task only posts requests to it
 bit apb_go = 0;
-bit apb_fin = 0;
+bit apb_finished = 0;
 bit apb_now;
 bit apb_req_write;
 logic [11:0] apb_req_addr;
@@ -39,7 +39,7 @@ initial begin
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_go = 0;
-    apb_fin = 1;
+    apb_finished = 1;
   end
 end
 
@@ -51,31 +51,34 @@ task automatic apb_access(input bit write, input logic [11:0] addr, input logic 
   apb_req_data = data;
   apb_req_strb = strb;
   apb_now = now;
-  apb_fin = 0;
+  apb_finished = 0;
   apb_go = 1;
-  wait (apb_fin);
+  wait (apb_finished);
   rdata_out = apb_rsp_data;
   err = apb_rsp_err;
 endtask
 
-task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit exp_err = 0);
-  logic [31:0] rd;
+task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                         input bit error_expected = 0);
+  logic [31:0] reg_read;
   bit err;
-  apb_access(1, addr, data, 4'hF, rd, err);
-  if (err != exp_err)
-    fail($sformatf("write %h = %h: pslverr %0d, expected %0d", addr, data, err, exp_err));
+  apb_access(1, addr, data, 4'hF, reg_read, err);
+  if (err != error_expected)
+    fail($sformatf("write %h = %h: pslverr %0d, expected %0d", addr, data, err, error_expected));
 endtask
 
-task automatic rd(input logic [11:0] addr, output logic [31:0] data, input bit exp_err = 0);
+task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+                        input bit error_expected = 0);
   bit err;
   apb_access(0, addr, 0, 4'h0, data, err);
-  if (err != exp_err) fail($sformatf("read %h: pslverr %0d, expected %0d", addr, err, exp_err));
+  if (err != error_expected)
+    fail($sformatf("read %h: pslverr %0d, expected %0d", addr, err, error_expected));
 endtask
 
-task automatic rd_check(input logic [11:0] addr, input logic [31:0] exp);
+task automatic reg_check(input logic [11:0] addr, input logic [31:0] expected);
   logic [31:0] data;
-  rd(addr, data);
-  if (data != exp) fail($sformatf("read %h = %h, expected %h", addr, data, exp));
+  reg_read(addr, data);
+  if (data != expected) fail($sformatf("read %h = %h, expected %h", addr, data, expected));
 endtask
 
 task automatic wait_cycles(int unsigned n);
@@ -83,26 +86,26 @@ task automatic wait_cycles(int unsigned n);
 endtask
 
 function automatic void check_entry(cpl_t entry);
-  cpl_t exp;
+  cpl_t expected;
   completions_seen++;
   if (entry.status inside {ST_INVALID_DESC, ST_BAD_CODE, ST_TAG_IN_USE}) begin
     fail_seen++;
-    if (exp_fail_cpl.size() == 0) begin
+    if (expected_fail_cpl.size() == 0) begin
       fail($sformatf("unexpected immediate completion %h", entry));
       return;
     end
-    exp = exp_fail_cpl.pop_front();
+    expected = expected_fail_cpl.pop_front();
   end else begin
     seq_cpl_seen++;
-    if (exp_seq_cpl.size() == 0) begin
+    if (expected_seq_cpl.size() == 0) begin
       fail($sformatf("unexpected completion %h", entry));
       return;
     end
-    exp = exp_seq_cpl.pop_front();
+    expected = expected_seq_cpl.pop_front();
     fw_busy[entry.tag] = 0;
   end
-  exp.phase = cq_phase_m;
-  if (entry != exp) fail($sformatf("completion %h, expected %h", entry, exp));
+  expected.phase = cq_phase_m;
+  if (entry != expected) fail($sformatf("completion %h, expected %h", entry, expected));
 endfunction
 
 task automatic ring_setup(int unsigned sq_n, int unsigned cq_n, longint unsigned sq_b,
@@ -116,17 +119,17 @@ task automatic ring_setup(int unsigned sq_n, int unsigned cq_n, longint unsigned
   cq_phase_m = 1;
   // stale entries from an earlier run must not look valid
   for (int unsigned i = 0; i < (1 << cq_n); i++) mem[(cq_b>>5)+i] = '0;
-  wr(A_SQ_BASE_LO, sq_b[31:0]);
-  wr(A_SQ_BASE_HI, sq_b[63:32]);
-  wr(A_SQ_SIZE, sq_n);
-  wr(A_CQ_BASE_LO, cq_b[31:0]);
-  wr(A_CQ_BASE_HI, cq_b[63:32]);
-  wr(A_CQ_SIZE, cq_n);
-  rd_check(A_CQ_TAIL, 32'h0001_0000);
+  reg_write(A_SQ_BASE_LO, sq_b[31:0]);
+  reg_write(A_SQ_BASE_HI, sq_b[63:32]);
+  reg_write(A_SQ_SIZE, sq_n);
+  reg_write(A_CQ_BASE_LO, cq_b[31:0]);
+  reg_write(A_CQ_BASE_HI, cq_b[63:32]);
+  reg_write(A_CQ_SIZE, cq_n);
+  reg_check(A_CQ_TAIL, 32'h0001_0000);
 endtask
 
 task automatic ring_doorbell();
-  wr(A_SQ_TAIL, sq_tail_m);
+  reg_write(A_SQ_TAIL, sq_tail_m);
 endtask
 
 function automatic void set_records();

@@ -38,7 +38,7 @@ typedef struct {
   longint unsigned due;
 } burst_t;
 
-burst_t rd_q[$];
+burst_t read_queue[$];
 burst_t aw_q[$];
 burst_t b_q[$];
 int unsigned r_beat = 0;
@@ -63,7 +63,7 @@ always @(posedge clk or negedge rst_n) begin
     wready  <= 1'b0;
     rvalid  <= 1'b0;
     bvalid  <= 1'b0;
-    rd_q.delete();
+    read_queue.delete();
     aw_q.delete();
     b_q.delete();
     w_buf.delete();
@@ -77,8 +77,8 @@ always @(posedge clk or negedge rst_n) begin
       burst.id = arid;
       burst.addr = araddr;
       burst.beats = int'(arlen) + 1;
-      burst.due = cycle + rnd(1, lat_max);
-      rd_q.push_back(burst);
+      burst.due = cycle + random_range(1, lat_max);
+      read_queue.push_back(burst);
       ar_count++;
       if (arid != AXI_ID_DESC_FETCH) fail($sformatf("read id %0d", arid));
     end
@@ -88,20 +88,20 @@ always @(posedge clk or negedge rst_n) begin
     if (rvalid && rready) begin
       r_beat++;
       if (rlast) begin
-        void'(rd_q.pop_front());
+        void'(read_queue.pop_front());
         r_beat = 0;
       end
     end
-    if ((!rvalid || rready) && rd_q.size() != 0 && rd_q[0].due <= cycle && chance(
+    if ((!rvalid || rready) && read_queue.size() != 0 && read_queue[0].due <= cycle && chance(
             r_valid_pct
         )) begin
       longint unsigned addr;
-      addr = rd_q[0].addr + 32 * r_beat;
+      addr = read_queue[0].addr + 32 * r_beat;
       rvalid <= 1'b1;
-      rid <= rd_q[0].id;
+      rid <= read_queue[0].id;
       rdata <= mem_read(addr);
       rresp <= range_resp(addr, 1'b0);
-      rlast <= (r_beat == rd_q[0].beats - 1);
+      rlast <= (r_beat == read_queue[0].beats - 1);
     end else if (rvalid && rready) begin
       rvalid <= 1'b0;
     end
@@ -141,7 +141,7 @@ always @(posedge clk or negedge rst_n) begin
           entry.resp = w_err;
           cq_writes.push_back(entry);
         end
-        burst.due   = cycle + rnd(1, lat_max);
+        burst.due   = cycle + random_range(1, lat_max);
         burst.beats = w_err;
         b_q.push_back(burst);
         w_buf.delete();

@@ -16,9 +16,9 @@ bit cq_phase_m;
 bit fw_busy[TAGS];
 int unsigned cookie_next = 32'h1000;
 
-seq_job_t exp_jobs[$];
-cpl_t exp_fail_cpl[$];
-cpl_t exp_seq_cpl[$];
+seq_job_t expected_jobs[$];
+cpl_t expected_fail_cpl[$];
+cpl_t expected_seq_cpl[$];
 desc_t desc_of_tag[TAGS];
 logic bank_of_tag[TAGS];
 int unsigned completions_seen = 0;
@@ -68,7 +68,7 @@ function automatic desc_t make_desc(int unsigned tag, longint unsigned buf_addr)
   desc = '0;
   desc.opcode = OP_READ;
   desc.tag = TAG_W'(tag);
-  desc.code = CT_CODE_W'(rnd(0, 3));
+  desc.code = CT_CODE_W'(random_range(0, 3));
   desc.stream = 0;
   desc.page_type = PAGE_TYPE_W'($urandom);
   desc.wl_group = WL_GROUP_W'($urandom);
@@ -76,8 +76,8 @@ function automatic desc_t make_desc(int unsigned tag, longint unsigned buf_addr)
   desc.flag_start_soft = 1'($urandom);
   desc.flag_soft_wide = 1'($urandom);
   desc.page_addr = $urandom;
-  desc.retries = RETRY_W'(rnd(0, 8));
-  desc.budget = BUDGET_W'(rnd(1, 31));
+  desc.retries = RETRY_W'(random_range(0, 8));
+  desc.budget = BUDGET_W'(random_range(1, 31));
   desc.soft_center = VOFFSET_W'($urandom);
   desc.cookie = cookie_next;
   cookie_next++;
@@ -98,14 +98,14 @@ function automatic void submit(desc_t desc, logic bank);
     fw_busy[desc.tag] = 1'b1;
     desc_of_tag[desc.tag] = desc;
     bank_of_tag[desc.tag] = bank;
-    exp_jobs.push_back(model_job(desc, bank));
+    expected_jobs.push_back(model_job(desc, bank));
   end else begin
     entry = '0;
     entry.tag = desc.tag;
     entry.status = status;
     entry.step = STEP_NONE;
     entry.cookie = desc.cookie;
-    exp_fail_cpl.push_back(entry);
+    expected_fail_cpl.push_back(entry);
   end
   sq_tail_m = (sq_tail_m + 1) % (1 << sq_order);
 endfunction

@@ -92,19 +92,20 @@ always @(posedge clk or negedge rst_n) begin
     // jobs
     if (hif_seq_job_valid && seq_hif_job_ready) begin
       run_t entry;
-      if (exp_jobs.size() == 0) begin
+      if (expected_jobs.size() == 0) begin
         fail("unexpected job");
       end else begin
         seq_job_t job;
-        job = exp_jobs.pop_front();
+        job = expected_jobs.pop_front();
         if (job != hif_seq_job) begin
-          fail($sformatf("job mismatch tag %0d: got %h exp %h", hif_seq_job.tag, hif_seq_job, job));
+          fail($sformatf(
+               "job mismatch tag %0d: got %h expected %h", hif_seq_job.tag, hif_seq_job, job));
         end
       end
       if (seq_active[hif_seq_job.tag]) fail("job for an active tag");
       seq_active[hif_seq_job.tag] = 1;
       entry.tag = hif_seq_job.tag;
-      entry.due = cycle + rnd(2, cpl_delay_max);
+      entry.due = cycle + random_range(2, cpl_delay_max);
       entry.aborted = 0;
       entry.pay_state = chance(pay_pct) ? 1 : 0;
       running.push_back(entry);
@@ -146,7 +147,7 @@ always @(posedge clk or negedge rst_n) begin
       entry.final_weight = seq_hif_cpl.final_weight;
       entry.best_offset = seq_hif_cpl.best_offset;
       entry.cookie = desc_of_tag[seq_hif_cpl.tag].cookie;
-      exp_seq_cpl.push_back(entry);
+      expected_seq_cpl.push_back(entry);
       seq_hif_cpl_valid <= 1'b0;
     end
     if (!cpl_driving && !cpl_accept_now && !seq_hold) begin
@@ -168,9 +169,9 @@ always @(posedge clk or negedge rst_n) begin
       end
       if (picks.size() != 0) begin
         cpl_req_t req;
-        cpl_index = picks[rnd(0, picks.size()-1)];
+        cpl_index = picks[random_range(0, picks.size()-1)];
         req.tag = running[cpl_index].tag;
-        req.status = running[cpl_index].aborted ? ST_ABORTED : status_e'(rnd(0, 6));
+        req.status = running[cpl_index].aborted ? ST_ABORTED : status_e'(random_range(0, 6));
         req.step = STEP_W'($urandom);
         req.iterations = ITER_W'($urandom);
         req.senses = 8'($urandom);
@@ -189,7 +190,7 @@ always @(posedge clk or negedge rst_n) begin
       if (running[i].pay_state == 1) begin
         pay_t cmd;
         cmd.tag = running[i].tag;
-        cmd.beats = chance(20) ? rnd(1, 160) : rnd(1, 24);
+        cmd.beats = chance(20) ? random_range(1, 160) : random_range(1, 24);
         cmd.addr = desc_of_tag[cmd.tag].buf_addr;
         cmd.err = pay_error(cmd.addr, cmd.beats);
         cmd.serial = pay_serial++;
@@ -207,8 +208,8 @@ end
 int unsigned pay_beat_index = 0;
 int unsigned pay_cmds_sent = 0;
 int unsigned beat_valid_pct = 80;
-int unsigned wr_done_seen = 0;
-int unsigned wr_err_seen = 0;
+int unsigned write_done_seen = 0;
+int unsigned write_error_seen = 0;
 
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
@@ -248,7 +249,7 @@ always @(posedge clk or negedge rst_n) begin
     end
     if (hif_wr_done_valid) begin
       pay_t cmd;
-      wr_done_seen++;
+      write_done_seen++;
       if (pay_done_q.size() == 0) begin
         fail("write done without a command");
       end else begin
@@ -262,7 +263,7 @@ always @(posedge clk or negedge rst_n) begin
                cmd.err
                ));
         end
-        if (cmd.err) wr_err_seen++;
+        if (cmd.err) write_error_seen++;
         if (!cmd.err) begin
           for (int unsigned i = 0; i < cmd.beats; i++) begin
             if (mem_read(cmd.addr + 32 * i) != pay_data(cmd.serial, i)) begin
