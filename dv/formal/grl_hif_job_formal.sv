@@ -240,9 +240,9 @@ module grl_hif_job_formal
     end
   end
 
-  // An offered completion stays until taken, and apb never sends aborts in adjacent cycles.
-  // The sequencer's table and completion stages take at least three cycles from a job's
-  // acceptance to its completion offer, which the abort held for an offered job relies on.
+  // completion offers and aborts
+  // the sequencer takes at least three cycles from a job's acceptance to its completion offer,
+  // and the abort held for a job still being offered relies on that margin
   logic                      seq_offer_q;
   cpl_req_t                  seq_offer_cpl_q;
   logic                      enc_offer_q;

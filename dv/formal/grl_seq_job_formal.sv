@@ -44,15 +44,8 @@ module grl_seq_job_formal
 );
 
   // completion time bound
-  // SENSE_TIME bounds the cycles from a job's acceptance or sense to its next sense: the groups of
-  // the other tags ahead of its pick, its own pick and request stages, the NAND answer, the decode
-  // and check reports, the buffer command of a failed check, which a retry's senses wait for behind
-  // those of the other tags, and the registers and decide step between them. FINISH_TIME bounds the
-  // rest of the job after its last sense's read: a stopped group's answers, the decode and check it
-  // still awaits, the buffer command behind those of the other tags, the payload write, the
-  // dispatcher's busy flag past the last of these and the completion behind those of the other
-  // tags. A job of budget b then completes within (b + 1) * SENSE_TIME + FINISH_TIME cycles of its
-  // acceptance.
+  // each term is one wait on a job's way, the other tags' groups, buffer commands and completions
+  // included, so a job of budget b completes within (b + 1) * SENSE_TIME + FINISH_TIME cycles
   localparam int unsigned GROUP_MAX = 3;
   localparam int unsigned SENSE_SLOT = SENSE_WAIT + 1;
   localparam int unsigned SENSE_TIME = (TAGS - 1) * GROUP_MAX * SENSE_SLOT + 2 * SENSE_SLOT
@@ -300,10 +293,7 @@ module grl_seq_job_formal
     end
   end
 
-  // The host interface admits a free tag with a legal descriptor. Every result comes only for
-  // work the job has asked for. The dispatcher shows the job busy from the done event of a
-  // group's last sense to its decode report, from a converged or soft report to its check, and
-  // while it holds the job's output buffer or payload write.
+  // neighbours: legal admissions, and results only for work the job asked for
   always_comb begin
     if (rst_n) begin
       tag_free :
@@ -327,11 +317,8 @@ module grl_seq_job_formal
       end
     end
 
-    // The records follow one output buffer per tag, so a tag's next check must come after the
-    // command that frees or writes out its buffer is taken. A retry senses once that command is
-    // issued, which with the buffer commands taken in time is well before its check, so the
-    // timed task proves the rule. Untimed, the command can be offered for as long as the read
-    // takes, and the rule is assumed.
+    // the records follow one output buffer per tag, so this is proved where buffer commands are
+    // taken in time and assumed elsewhere, where a command may wait as long as the retry's read
     if (TIMED) begin : g_checked
       always_comb begin
         if (rst_n) begin
@@ -348,9 +335,7 @@ module grl_seq_job_formal
   end
 
   // bounded answers
-  // Each counter holds the cycles its answer has been awaited, and the answer must come by the
-  // stated number. The NAND answers each tag within NAND_WAIT cycles of its previous answer or
-  // of the sense that found none outstanding.
+  // the nand wait restarts at each answer of the tag and at a sense that finds none outstanding
   logic [WAIT_W-1:0] sense_wait_q;
   logic [WAIT_W-1:0] outbuf_wait_q;
   logic [WAIT_W-1:0] cpl_wait_q;
@@ -460,8 +445,6 @@ module grl_seq_job_formal
   end
 
   // invariants that make the job properties inductive
-  // They relate the table entry of each tag to the harness records and to the sequencer's pick,
-  // request, input and completion stages, and hold in every task.
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_invariants
     seq_entry_t entry;
     logic quiet;
