@@ -76,9 +76,7 @@ module grl_comb_table_formal
     end
   end
 
-  // limit register
-  // A write of zero is refused, so the limit is never zero. Any other value can be written at
-  // any time.
+  // limit register, never zero because a write of zero is refused
   always_comb begin
     if (rst_n) begin
       assume (hif_comb_timeout != '0);
@@ -86,19 +84,16 @@ module grl_comb_table_formal
   end
 
   // fault clear
-  // The register passes a clear one cycle after the write, and refuses the write while the
-  // stream is not seen in fault or a caught job remains, which includes every sense the
-  // combiner still cuts.
+  // refused while the stream is not seen in fault or a caught job remains, and every sense the
+  // combiner still cuts belongs to a caught job
   always_comb begin
     if (rst_n && hif_comb_fault_clear) begin
       assume (clear_allowed_q);
     end
   end
 
-  // sense order
-  // As the sequencer's bound checker asserts, a group's senses leave back to back in position
-  // order from the center sense, and the fault ends a group under way. The sequencer's request
-  // stage drops its sense while it sees the fault, so nothing is taken in that time.
+  // sense order, as the sequencer's bound checker asserts it
+  // nothing is taken while the fault is seen, because the request stage drops its sense then
   logic sense_take;
   logic open_q;
   logic [TAG_W-1:0] open_tag_q;
