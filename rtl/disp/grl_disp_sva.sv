@@ -321,9 +321,8 @@ module grl_disp_sva
   end
 
   // decoder release lag
-  // The hard decoder frees a released bank at the same edge as the dispatcher, and the soft core
-  // a cycle later because it registers its commands. The bound leaves room for the dispatcher
-  // unit test's decoder models, which free a bank after a random delay.
+  // the decoders take at most one cycle, and the bound is looser for the dispatcher unit test's
+  // decoder models, which free a bank after a random delay
   localparam int unsigned FREE_BOUND = 4;
 
   // cycles in which a decoder holds off a command do not count toward the release bound

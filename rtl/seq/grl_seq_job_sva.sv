@@ -155,8 +155,7 @@ module grl_seq_job_sva
   end
 
   // longest waits seen since reset
-  // The completion time bound is that of the formal proof, taken with the longest wait of each
-  // neighbour seen so far instead of the proof's fixed numbers.
+  // the completion bound is the formal proof's, with these waits in place of its fixed ones
   localparam int unsigned WAIT_NAND = 0;
   localparam int unsigned WAIT_DECODE = 1;
   localparam int unsigned WAIT_CHECK = 2;
