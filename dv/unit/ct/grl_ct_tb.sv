@@ -75,16 +75,16 @@ module grl_ct_tb;
   end
 
   // reference model of the code table, kept at transaction level
-  bit m_active;
-  bit m_pending;
-  logic [15:0] m_point;
-  int m_count[CT_BANKS];
-  logic [CT_ADDR_W-1:0] m_index;
-  bit m_bank;
-  logic [31:0] m_rec[CT_BANKS][CT_CODES][CT_REC_WORDS];
-  bit m_rec_known[CT_BANKS][CT_CODES][CT_REC_WORDS];
-  logic [19:0] m_edge[CT_BANKS][LIST_WORDS];
-  bit m_edge_known[CT_BANKS][LIST_WORDS];
+  bit model_active;
+  bit model_pending;
+  logic [15:0] model_point;
+  int model_count[CT_BANKS];
+  logic [CT_ADDR_W-1:0] model_index;
+  bit model_bank;
+  logic [31:0] model_record[CT_BANKS][CT_CODES][CT_REC_WORDS];
+  bit model_record_known[CT_BANKS][CT_CODES][CT_REC_WORDS];
+  logic [19:0] model_edge[CT_BANKS][LIST_WORDS];
+  bit model_edge_known[CT_BANKS][LIST_WORDS];
   bit inval_expected[$];
 
   // the host lookup answers one cycle late, against the records of the cycle of its reference
@@ -148,8 +148,8 @@ module grl_ct_tb;
     span_armed = 1'b0;
     passed_over = '{default: 0};
     loads_done = '{default: 0};
-    m_rec_known = '{default: 1'b0};
-    m_edge_known = '{default: 1'b0};
+    model_record_known = '{default: 1'b0};
+    model_edge_known = '{default: 1'b0};
     rst_n = 1'b0;
     hif_ct_reg_valid = 1'b0;
     hif_ct_reg_write = 1'b0;
@@ -176,7 +176,7 @@ module grl_ct_tb;
 
     // fill both banks, the idle one first, flipping between them
     phase("fill");
-    if (m_active != 1'b0) begin
+    if (model_active != 1'b0) begin
       flip_and_wait(1'b0);
     end
     for (int code = 0; code < CT_CODES; code++) begin

@@ -50,20 +50,20 @@ task automatic test_refusals();
   logic [31:0] rdata;
   int pulses_before;
   // active bank
-  set_window(m_active, LAYER_BASE);
+  set_window(model_active, LAYER_BASE);
   reg_write(ADDR_CT_DATA, 32'h1234, 1'b1);
-  reg_expect(ADDR_CT_ADDR, {15'b0, m_active, 16'(LAYER_BASE)}, "index after refused write");
-  set_window(m_active, 8);
+  reg_expect(ADDR_CT_ADDR, {15'b0, model_active, 16'(LAYER_BASE)}, "index after refused write");
+  set_window(model_active, 8);
   reg_write(ADDR_CT_DATA, 32'h1234, 1'b1);
 
   // nonzero record words first, so a refused read cannot read zero by chance
-  set_window(!m_active, 0);
+  set_window(!model_active, 0);
   reg_write(ADDR_CT_DATA, 32'hA5A5_0001, 1'b0);
-  set_window(!m_active, 'h3F);
+  set_window(!model_active, 'h3F);
   reg_write(ADDR_CT_DATA, 32'h5A5A_0002, 1'b0);
   for (int k = 0; k < 4; k++) begin
     automatic int index = (k == 0) ? 'h40 : (k == 1) ? 'h7F : (k == 2) ? 'hFC0 : 'hFFF;
-    set_window(!m_active, index);
+    set_window(!model_active, index);
     reg_read(ADDR_CT_DATA, rdata, 1'b1);
   end
 
@@ -83,13 +83,13 @@ task automatic test_refusals();
   end
 
   // a job in flight on the idle bank
-  job_event(1'b1, !m_active, 1'b0, 1'b0);
-  set_window(!m_active, LAYER_BASE + 5);
+  job_event(1'b1, !model_active, 1'b0, 1'b0);
+  set_window(!model_active, LAYER_BASE + 5);
   reg_write(ADDR_CT_DATA, 32'h55, 1'b1);
-  set_window(!m_active, 3);
+  set_window(!model_active, 3);
   reg_write(ADDR_CT_DATA, 32'h55, 1'b1);
-  job_event(1'b0, 1'b0, 1'b1, !m_active);
-  set_window(!m_active, LAYER_BASE + 5);
+  job_event(1'b0, 1'b0, 1'b1, !model_active);
+  set_window(!model_active, LAYER_BASE + 5);
   pulses_before = inval_pulses;
   reg_write(ADDR_CT_DATA, 32'h55, 1'b0);
   idle(2);
@@ -103,8 +103,8 @@ task automatic test_refusals();
   idle(1);
   reg_write(ADDR_CT_CTRL, 32'h1, 1'b0);
   reg_write(ADDR_CT_CTRL, 32'h1, 1'b1);
-  reg_expect(ADDR_CT_CTRL, {30'b0, m_active, 1'b1}, "pending flip");
-  set_window(!m_active, LAYER_BASE + 6);
+  reg_expect(ADDR_CT_CTRL, {30'b0, model_active, 1'b1}, "pending flip");
+  set_window(!model_active, LAYER_BASE + 6);
   pulses_before = inval_pulses;
   reg_write(ADDR_CT_DATA, 32'h66, 1'b1);
   idle(2);
@@ -124,7 +124,7 @@ task automatic test_flip();
   hif_ct_sq_head = 16'd20;
   hif_ct_sq_tail = 16'd20;
   idle(1);
-  old_bank = m_active;
+  old_bank = model_active;
   reg_write(ADDR_CT_CTRL, 32'h1, 1'b0);
   if (ct_hif_active_bank != !old_bank) begin
     fail("flip with an empty ring not taken at once");
@@ -135,7 +135,7 @@ task automatic test_flip();
   hif_ct_sq_head = 16'hFFFE;
   hif_ct_sq_tail = 16'h0002;
   idle(1);
-  old_bank = m_active;
+  old_bank = model_active;
   reg_write(ADDR_CT_CTRL, 32'h1, 1'b0);
   hif_ct_sq_tail = 16'h0005;
   for (int step = 0; step < 4; step++) begin
@@ -184,23 +184,23 @@ task automatic test_counts();
   for (int k = 0; k < 2000; k++) begin
     automatic bit start_bank = 1'($urandom);
     automatic bit end_bank = 1'($urandom);
-    automatic bit start = 1'($urandom_range(0, 1)) && m_count[start_bank] < TAGS;
-    automatic bit finish = 1'($urandom_range(0, 1)) && m_count[end_bank] > 0;
+    automatic bit start = 1'($urandom_range(0, 1)) && model_count[start_bank] < TAGS;
+    automatic bit finish = 1'($urandom_range(0, 1)) && model_count[end_bank] > 0;
     job_event(start, start_bank, finish, end_bank);
     if (k % 97 == 0) begin
       logic [31:0] rdata;
       reg_read(ADDR_CT_COUNT, rdata, 1'b0);
     end
   end
-  while (m_count[0] > 0 || m_count[1] > 0) begin
-    job_event(1'b0, 1'b0, 1'b1, m_count[0] > 0 ? 1'b0 : 1'b1);
+  while (model_count[0] > 0 || model_count[1] > 0) begin
+    job_event(1'b0, 1'b0, 1'b1, model_count[0] > 0 ? 1'b0 : 1'b1);
   end
 endtask
 
 task automatic test_loads();
   int order_before;
   bit bank;
-  bank = !m_active;
+  bank = !model_active;
   // two clients at once, and the first grant after reset goes to client 0
   order_before = grant_order.size();
   fork
@@ -355,11 +355,11 @@ task automatic test_random_mix();
       stop = 1'b1;
     end
     while (!stop) begin
-      load(0, m_active, $urandom_range(0, CT_CODES - 1), list_e'($urandom_range(0, 1)));
+      load(0, model_active, $urandom_range(0, CT_CODES - 1), list_e'($urandom_range(0, 1)));
       idle($urandom_range(0, 3));
     end
     while (!stop) begin
-      load(1, m_active, $urandom_range(0, CT_CODES - 1), list_e'($urandom_range(0, 1)));
+      load(1, model_active, $urandom_range(0, CT_CODES - 1), list_e'($urandom_range(0, 1)));
       idle($urandom_range(0, 3));
     end
   join

@@ -8,7 +8,7 @@ endfunction
 
 function automatic bit record_known(bit bank, int code);
   for (int word = 0; word < CT_REC_WORDS; word++) begin
-    if (!m_rec_known[bank][code][word]) begin
+    if (!model_record_known[bank][code][word]) begin
       return 1'b0;
     end
   end
@@ -18,7 +18,7 @@ endfunction
 // beats of a load, one beat or the whole list for a record outside 1 to 256 edges
 function automatic int record_edges(bit bank, int code);
   int edges;
-  edges = int'(m_rec[bank][code][1][8:0]);
+  edges = int'(model_record[bank][code][1][8:0]);
   return (edges == 0) ? 1 : (edges > EDGE_MAX) ? EDGE_MAX : edges;
 endfunction
 
@@ -29,7 +29,7 @@ task automatic check_record(code_rec_t got, bit bank, int code, string where);
     return;
   end
   for (int word = 0; word < CT_REC_WORDS; word++) begin
-    w[word] = m_rec[bank][code][word];
+    w[word] = model_record[bank][code][word];
   end
   check_record_words(got, w, bank, code, where);
 endtask
@@ -58,99 +58,100 @@ endtask
 // apply one completed register access to the model and compare the answer
 task automatic model_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
                             logic [31:0] rdata, bit error);
-  bit exp_error;
-  logic [31:0] exp_rdata;
+  bit expected_error;
+  logic [31:0] expected_rdata;
   bit check_data;
-  exp_error  = 1'b0;
-  exp_rdata  = '0;
+  expected_error = 1'b0;
+  expected_rdata = '0;
   check_data = !write;
   case (addr)
     ADDR_CT_CTRL: begin
       if (write) begin
         if (wdata[0]) begin
-          if (m_pending) begin
-            exp_error = 1'b1;
+          if (model_pending) begin
+            expected_error = 1'b1;
           end else begin
-            m_pending = 1'b1;
-            m_point   = hif_ct_sq_tail;
+            model_pending = 1'b1;
+            model_point   = hif_ct_sq_tail;
           end
         end
       end else begin
-        exp_rdata = {30'b0, m_active, m_pending};
+        expected_rdata = {30'b0, model_active, model_pending};
       end
     end
     ADDR_CT_COUNT: begin
       if (write) begin
-        exp_error = 1'b1;
+        expected_error = 1'b1;
       end else begin
-        exp_rdata = {9'b0, 7'(m_count[1]), 9'b0, 7'(m_count[0])};
+        expected_rdata = {9'b0, 7'(model_count[1]), 9'b0, 7'(model_count[0])};
       end
     end
     ADDR_CT_ADDR: begin
       if (write) begin
-        m_index = wdata[12:0];
-        m_bank  = wdata[16];
+        model_index = wdata[12:0];
+        model_bank  = wdata[16];
       end else begin
-        exp_rdata = {15'b0, m_bank, 3'b0, m_index};
+        expected_rdata = {15'b0, model_bank, 3'b0, model_index};
       end
     end
     ADDR_CT_DATA: begin
-      if (!index_mapped(m_index)) begin
-        exp_error = 1'b1;
+      if (!index_mapped(model_index)) begin
+        expected_error = 1'b1;
       end else if (write) begin
-        if (m_bank == m_active || m_pending || m_count[m_bank] != 0) begin
-          exp_error = 1'b1;
+        if (model_bank == model_active || model_pending || model_count[model_bank] != 0) begin
+          expected_error = 1'b1;
         end else begin
-          if (m_index < 'h40) begin
-            m_rec[m_bank][m_index[5:3]][m_index[2:0]] = wdata;
-            m_rec_known[m_bank][m_index[5:3]][m_index[2:0]] = 1'b1;
+          if (model_index < 'h40) begin
+            model_record[model_bank][model_index[5:3]][model_index[2:0]] = wdata;
+            model_record_known[model_bank][model_index[5:3]][model_index[2:0]] = 1'b1;
           end else begin
-            m_edge[m_bank][m_index[11:0]] = wdata[19:0];
-            m_edge_known[m_bank][m_index[11:0]] = 1'b1;
+            model_edge[model_bank][model_index[11:0]] = wdata[19:0];
+            model_edge_known[model_bank][model_index[11:0]] = 1'b1;
           end
-          inval_expected.push_back(m_bank);
-          m_index = m_index + 1'b1;
+          inval_expected.push_back(model_bank);
+          model_index = model_index + 1'b1;
         end
       end else begin
-        if (m_index < 'h40) begin
-          exp_rdata  = m_rec[m_bank][m_index[5:3]][m_index[2:0]];
-          check_data = m_rec_known[m_bank][m_index[5:3]][m_index[2:0]];
+        if (model_index < 'h40) begin
+          expected_rdata = model_record[model_bank][model_index[5:3]][model_index[2:0]];
+          check_data = model_record_known[model_bank][model_index[5:3]][model_index[2:0]];
         end else begin
-          exp_rdata  = {12'b0, m_edge[m_bank][m_index[11:0]]};
-          check_data = m_edge_known[m_bank][m_index[11:0]];
+          expected_rdata = {12'b0, model_edge[model_bank][model_index[11:0]]};
+          check_data = model_edge_known[model_bank][model_index[11:0]];
           if (rdata[31:20] != '0) begin
             fail("edge read with bits 31:20 set");
           end
         end
-        m_index = m_index + 1'b1;
+        model_index = model_index + 1'b1;
       end
     end
     default: fail($sformatf("access to 0x%03x outside the window", addr));
   endcase
   accesses++;
-  if (exp_error) begin
+  if (expected_error) begin
     refusals++;
   end
-  if (error !== exp_error) begin
+  if (error !== expected_error) begin
     fail($sformatf(
-         "%s 0x%03x: error %b, expected %b", write ? "write" : "read", addr, error, exp_error));
+         "%s 0x%03x: error %b, expected %b", write ? "write" : "read", addr, error, expected_error
+         ));
   end
-  if (check_data && !exp_error && rdata !== exp_rdata) begin
-    fail($sformatf("read 0x%03x: 0x%08x, expected 0x%08x", addr, rdata, exp_rdata));
+  if (check_data && !expected_error && rdata !== expected_rdata) begin
+    fail($sformatf("read 0x%03x: 0x%08x, expected 0x%08x", addr, rdata, expected_rdata));
   end
   // an access that returns an error reads as zero
-  if (!write && (error || exp_error) && rdata !== '0) begin
+  if (!write && (error || expected_error) && rdata !== '0) begin
     fail($sformatf("refused read 0x%03x: 0x%08x, expected 0", addr, rdata));
   end
 endtask
 
 task automatic model_reset();
-  m_active = 1'b0;
-  m_pending = 1'b0;
-  m_point = '0;
-  m_count = '{default: 0};
-  m_index = '0;
-  m_bank = 1'b0;
+  model_active = 1'b0;
+  model_pending = 1'b0;
+  model_point = '0;
+  model_count = '{default: 0};
+  model_index = '0;
+  model_bank = 1'b0;
   inval_expected.delete();
   for (int client = 0; client < CT_CLIENTS; client++) begin
     load_open[client]   = 1'b0;

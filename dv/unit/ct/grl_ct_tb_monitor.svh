@@ -30,11 +30,11 @@ always @(posedge clk) begin
       fail("invalidation pulses fall behind the writes");
     end
 
-    if (ct_hif_active_bank !== (m_active ^ (m_pending && hif_ct_sq_head == m_point))) begin
+    if (ct_hif_active_bank !== (model_active ^ (model_pending && hif_ct_sq_head == model_point))) begin
       fail($sformatf(
            "active bank %b, expected %b",
            ct_hif_active_bank,
-           m_active ^ (m_pending && hif_ct_sq_head == m_point)
+           model_active ^ (model_pending && hif_ct_sq_head == model_point)
            ));
     end
     if (lookup_armed && lookup_known) begin
@@ -45,7 +45,7 @@ always @(posedge clk) begin
     lookup_ref   = hif_ct_rec_ref;
     lookup_known = record_known(hif_ct_rec_ref.bank, int'(hif_ct_rec_ref.code));
     for (int word = 0; word < CT_REC_WORDS; word++) begin
-      lookup_words[word] = m_rec[hif_ct_rec_ref.bank][hif_ct_rec_ref.code][word];
+      lookup_words[word] = model_record[hif_ct_rec_ref.bank][hif_ct_rec_ref.code][word];
     end
 
     // loads
@@ -98,14 +98,14 @@ always @(posedge clk) begin
         if (ct_client_beat.last != (load_next[client] == load_edges[client] - 1)) begin
           fail("beat last flag wrong");
         end
-        if (m_edge_known[load_code[client].bank][slot]
-            && ct_client_beat.edge_entry !== m_edge[load_code[client].bank][slot]) begin
+        if (model_edge_known[load_code[client].bank][slot]
+            && ct_client_beat.edge_entry !== model_edge[load_code[client].bank][slot]) begin
           fail($sformatf(
                "beat %0d of client %0d: edge 0x%05x, expected 0x%05x",
                load_next[client],
                client,
                ct_client_beat.edge_entry,
-               m_edge[load_code[client].bank][slot]
+               model_edge[load_code[client].bank][slot]
                ));
         end
         check_record(ct_client_rec, load_code[client].bank, int'(load_code[client].code),
@@ -132,12 +132,12 @@ always @(posedge clk) begin
 
     // state that changes at this edge
     for (int bank = 0; bank < CT_BANKS; bank++) begin
-      m_count[bank] += int'(hif_ct_job_start_valid && hif_ct_job_start_bank == 1'(bank));
-      m_count[bank] -= int'(hif_ct_job_end_valid && hif_ct_job_end_bank == 1'(bank));
+      model_count[bank] += int'(hif_ct_job_start_valid && hif_ct_job_start_bank == 1'(bank));
+      model_count[bank] -= int'(hif_ct_job_end_valid && hif_ct_job_end_bank == 1'(bank));
     end
-    if (m_pending && hif_ct_sq_head == m_point) begin
-      m_active  = !m_active;
-      m_pending = 1'b0;
+    if (model_pending && hif_ct_sq_head == model_point) begin
+      model_active  = !model_active;
+      model_pending = 1'b0;
     end
   end
 end
