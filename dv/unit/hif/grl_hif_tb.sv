@@ -277,19 +277,19 @@ module grl_hif_tb;
   `include "grl_hif_tb_host.svh"
 
   // code table stand-in
-  code_rec_t rec_tab[2][8];
-  logic bank_of_idx[4096];
+  code_rec_t record_table[2][8];
+  logic bank_of_index[4096];
   int unsigned ct_delay = 0;
   int unsigned ct_starts[2];
   int unsigned ct_ends[2];
   logic [APB_DATA_W-1:0] ct_last_wdata;
   logic [APB_ADDR_W-1:0] ct_last_waddr;
 
-  assign ct_hif_active_bank = bank_of_idx[hif_ct_sq_head[11:0]];
+  assign ct_hif_active_bank = bank_of_index[hif_ct_sq_head[11:0]];
 
   // the code table answers a lookup one cycle after its reference
   always @(posedge clk) begin
-    ct_hif_rec <= rec_tab[hif_ct_rec_ref.bank][hif_ct_rec_ref.code];
+    ct_hif_rec <= record_table[hif_ct_rec_ref.bank][hif_ct_rec_ref.code];
   end
 
   // statistics window stand-in: reads answer with their address, writes and 0x7f0 are refused

@@ -2,9 +2,9 @@
 int unsigned cq_write_slot = 0;
 int unsigned cq_issued = 0;
 int unsigned cq_released = 0;
-int unsigned starts_m[2];
-int unsigned ends_m[2];
-longint unsigned pay_region = 64'h0000_0020_0000_0000;
+int unsigned model_starts[2];
+int unsigned model_ends[2];
+longint unsigned payload_region = 64'h0000_0020_0000_0000;
 
 always @(posedge clk) begin
   if (rst_n && awvalid && awready && awid == AXI_ID_COMPLETION) begin
@@ -23,18 +23,18 @@ task automatic consume(input int unsigned max_entries = 1000);
   int unsigned taken = 0;
   while (taken < max_entries) begin
     cpl_t entry;
-    entry = mem_read(cq_base + 32 * cq_head_m);
-    if (entry.phase != cq_phase_m) break;
+    entry = mem_read(cq_base + 32 * model_cq_head);
+    if (entry.phase != model_cq_phase) break;
     if (!(entry.status inside {ST_INVALID_DESC, ST_BAD_CODE, ST_TAG_IN_USE})) begin
-      ends_m[bank_of_tag[entry.tag]]++;
+      model_ends[bank_of_tag[entry.tag]]++;
     end
     check_entry(entry);
     taken++;
-    cq_head_m = (cq_head_m + 1) % (1 << cq_order);
-    if (cq_head_m == 0) cq_phase_m = !cq_phase_m;
+    model_cq_head = (model_cq_head + 1) % (1 << cq_order);
+    if (model_cq_head == 0) model_cq_phase = !model_cq_phase;
   end
   if (taken != 0) begin
-    reg_write(A_CQ_HEAD, cq_head_m);
+    reg_write(A_CQ_HEAD, model_cq_head);
     cq_released += taken;
   end
 endtask
@@ -42,7 +42,7 @@ endtask
 task automatic settle(int unsigned limit = 200000);
   longint unsigned start = cycle;
   while (expected_jobs.size() != 0 || expected_fail_cpl.size() != 0 || expected_seq_cpl.size() != 0
-           || running.size() != 0 || pay_cmd_q.size() != 0 || pay_done_q.size() != 0) begin
+           || running.size() != 0 || payload_cmd_queue.size() != 0 || payload_done_queue.size() != 0) begin
     consume();
     wait_cycles(random_range(5, 40));
     if (cycle - start > limit) begin
@@ -58,15 +58,19 @@ task automatic settle(int unsigned limit = 200000);
   end
   wait_cycles(50);
   consume();
-  if (ct_starts[0] != starts_m[0] || ct_starts[1] != starts_m[1]) begin
-    fail(
-        $sformatf(
-        "job starts %0d/%0d, expected %0d/%0d", ct_starts[0], ct_starts[1], starts_m[0], starts_m[1]
-        ));
-  end
-  if (ct_ends[0] != ends_m[0] || ct_ends[1] != ends_m[1]) begin
+  if (ct_starts[0] != model_starts[0] || ct_starts[1] != model_starts[1]) begin
     fail($sformatf(
-         "job ends %0d/%0d, expected %0d/%0d", ct_ends[0], ct_ends[1], ends_m[0], ends_m[1]));
+         "job starts %0d/%0d, expected %0d/%0d",
+         ct_starts[0],
+         ct_starts[1],
+         model_starts[0],
+         model_starts[1]
+         ));
+  end
+  if (ct_ends[0] != model_ends[0] || ct_ends[1] != model_ends[1]) begin
+    fail($sformatf(
+         "job ends %0d/%0d, expected %0d/%0d", ct_ends[0], ct_ends[1], model_ends[0], model_ends[1]
+         ));
   end
   reg_check(A_STATUS, 0);
 endtask
@@ -81,14 +85,14 @@ task automatic rings(int unsigned sq_n, int unsigned cq_n, longint unsigned sq_b
   reg_write(A_CTRL, 1);
 endtask
 
-function automatic longint unsigned buf_for(int unsigned tag);
-  return pay_region + 64'(tag) * 64'h4000 + 64'(random_range(0, 127)) * 32;
+function automatic longint unsigned buffer_for(int unsigned tag);
+  return payload_region + 64'(tag) * 64'h4000 + 64'(random_range(0, 127)) * 32;
 endfunction
 
 // descriptor of a given kind: 0 valid, 1..8 invalid variants, 9 bad code
 function automatic desc_t kind_desc(int unsigned tag, int unsigned kind, output logic bank);
   desc_t desc;
-  desc = make_desc(tag, buf_for(tag));
+  desc = make_desc(tag, buffer_for(tag));
   bank = 1'($urandom);
   unique case (kind)
     1: begin
@@ -120,56 +124,57 @@ endfunction
 function automatic void submit_counted(desc_t desc, logic bank);
   bit pass;
   void'(model_check(desc, bank, pass));
-  if (pass) starts_m[bank]++;
+  if (pass) model_starts[bank]++;
   submit(desc, bank);
 endfunction
 
 function automatic int free_tag();
   int unsigned tags[$];
-  foreach (fw_busy[i]) if (!fw_busy[i] && !held[i]) tags.push_back(i);
+  foreach (firmware_busy[i]) if (!firmware_busy[i] && !held[i]) tags.push_back(i);
   if (tags.size() == 0) return -1;
   return tags[random_range(0, tags.size()-1)];
 endfunction
 
 // one process builds and places descriptors, so their code is generated once
-bit gen_go = 0;
-bit gen_fin = 0;
-int unsigned gen_op;
-int unsigned gen_tag;
-int unsigned gen_kind;
-desc_t gen_desc;
-logic gen_bank;
+bit generator_go = 0;
+bit generator_finished = 0;
+int unsigned generator_op;
+int unsigned generator_tag;
+int unsigned generator_kind;
+desc_t generator_desc;
+logic generator_bank;
 
 initial begin
   forever begin
-    wait (gen_go);
-    if (gen_op == 0) gen_desc = kind_desc(gen_tag, gen_kind, gen_bank);
-    else if (gen_op == 1) submit(gen_desc, gen_bank);
-    else submit_counted(gen_desc, gen_bank);
-    gen_go  = 0;
-    gen_fin = 1;
+    wait (generator_go);
+    if (generator_op == 0)
+      generator_desc = kind_desc(generator_tag, generator_kind, generator_bank);
+    else if (generator_op == 1) submit(generator_desc, generator_bank);
+    else submit_counted(generator_desc, generator_bank);
+    generator_go = 0;
+    generator_finished = 1;
   end
 end
 
 task automatic make_kind(input int unsigned tag, input int unsigned kind, output desc_t desc,
                          output logic bank);
-  gen_op   = 0;
-  gen_tag  = tag;
-  gen_kind = kind;
-  gen_fin  = 0;
-  gen_go   = 1;
-  wait (gen_fin);
-  desc = gen_desc;
-  bank = gen_bank;
+  generator_op = 0;
+  generator_tag = tag;
+  generator_kind = kind;
+  generator_finished = 0;
+  generator_go = 1;
+  wait (generator_finished);
+  desc = generator_desc;
+  bank = generator_bank;
 endtask
 
 task automatic post(input desc_t desc, input logic bank, input bit counted);
-  gen_op   = counted ? 2 : 1;
-  gen_desc = desc;
-  gen_bank = bank;
-  gen_fin  = 0;
-  gen_go   = 1;
-  wait (gen_fin);
+  generator_op = counted ? 2 : 1;
+  generator_desc = desc;
+  generator_bank = bank;
+  generator_finished = 0;
+  generator_go = 1;
+  wait (generator_finished);
 endtask
 
 // random traffic: batches of descriptors, doorbells and lazy completion consumption
@@ -218,11 +223,11 @@ task automatic reset_with_access();
   expected_jobs.delete();
   expected_fail_cpl.delete();
   expected_seq_cpl.delete();
-  foreach (fw_busy[i]) fw_busy[i] = 0;
+  foreach (firmware_busy[i]) firmware_busy[i] = 0;
   foreach (held[i]) held[i] = 0;
   err_ranges.delete();
-  starts_m = '{0, 0};
-  ends_m = '{0, 0};
+  model_starts = '{0, 0};
+  model_ends = '{0, 0};
   cq_write_slot = 0;
   cq_issued = 0;
   cq_released = 0;
@@ -536,7 +541,7 @@ task automatic case_all_tags();
   job_ready_pct = 100;
   for (int unsigned tag = 0; tag < TAGS; tag++) begin
     desc_t desc;
-    desc = make_desc(tag, buf_for(tag));
+    desc = make_desc(tag, buffer_for(tag));
     desc.code = 0;
     post(desc, 1'b0, 1);
   end
@@ -612,13 +617,13 @@ task automatic case_abort();
   int unsigned free_tag_high = 41 % TAGS;
   $display("case: abort");
   rings(4, 4, 64'h0000_0001_0040_0000, 64'h0000_0002_0040_0000);
-  pay_pct = 0;
-  ignored = abort_ignored_m;
+  payload_pct = 0;
+  ignored = model_abort_ignored;
   reg_write(A_ABORT, free_tag);
   reg_write(A_ABORT, 32'hFFFF_FF00 | free_tag_high);
   reg_read(A_ABORT_IGNORED, count);
-  if (abort_ignored_m != ignored + 2 || count != abort_ignored_m) begin
-    fail($sformatf("abort ignored %0d, model %0d", count, abort_ignored_m));
+  if (model_abort_ignored != ignored + 2 || count != model_abort_ignored) begin
+    fail($sformatf("abort ignored %0d, model %0d", count, model_abort_ignored));
   end
 
   held[running_tag] = 1;
@@ -629,11 +634,12 @@ task automatic case_abort();
   post(desc, bank, 1);
   ring_doorbell();
   while (seq_active[running_tag] == 0 || seq_active[aligned_tag] == 0) wait_cycles(5);
-  ignored = abort_ignored_m;
+  ignored = model_abort_ignored;
   aborts_seen = 0;
   reg_write(A_ABORT, running_tag);
   wait_cycles(5);
-  if (aborts_seen != 1 || abort_ignored_m != ignored) fail("abort of a running job not forwarded");
+  if (aborts_seen != 1 || model_abort_ignored != ignored)
+    fail("abort of a running job not forwarded");
 
   while (cpl_driving || running.size() != 1) wait_cycles(1);
   sync_tag = aligned_tag;
@@ -645,8 +651,8 @@ task automatic case_abort();
   if (!sync_hit || abort_same_cycle != ignored + 1) fail("completion not aligned with the abort");
   if (aborts_seen != 1) fail("abort forwarded in the completion's cycle");
   reg_read(A_ABORT_IGNORED, count);
-  if (count != abort_ignored_m)
-    fail($sformatf("abort ignored %0d, model %0d", count, abort_ignored_m));
+  if (count != model_abort_ignored)
+    fail($sformatf("abort ignored %0d, model %0d", count, model_abort_ignored));
   // a second abort of a tag whose completion is already handed over
   reg_write(A_ABORT, aligned_tag);
 
@@ -658,10 +664,10 @@ task automatic case_abort();
   post(desc, bank, 1);
   ring_doorbell();
   while (!(hif_seq_job_valid && hif_seq_job.tag == offered_tag)) wait_cycles(1);
-  ignored = abort_ignored_m;
+  ignored = model_abort_ignored;
   reg_write(A_ABORT, offered_tag);
   wait_cycles(20);
-  if (aborts_seen != 1 || abort_ignored_m != ignored)
+  if (aborts_seen != 1 || model_abort_ignored != ignored)
     fail("abort of an offered job forwarded early or dropped");
   job_ready_pct = 60;
   while (!seq_active[offered_tag]) wait_cycles(1);
@@ -672,8 +678,8 @@ task automatic case_abort();
   held[offered_tag] = 0;
   settle();
   reg_read(A_ABORT_IGNORED, count);
-  if (count != abort_ignored_m) fail("abort ignored count");
-  pay_pct = 50;
+  if (count != model_abort_ignored) fail("abort ignored count");
+  payload_pct = 50;
 endtask
 
 // payload write errors and bursts across 4 KiB boundaries
@@ -681,9 +687,9 @@ task automatic case_payload();
   err_range_t range;
   $display("case: payload writes");
   rings(5, 3, 64'h0000_0001_0050_0E00, 64'h0000_0002_0050_0000);
-  pay_pct = 100;
+  payload_pct = 100;
   for (int unsigned tag = 0; tag < TAGS; tag += 3) begin
-    range.lo = pay_region + 64'(tag) * 64'h4000 + 64'h0C00;
+    range.lo = payload_region + 64'(tag) * 64'h4000 + 64'h0C00;
     range.hi = range.lo + 64'h3F;
     range.is_write = 1;
     range.resp = (tag % 2) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
@@ -693,15 +699,15 @@ task automatic case_payload();
   traffic(300, 0, 60);
   if (write_error_seen == 0) fail("no payload write error seen");
   err_ranges.delete();
-  pay_pct = 50;
+  payload_pct = 50;
 endtask
 
 // descriptor fetch error: fatal, fetch stops, earlier descriptors still run
 task automatic case_fetch_error();
   err_range_t range;
   logic [31:0] data;
-  int unsigned ars;
-  int unsigned cpls;
+  int unsigned reads;
+  int unsigned completions;
   int unsigned dones;
   // one tag per descriptor, the sixth one failing
   int unsigned posted = (TAGS < 9) ? TAGS : 9;
@@ -710,7 +716,7 @@ task automatic case_fetch_error();
   reg_write(A_INT_STATUS, 3);
   reg_write(A_INT_ENABLE, 2);
   seq_hold = 1;
-  pay_pct = 100;
+  payload_pct = 100;
   range.lo = sq_base + 5 * 32;
   range.hi = range.lo + 31;
   range.is_write = 0;
@@ -732,8 +738,8 @@ task automatic case_fetch_error();
   reg_check(A_SQ_HEAD, 5);
   if (!irq) fail("irq not raised by the fatal error");
   if (expected_jobs.size() != 0) fail("jobs before the fetch error not admitted");
-  ars = ar_count;
-  cpls = aw_cpl_count;
+  reads = ar_count;
+  completions = aw_cpl_count;
   seq_hold = 0;
   for (int unsigned i = 0; i < 3; i++) begin
     desc_t desc;
@@ -743,10 +749,10 @@ task automatic case_fetch_error();
   end
   ring_doorbell();
   wait_cycles(3000);
-  if (ar_count != ars) fail("fetch after a fatal error");
-  if (aw_cpl_count != cpls) fail("completion written after a fatal error");
+  if (ar_count != reads) fail("fetch after a fatal error");
+  if (aw_cpl_count != completions) fail("completion written after a fatal error");
   if (write_done_seen != dones + 5) fail("payload writes stopped by a fatal error");
-  pay_pct = 50;
+  payload_pct = 50;
   reset_with_access();
   check_reset_values();
 endtask
@@ -754,8 +760,8 @@ endtask
 // completion write error: fatal, ring tail stops on the failed entry
 task automatic case_cpl_error();
   err_range_t  range;
-  int unsigned ars;
-  int unsigned cpls;
+  int unsigned reads;
+  int unsigned completions;
   $display("case: completion write error");
   rings(4, 3, 64'h0000_0001_0070_0000, 64'h0000_0002_0070_0000);
   reg_write(A_INT_ENABLE, 2);
@@ -779,8 +785,8 @@ task automatic case_cpl_error();
   reg_check(A_SQ_HEAD, 6);
   if (!irq) fail("irq not raised by the fatal error");
   consume(2);
-  ars  = ar_count;
-  cpls = aw_cpl_count;
+  reads = ar_count;
+  completions = aw_cpl_count;
   for (int unsigned i = 0; i < 3; i++) begin
     desc_t desc;
     logic  bank;
@@ -789,8 +795,8 @@ task automatic case_cpl_error();
   end
   ring_doorbell();
   wait_cycles(1000);
-  if (ar_count != ars) fail("fetch after a fatal error");
-  if (aw_cpl_count != cpls) fail("completion written after a fatal error");
+  if (ar_count != reads) fail("fetch after a fatal error");
+  if (aw_cpl_count != completions) fail("completion written after a fatal error");
   reset_with_access();
   check_reset_values();
 endtask
@@ -805,11 +811,11 @@ task automatic case_reset_mid();
     make_kind(free_tag(), chance(20) ? random_range(1, 9) : 0, desc, bank);
     post(desc, bank, 1);
   end
-  pay_pct = 100;
+  payload_pct = 100;
   ring_doorbell();
   wait_cycles(random_range(60, 200));
   reset_with_access();
-  pay_pct = 50;
+  payload_pct = 50;
   check_reset_values();
   // the block runs normally afterwards
   rings(4, 3, 64'h0000_0001_0090_0000, 64'h0000_0002_0090_0000);
@@ -828,7 +834,7 @@ end
 int unsigned cov_reads_overlap = 0;
 int unsigned cov_fetch_page_end = 0;
 int unsigned cov_fetch_ring_end = 0;
-int unsigned cov_pay_page_split = 0;
+int unsigned cov_payload_page_split = 0;
 int unsigned cov_cq_full_wait = 0;
 int unsigned cov_slots_full = 0;
 int unsigned cov_writes_overlap = 0;
@@ -850,7 +856,7 @@ always @(posedge clk) begin
     end
     if (awvalid && awready && awid == AXI_ID_DEC_PAYLOAD && awlen < 15
           && ((awaddr & 12'hFFF) + 32 * (awlen + 1)) == 4096) begin
-      cov_pay_page_split++;
+      cov_payload_page_split++;
     end
     if (dut.u_cpl.queue_valid && dut.u_cpl.cq_full) cov_cq_full_wait++;
     if (dut.jobs == TAGS) cov_slots_full++;
@@ -865,9 +871,9 @@ function automatic void coverage_check();
            cov_reads_overlap, cov_fetch_page_end, cov_fetch_ring_end);
   $display(
       "coverage: payload page splits %0d, ring full waits %0d, all slots %0d, writes overlap %0d",
-      cov_pay_page_split, cov_cq_full_wait, cov_slots_full, cov_writes_overlap);
+      cov_payload_page_split, cov_cq_full_wait, cov_slots_full, cov_writes_overlap);
   if (cov_reads_overlap == 0 || cov_fetch_page_end == 0 || cov_fetch_ring_end == 0
-        || cov_pay_page_split == 0 || cov_cq_full_wait == 0 || cov_slots_full == 0
+        || cov_payload_page_split == 0 || cov_cq_full_wait == 0 || cov_slots_full == 0
         || cov_writes_overlap == 0) begin
     fail("coverage goal missed");
   end
@@ -875,10 +881,10 @@ endfunction
 
 initial begin
   set_records();
-  foreach (bank_of_idx[i]) bank_of_idx[i] = 1'($urandom);
+  foreach (bank_of_index[i]) bank_of_index[i] = 1'($urandom);
   foreach (held[i]) held[i] = 0;
-  starts_m = '{0, 0};
-  ends_m   = '{0, 0};
+  model_starts = '{0, 0};
+  model_ends   = '{0, 0};
   wait_cycles(3);
   reset_with_access();
   case_registers();

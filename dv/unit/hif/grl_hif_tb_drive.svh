@@ -102,9 +102,9 @@ function automatic void check_entry(cpl_t entry);
       return;
     end
     expected = expected_seq_cpl.pop_front();
-    fw_busy[entry.tag] = 0;
+    firmware_busy[entry.tag] = 0;
   end
-  expected.phase = cq_phase_m;
+  expected.phase = model_cq_phase;
   if (entry != expected) fail($sformatf("completion %h, expected %h", entry, expected));
 endfunction
 
@@ -114,9 +114,9 @@ task automatic ring_setup(int unsigned sq_n, int unsigned cq_n, longint unsigned
   cq_order = cq_n;
   sq_base = sq_b;
   cq_base = cq_b;
-  sq_tail_m = 0;
-  cq_head_m = 0;
-  cq_phase_m = 1;
+  model_sq_tail = 0;
+  model_cq_head = 0;
+  model_cq_phase = 1;
   // stale entries from an earlier run must not look valid
   for (int unsigned i = 0; i < (1 << cq_n); i++) mem[(cq_b>>5)+i] = '0;
   reg_write(A_SQ_BASE_LO, sq_b[31:0]);
@@ -129,7 +129,7 @@ task automatic ring_setup(int unsigned sq_n, int unsigned cq_n, longint unsigned
 endtask
 
 task automatic ring_doorbell();
-  reg_write(A_SQ_TAIL, sq_tail_m);
+  reg_write(A_SQ_TAIL, model_sq_tail);
 endtask
 
 function automatic void set_records();
@@ -138,7 +138,7 @@ function automatic void set_records();
       code_rec_t rec;
       rec = code_rec_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
       rec.valid = (c != 5) && !(b == 1 && c == 6);
-      rec_tab[b][c] = rec;
+      record_table[b][c] = rec;
     end
   end
 endfunction

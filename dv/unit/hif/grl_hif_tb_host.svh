@@ -14,7 +14,7 @@ int unsigned w_ready_pct = 70;
 int unsigned ar_ready_pct = 70;
 int unsigned r_valid_pct = 70;
 int unsigned b_valid_pct = 70;
-int unsigned lat_max = 20;
+int unsigned latency_max = 20;
 
 function automatic logic [1:0] range_resp(longint unsigned addr, bit is_write);
   foreach (err_ranges[i]) begin
@@ -39,12 +39,12 @@ typedef struct {
 } burst_t;
 
 burst_t read_queue[$];
-burst_t aw_q[$];
+burst_t aw_queue[$];
 burst_t b_q[$];
 int unsigned r_beat = 0;
 int unsigned w_beat = 0;
-logic [1:0] w_err = AXI_RESP_OKAY;
-logic [AXI_DATA_W-1:0] w_buf[$];
+logic [1:0] w_error = AXI_RESP_OKAY;
+logic [AXI_DATA_W-1:0] w_buffer[$];
 
 // observers of the write traffic
 typedef struct {
@@ -64,12 +64,12 @@ always @(posedge clk or negedge rst_n) begin
     rvalid  <= 1'b0;
     bvalid  <= 1'b0;
     read_queue.delete();
-    aw_q.delete();
+    aw_queue.delete();
     b_q.delete();
-    w_buf.delete();
-    r_beat = 0;
-    w_beat = 0;
-    w_err  = AXI_RESP_OKAY;
+    w_buffer.delete();
+    r_beat  = 0;
+    w_beat  = 0;
+    w_error = AXI_RESP_OKAY;
   end else begin
     burst_t burst;
     // read address
@@ -77,7 +77,7 @@ always @(posedge clk or negedge rst_n) begin
       burst.id = arid;
       burst.addr = araddr;
       burst.beats = int'(arlen) + 1;
-      burst.due = cycle + random_range(1, lat_max);
+      burst.due = cycle + random_range(1, latency_max);
       read_queue.push_back(burst);
       ar_count++;
       if (arid != AXI_ID_DESC_FETCH) fail($sformatf("read id %0d", arid));
@@ -112,7 +112,7 @@ always @(posedge clk or negedge rst_n) begin
       burst.addr = awaddr;
       burst.beats = int'(awlen) + 1;
       burst.due = 0;
-      aw_q.push_back(burst);
+      aw_queue.push_back(burst);
       if (awid == AXI_ID_COMPLETION) aw_cpl_count++;
     end
     awready <= chance(aw_ready_pct);
@@ -121,35 +121,35 @@ always @(posedge clk or negedge rst_n) begin
     if (wvalid && wready) begin
       longint unsigned addr;
       logic [1:0] resp;
-      if (aw_q.size() == 0) fail("write data without address");
-      addr = aw_q[0].addr + 32 * w_beat;
+      if (aw_queue.size() == 0) fail("write data without address");
+      addr = aw_queue[0].addr + 32 * w_beat;
       resp = range_resp(addr, 1'b1);
-      if (resp != AXI_RESP_OKAY && w_err == AXI_RESP_OKAY) w_err = resp;
-      w_buf.push_back(wdata);
+      if (resp != AXI_RESP_OKAY && w_error == AXI_RESP_OKAY) w_error = resp;
+      w_buffer.push_back(wdata);
       if (wstrb != '1) fail("partial write strobes");
-      if (wlast != (w_beat == aw_q[0].beats - 1)) fail("wlast misplaced");
+      if (wlast != (w_beat == aw_queue[0].beats - 1)) fail("wlast misplaced");
       w_beat++;
       if (wlast) begin
-        burst = aw_q.pop_front();
-        if (w_err == AXI_RESP_OKAY) begin
-          foreach (w_buf[i]) mem[(burst.addr>>5)+i] = w_buf[i];
+        burst = aw_queue.pop_front();
+        if (w_error == AXI_RESP_OKAY) begin
+          foreach (w_buffer[i]) mem[(burst.addr>>5)+i] = w_buffer[i];
         end
         if (burst.id == AXI_ID_COMPLETION) begin
           cq_write_t entry;
           entry.addr = burst.addr;
-          entry.data = w_buf[0];
-          entry.resp = w_err;
+          entry.data = w_buffer[0];
+          entry.resp = w_error;
           cq_writes.push_back(entry);
         end
-        burst.due   = cycle + random_range(1, lat_max);
-        burst.beats = w_err;
+        burst.due   = cycle + random_range(1, latency_max);
+        burst.beats = w_error;
         b_q.push_back(burst);
-        w_buf.delete();
-        w_beat = 0;
-        w_err  = AXI_RESP_OKAY;
+        w_buffer.delete();
+        w_beat  = 0;
+        w_error = AXI_RESP_OKAY;
       end
     end
-    wready <= (aw_q.size() != 0) && chance(w_ready_pct);
+    wready <= (aw_queue.size() != 0) && chance(w_ready_pct);
 
     // write responses, in order
     if (bvalid && bready) begin

@@ -4,16 +4,16 @@ typedef struct {
   logic bank;
   status_e status;
   bit pass;
-} sub_t;
+} submission_t;
 
 longint unsigned sq_base;
 longint unsigned cq_base;
 int unsigned sq_order;
 int unsigned cq_order;
-int unsigned sq_tail_m;
-int unsigned cq_head_m;
-bit cq_phase_m;
-bit fw_busy[TAGS];
+int unsigned model_sq_tail;
+int unsigned model_cq_head;
+bit model_cq_phase;
+bit firmware_busy[TAGS];
 int unsigned cookie_next = 32'h1000;
 
 seq_job_t expected_jobs[$];
@@ -27,14 +27,14 @@ int unsigned seq_cpl_seen = 0;
 
 function automatic status_e model_check(desc_t desc, logic bank, output bit pass);
   pass = 1'b0;
-  if (fw_busy[desc.tag]) return ST_TAG_IN_USE;
+  if (firmware_busy[desc.tag]) return ST_TAG_IN_USE;
   if (desc.opcode == OP_ENCODE) begin
     if (desc.buf_addr[4:0] != 0) return ST_INVALID_DESC;
   end else if (desc.opcode != OP_READ || int'(desc.stream) >= STREAMS || desc.retries > 8
       || desc.budget == 0 || desc.buf_addr[4:0] != 0) begin
     return ST_INVALID_DESC;
   end
-  if (!rec_tab[bank][desc.code].valid) return ST_BAD_CODE;
+  if (!record_table[bank][desc.code].valid) return ST_BAD_CODE;
   pass = 1'b1;
   return ST_OK;
 endfunction
@@ -42,7 +42,7 @@ endfunction
 function automatic seq_job_t model_job(desc_t desc, logic bank);
   seq_job_t  job;
   code_rec_t rec;
-  rec = rec_tab[bank][desc.code];
+  rec = record_table[bank][desc.code];
   job.tag = desc.tag;
   job.code.bank = bank;
   job.code.code = desc.code;
@@ -92,12 +92,12 @@ function automatic void submit(desc_t desc, logic bank);
   status_e status;
   cpl_t entry;
   status = model_check(desc, bank, pass);
-  mem[(sq_base>>5)+sq_tail_m] = desc;
-  bank_of_idx[sq_tail_m] = bank;
+  mem[(sq_base>>5)+model_sq_tail] = desc;
+  bank_of_index[model_sq_tail] = bank;
   if (pass) begin
-    fw_busy[desc.tag] = 1'b1;
-    desc_of_tag[desc.tag] = desc;
-    bank_of_tag[desc.tag] = bank;
+    firmware_busy[desc.tag] = 1'b1;
+    desc_of_tag[desc.tag]   = desc;
+    bank_of_tag[desc.tag]   = bank;
     expected_jobs.push_back(model_job(desc, bank));
   end else begin
     entry = '0;
@@ -107,9 +107,9 @@ function automatic void submit(desc_t desc, logic bank);
     entry.cookie = desc.cookie;
     expected_fail_cpl.push_back(entry);
   end
-  sq_tail_m = (sq_tail_m + 1) % (1 << sq_order);
+  model_sq_tail = (model_sq_tail + 1) % (1 << sq_order);
 endfunction
 
 function automatic int unsigned sq_room(int unsigned head);
-  return ((1 << sq_order) - 1) - ((sq_tail_m - head) & ((1 << sq_order) - 1));
+  return ((1 << sq_order) - 1) - ((model_sq_tail - head) & ((1 << sq_order) - 1));
 endfunction

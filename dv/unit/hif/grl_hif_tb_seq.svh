@@ -3,16 +3,16 @@ typedef struct {
   logic [TAG_W-1:0] tag;
   longint unsigned due;
   bit aborted;
-  int unsigned pay_state;
-} run_t;
-run_t running[$];
+  int unsigned payload_state;
+} running_t;
+running_t running[$];
 bit seq_active[TAGS];
 bit seq_hold = 0;
 int unsigned job_ready_pct = 60;
 int unsigned cpl_delay_max = 200;
-int unsigned pay_pct = 50;
+int unsigned payload_pct = 50;
 int unsigned aborts_seen = 0;
-int unsigned abort_exp_q[$];
+int unsigned abort_expected_queue[$];
 int unsigned cpl_index = 0;
 bit cpl_driving = 0;
 logic [TAG_W-1:0] sync_tag;
@@ -22,7 +22,7 @@ bit cpl_accept_now;
 logic [TAG_W-1:0] cpl_accept_tag;
 int unsigned abort_expect = 0;
 logic [TAG_W-1:0] abort_expect_tag;
-int unsigned abort_ignored_m = 0;
+int unsigned model_abort_ignored = 0;
 int unsigned abort_same_cycle = 0;
 bit held[TAGS];
 
@@ -32,20 +32,20 @@ typedef struct {
   longint unsigned addr;
   bit err;
   int unsigned serial;
-} pay_t;
-pay_t pay_cmd_q[$];
-pay_t pay_done_q[$];
-bit pay_finished[TAGS];
-int unsigned pay_serial = 0;
+} payload_t;
+payload_t payload_cmd_queue[$];
+payload_t payload_done_queue[$];
+bit payload_finished[TAGS];
+int unsigned payload_serial = 0;
 
-function automatic bit pay_error(longint unsigned addr, int unsigned beats);
+function automatic bit payload_error(longint unsigned addr, int unsigned beats);
   for (int unsigned i = 0; i < beats; i++) begin
     if (range_resp(addr + 32 * i, 1'b1) != AXI_RESP_OKAY) return 1'b1;
   end
   return 1'b0;
 endfunction
 
-function automatic logic [AXI_DATA_W-1:0] pay_data(int unsigned serial, int unsigned beat);
+function automatic logic [AXI_DATA_W-1:0] payload_data(int unsigned serial, int unsigned beat);
   return {8{serial[15:0], beat[15:0]}};
 endfunction
 
@@ -60,7 +60,7 @@ always @(posedge clk or negedge rst_n) begin
     cpl_driving = 0;
     foreach (seq_active[i]) seq_active[i] = 0;
     abort_expect = 0;
-    abort_ignored_m = 0;
+    model_abort_ignored = 0;
   end else begin
     // abort rule, decided in the cycle the abort write completes
     if (hif_seq_abort_valid) begin
@@ -84,14 +84,14 @@ always @(posedge clk or negedge rst_n) begin
         abort_expect = 100000;
         abort_expect_tag = tag;
       end else begin
-        abort_ignored_m++;
+        model_abort_ignored++;
         if (cpl_accept_now && cpl_accept_tag == tag) abort_same_cycle++;
       end
     end
 
     // jobs
     if (hif_seq_job_valid && seq_hif_job_ready) begin
-      run_t entry;
+      running_t entry;
       if (expected_jobs.size() == 0) begin
         fail("unexpected job");
       end else begin
@@ -107,7 +107,7 @@ always @(posedge clk or negedge rst_n) begin
       entry.tag = hif_seq_job.tag;
       entry.due = cycle + random_range(2, cpl_delay_max);
       entry.aborted = 0;
-      entry.pay_state = chance(pay_pct) ? 1 : 0;
+      entry.payload_state = chance(payload_pct) ? 1 : 0;
       running.push_back(entry);
     end
     seq_hif_job_ready <= chance(job_ready_pct);
@@ -131,7 +131,7 @@ always @(posedge clk or negedge rst_n) begin
     // completions
     if (cpl_accept_now) begin
       cpl_t entry;
-      run_t done;
+      running_t done;
       done = running[cpl_index];
       running.delete(cpl_index);
       seq_active[done.tag] = 0;
@@ -155,7 +155,7 @@ always @(posedge clk or negedge rst_n) begin
       picks.delete();
       foreach (running[i]) begin
         if (((running[i].due <= cycle && !held[running[i].tag]) || running[i].aborted)
-            && (running[i].pay_state == 0 || running[i].pay_state == 3)) begin
+            && (running[i].payload_state == 0 || running[i].payload_state == 3)) begin
           picks.push_back(i);
         end
       end
@@ -187,26 +187,26 @@ always @(posedge clk or negedge rst_n) begin
 
     // payload requests of running jobs
     foreach (running[i]) begin
-      if (running[i].pay_state == 1) begin
-        pay_t cmd;
+      if (running[i].payload_state == 1) begin
+        payload_t cmd;
         cmd.tag = running[i].tag;
         cmd.beats = chance(20) ? random_range(1, 160) : random_range(1, 24);
         cmd.addr = desc_of_tag[cmd.tag].buf_addr;
-        cmd.err = pay_error(cmd.addr, cmd.beats);
-        cmd.serial = pay_serial++;
-        pay_cmd_q.push_back(cmd);
-        pay_finished[cmd.tag] = 0;
-        running[i].pay_state  = 2;
-      end else if (running[i].pay_state == 2 && pay_finished[running[i].tag]) begin
-        running[i].pay_state = 3;
+        cmd.err = payload_error(cmd.addr, cmd.beats);
+        cmd.serial = payload_serial++;
+        payload_cmd_queue.push_back(cmd);
+        payload_finished[cmd.tag] = 0;
+        running[i].payload_state  = 2;
+      end else if (running[i].payload_state == 2 && payload_finished[running[i].tag]) begin
+        running[i].payload_state = 3;
       end
     end
   end
 end
 
 // payload stand-in
-int unsigned pay_beat_index = 0;
-int unsigned pay_cmds_sent = 0;
+int unsigned payload_beat_index = 0;
+int unsigned payload_cmds_sent = 0;
 int unsigned beat_valid_pct = 80;
 int unsigned write_done_seen = 0;
 int unsigned write_error_seen = 0;
@@ -215,45 +215,45 @@ always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     disp_hif_wr_cmd_valid  <= 1'b0;
     disp_hif_wr_beat_valid <= 1'b0;
-    pay_cmd_q.delete();
-    pay_done_q.delete();
-    pay_beat_index = 0;
-    pay_cmds_sent  = 0;
+    payload_cmd_queue.delete();
+    payload_done_queue.delete();
+    payload_beat_index = 0;
+    payload_cmds_sent  = 0;
   end else begin
     if (disp_hif_wr_cmd_valid && hif_disp_wr_cmd_ready) begin
       disp_hif_wr_cmd_valid <= 1'b0;
-      pay_cmds_sent++;
+      payload_cmds_sent++;
     end
     if (disp_hif_wr_beat_valid && hif_disp_wr_beat_ready) begin
-      pay_beat_index++;
+      payload_beat_index++;
       disp_hif_wr_beat_valid <= 1'b0;
-      if (pay_beat_index == pay_cmd_q[0].beats) begin
-        pay_done_q.push_back(pay_cmd_q.pop_front());
-        pay_beat_index = 0;
-        pay_cmds_sent--;
+      if (payload_beat_index == payload_cmd_queue[0].beats) begin
+        payload_done_queue.push_back(payload_cmd_queue.pop_front());
+        payload_beat_index = 0;
+        payload_cmds_sent--;
       end
     end
-    if (pay_cmd_q.size() > pay_cmds_sent && !disp_hif_wr_cmd_valid && chance(50)) begin
+    if (payload_cmd_queue.size() > payload_cmds_sent && !disp_hif_wr_cmd_valid && chance(50)) begin
       disp_hif_wr_cmd_valid <= 1'b1;
-      disp_hif_wr_cmd.tag   <= pay_cmd_q[pay_cmds_sent].tag;
-      disp_hif_wr_cmd.beats <= OUT_BEAT_W'(pay_cmd_q[pay_cmds_sent].beats);
+      disp_hif_wr_cmd.tag   <= payload_cmd_queue[payload_cmds_sent].tag;
+      disp_hif_wr_cmd.beats <= OUT_BEAT_W'(payload_cmd_queue[payload_cmds_sent].beats);
     end
-    if (pay_cmd_q.size() != 0) begin
+    if (payload_cmd_queue.size() != 0) begin
       if ((!disp_hif_wr_beat_valid || hif_disp_wr_beat_ready) && chance(
               beat_valid_pct
-          ) && pay_cmds_sent != 0 && pay_beat_index < pay_cmd_q[0].beats) begin
+          ) && payload_cmds_sent != 0 && payload_beat_index < payload_cmd_queue[0].beats) begin
         disp_hif_wr_beat_valid <= 1'b1;
-        disp_hif_wr_beat.data  <= pay_data(pay_cmd_q[0].serial, pay_beat_index);
-        disp_hif_wr_beat.last  <= (pay_beat_index == pay_cmd_q[0].beats - 1);
+        disp_hif_wr_beat.data  <= payload_data(payload_cmd_queue[0].serial, payload_beat_index);
+        disp_hif_wr_beat.last  <= (payload_beat_index == payload_cmd_queue[0].beats - 1);
       end
     end
     if (hif_wr_done_valid) begin
-      pay_t cmd;
+      payload_t cmd;
       write_done_seen++;
-      if (pay_done_q.size() == 0) begin
+      if (payload_done_queue.size() == 0) begin
         fail("write done without a command");
       end else begin
-        cmd = pay_done_q.pop_front();
+        cmd = payload_done_queue.pop_front();
         if (hif_wr_done.tag != cmd.tag || hif_wr_done.error != cmd.err) begin
           fail($sformatf(
                "write done tag %0d err %0d, expected tag %0d err %0d",
@@ -266,13 +266,13 @@ always @(posedge clk or negedge rst_n) begin
         if (cmd.err) write_error_seen++;
         if (!cmd.err) begin
           for (int unsigned i = 0; i < cmd.beats; i++) begin
-            if (mem_read(cmd.addr + 32 * i) != pay_data(cmd.serial, i)) begin
+            if (mem_read(cmd.addr + 32 * i) != payload_data(cmd.serial, i)) begin
               fail($sformatf("payload beat %0d of tag %0d wrong", i, cmd.tag));
               break;
             end
           end
         end
-        pay_finished[cmd.tag] = 1;
+        payload_finished[cmd.tag] = 1;
       end
     end
   end
