@@ -120,8 +120,8 @@ module grl_hdec_tb;
   int case_stop[$];
   bit case_converged[$];
   int unsigned case_iterations[$];
-  int unsigned case_w0[$];
-  int unsigned case_wfinal[$];
+  int unsigned case_initial_weight[$];
+  int unsigned case_final_weight[$];
   int unsigned case_corrected[$];
   int unsigned case_passes[$];
   int unsigned case_weight_base[$];
@@ -163,18 +163,28 @@ module grl_hdec_tb;
     void'($fscanf(fd, "%d", count));
     case_count = count;
     for (int i = 0; i < count; i++) begin
-      int code, stop, conv, iters, w0, wf, corr, passes;
+      int code, stop, converged, iterations, initial_weight, final_weight, corrected, passes;
       if ($fscanf(
-              fd, "%s %d %d %d %d %d %d %d %d", token, code, stop, conv, iters, w0, wf, corr, passes
+              fd,
+              "%s %d %d %d %d %d %d %d %d",
+              token,
+              code,
+              stop,
+              converged,
+              iterations,
+              initial_weight,
+              final_weight,
+              corrected,
+              passes
           ) != 9 || token != "C")
         $fatal(1, "case %0d header", i);
       case_code.push_back(code);
       case_stop.push_back(stop);
-      case_converged.push_back(conv != 0);
-      case_iterations.push_back(iters);
-      case_w0.push_back(w0);
-      case_wfinal.push_back(wf);
-      case_corrected.push_back(corr);
+      case_converged.push_back(converged != 0);
+      case_iterations.push_back(iterations);
+      case_initial_weight.push_back(initial_weight);
+      case_final_weight.push_back(final_weight);
+      case_corrected.push_back(corrected);
       case_passes.push_back(passes);
       void'($fscanf(fd, "%s", token));
       if (token != "W") $fatal(1, "case %0d weights", i);
@@ -190,7 +200,7 @@ module grl_hdec_tb;
         y_mem.push_back(column);
       end
       case_x_base.push_back(x_mem.size());
-      if (conv != 0) begin
+      if (converged != 0) begin
         for (int c = 0; c < int'(code_rec[code].n_cols); c++) begin
           if ($fscanf(fd, "%s %h", token, column) != 2 || token != "X")
             $fatal(1, "case %0d decision %0d", i, c);
@@ -274,87 +284,99 @@ module grl_hdec_tb;
   bit ct_table_bank;
 
   task automatic check_done(int unsigned bank, hdec_done_t done);
-    int unsigned ci;
-    ci = bank_case[bank];
-    if (done.tag != TAG_W'(ci)) fail(ci, "done tag", int'(ci % TAGS), int'(done.tag));
+    int unsigned case_number;
+    case_number = bank_case[bank];
+    if (done.tag != TAG_W'(case_number))
+      fail(case_number, "done tag", int'(case_number % TAGS), int'(done.tag));
     if (done.stopped) begin
-      if (bank_stop_at[bank] < 0 || !bank_stop_sent[bank]) fail(ci, "stopped without a stop", 0, 1);
+      if (bank_stop_at[bank] < 0 || !bank_stop_sent[bank])
+        fail(case_number, "stopped without a stop", 0, 1);
       stopped_count++;
       return;
     end
-    if (done.converged != case_converged[ci])
-      fail(ci, "converged", int'(case_converged[ci]), int'(done.converged));
-    if (int'(done.iterations) != int'(case_iterations[ci]))
-      fail(ci, "iterations", int'(case_iterations[ci]), int'(done.iterations));
-    if (int'(done.initial_weight) != int'(case_w0[ci]))
-      fail(ci, "initial weight", int'(case_w0[ci]), int'(done.initial_weight));
-    if (int'(done.final_weight) != int'(case_wfinal[ci]))
-      fail(ci, "final weight", int'(case_wfinal[ci]), int'(done.final_weight));
-    if (bank_iter_seen[bank] != case_passes[ci])
-      fail(ci, "weight reports before done", int'(case_passes[ci]), int'(bank_iter_seen[bank]));
+    if (done.converged != case_converged[case_number])
+      fail(case_number, "converged", int'(case_converged[case_number]), int'(done.converged));
+    if (int'(done.iterations) != int'(case_iterations[case_number]))
+      fail(case_number, "iterations", int'(case_iterations[case_number]), int'(done.iterations));
+    if (int'(done.initial_weight) != int'(case_initial_weight[case_number]))
+      fail(case_number, "initial weight", int'(case_initial_weight[case_number]),
+           int'(done.initial_weight));
+    if (int'(done.final_weight) != int'(case_final_weight[case_number]))
+      fail(case_number, "final weight", int'(case_final_weight[case_number]),
+           int'(done.final_weight));
+    if (bank_iter_seen[bank] != case_passes[case_number])
+      fail(case_number, "weight reports before done", int'(case_passes[case_number]),
+           int'(bank_iter_seen[bank]));
   endtask
 
   task automatic check_iter(hdec_iter_t report);
     int unsigned bank;
-    int unsigned ci;
+    int unsigned case_number;
     bank = int'(report.bank);
-    ci   = bank_case[bank];
+    case_number = bank_case[bank];
     if (bank_state[bank] != BANK_DECODING) begin
-      fail(ci, $sformatf("weight report on bank %0d in state %0d", bank, bank_state[bank]), 0, 1);
+      fail(case_number, $sformatf("weight report on bank %0d in state %0d", bank, bank_state[bank]),
+           0, 1);
       return;
     end
     if (report.iteration != ITER_W'(bank_iter_seen[bank]))
-      fail(ci, "pass number of weight report", int'(bank_iter_seen[bank]), int'(report.iteration));
-    else if (bank_iter_seen[bank] >= case_passes[ci])
-      fail(ci, "extra weight report", int'(case_passes[ci]), int'(bank_iter_seen[bank] + 1));
-    else if (int'(report.weight) != int'(weight_mem[case_weight_base[ci]+bank_iter_seen[bank]]))
-      fail(ci, $sformatf("weight after pass %0d", bank_iter_seen[bank]),
-           int'(weight_mem[case_weight_base[ci]+bank_iter_seen[bank]]), int'(report.weight));
+      fail(case_number, "pass number of weight report", int'(bank_iter_seen[bank]),
+           int'(report.iteration));
+    else if (bank_iter_seen[bank] >= case_passes[case_number])
+      fail(case_number, "extra weight report", int'(case_passes[case_number]),
+           int'(bank_iter_seen[bank] + 1));
+    else if (int'(report.weight) != int'(weight_mem[case_weight_base[case_number]+bank_iter_seen[bank]]))
+      fail(case_number, $sformatf("weight after pass %0d", bank_iter_seen[bank]),
+           int'(weight_mem[case_weight_base[case_number]+bank_iter_seen[bank]]),
+           int'(report.weight));
     bank_iter_seen[bank]++;
   endtask
 
   task automatic check_drain(drain_col_t beat);
-    int unsigned ci;
+    int unsigned case_number;
     int unsigned code;
     int unsigned z;
     logic [Z_MAX-1:0] mask;
     logic [Z_MAX-1:0] expected;
-    ci = bank_case[drain_bank];
-    code = case_code[ci];
+    case_number = bank_case[drain_bank];
+    code = case_code[case_number];
     z = code_z(code);
     mask = (z == Z_MAX) ? '1 : {{(Z_MAX - Z_HALF) {1'b0}}, {Z_HALF{1'b1}}};
     if (!drain_active) begin
       // the drain may start at column 0 or at the first stored column
       if (!beat.first || (beat.col != 0 && beat.col != COL_W'(code_first_col(code))))
-        fail(ci, "first drained column", int'(code_first_col(code)), int'(beat.col));
+        fail(case_number, "first drained column", int'(code_first_col(code)), int'(beat.col));
       drain_col = int'(beat.col);
       drain_active = 1'b1;
     end else if (beat.first) begin
-      fail(ci, "first flag inside a drain", 0, 1);
+      fail(case_number, "first flag inside a drain", 0, 1);
     end
     if (beat.col != COL_W'(drain_col))
-      fail(ci, "drained column order", int'(drain_col), int'(beat.col));
-    if (beat.tag != TAG_W'(ci)) fail(ci, "drain tag", int'(ci % TAGS), int'(beat.tag));
+      fail(case_number, "drained column order", int'(drain_col), int'(beat.col));
+    if (beat.tag != TAG_W'(case_number))
+      fail(case_number, "drain tag", int'(case_number % TAGS), int'(beat.tag));
     if (beat.code.bank != bank_table[drain_bank] || beat.code.code != CT_CODE_W'(slot_of(
             bank_table[drain_bank], code
         )))
-      fail(ci, "drain code reference", int'(slot_of(bank_table[drain_bank], code)),
+      fail(case_number, "drain code reference", int'(slot_of(bank_table[drain_bank], code)),
            int'(beat.code.code));
     if (beat.geom.z512 != code_rec[code].z512 || beat.geom.n_cols != code_rec[code].n_cols ||
         beat.geom.m_rows != code_rec[code].m_rows || beat.geom.shorten != code_rec[code].shorten)
-      fail(ci, "drain geometry", 0, 1);
-    expected = x_mem[case_x_base[ci]+drain_col];
+      fail(case_number, "drain geometry", 0, 1);
+    expected = x_mem[case_x_base[case_number]+drain_col];
     if (((beat.bits ^ expected) & mask) != '0) begin
       int unsigned wrong;
       wrong = $countones((beat.bits ^ expected) & mask);
-      fail(ci, $sformatf("decision bits wrong in column %0d", drain_col), int'(0), int'(wrong));
+      fail(case_number, $sformatf("decision bits wrong in column %0d", drain_col), int'(0),
+           int'(wrong));
     end
     if (beat.last != (drain_col == int'(code_rec[code].n_cols) - 1))
-      fail(ci, $sformatf("last flag at column %0d", drain_col),
+      fail(case_number, $sformatf("last flag at column %0d", drain_col),
            int'(drain_col == int'(code_rec[code].n_cols) - 1), int'(beat.last));
     if (beat.last) begin
-      if (beat.corrected != CORRECTED_W'(case_corrected[ci]))
-        fail(ci, "corrected count", int'(case_corrected[ci]), int'(beat.corrected));
+      if (beat.corrected != CORRECTED_W'(case_corrected[case_number]))
+        fail(case_number, "corrected count", int'(case_corrected[case_number]),
+             int'(beat.corrected));
       drain_active = 1'b0;
       cmd_busy = 1'b0;
       bank_state[drain_bank] = BANK_RELEASED;
@@ -503,18 +525,18 @@ module grl_hdec_tb;
         else if (bank_state[1] == BANK_LOADING) pick = 1;
         if (pick >= 0 && (cycle_mode ? (cycle % 2 == 0) : chance(80))) begin
           hdec_load_t  load;
-          int unsigned ci;
+          int unsigned case_number;
           int unsigned code;
-          ci = bank_case[pick];
-          code = case_code[ci];
+          case_number = bank_case[pick];
+          code = case_code[case_number];
           load.bank = HDEC_BANK_W'(pick);
-          load.tag = TAG_W'(ci);
+          load.tag = TAG_W'(case_number);
           load.code.bank = bank_table[pick];
           load.code.code = CT_CODE_W'(slot_of(bank_table[pick], code));
           load.first = bank_col[pick] == code_first_col(code);
           load.last = bank_col[pick] == int'(code_rec[code].n_cols) - 1;
           load.col = COL_W'(bank_col[pick]);
-          load.hard = y_mem[case_y_base[ci]+bank_col[pick]-code_first_col(code)];
+          load.hard = y_mem[case_y_base[case_number]+bank_col[pick]-code_first_col(code)];
           disp_hdec_load <= load;
           disp_hdec_load_valid <= 1'b1;
           load_turn = 1 - pick;

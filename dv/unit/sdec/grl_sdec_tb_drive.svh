@@ -186,18 +186,18 @@ always @(posedge clk) begin
       else if (bank_state[1] == BANK_LOADING) pick = 1;
       if (pick >= 0 && pace(80)) begin
         sdec_load_t  load;
-        int unsigned ci;
+        int unsigned case_number;
         int unsigned code;
-        ci = bank_case[pick];
-        code = case_code[ci];
+        case_number = bank_case[pick];
+        code = case_code[case_number];
         load.bank = SDEC_BANK_W'(pick);
-        load.tag = TAG_W'(ci);
+        load.tag = TAG_W'(case_number);
         load.code.bank = bank_table[pick];
         load.code.code = CT_CODE_W'(slot_of(bank_table[pick], code));
         load.first = bank_col[pick] == code_first_col(code);
         load.last = bank_col[pick] == int'(code_rec[code].n_cols) - 1;
         load.col = COL_W'(bank_col[pick]);
-        load.llr = llr_mem[case_llr_base[ci]+bank_col[pick]-code_first_col(code)];
+        load.llr = llr_mem[case_llr_base[case_number]+bank_col[pick]-code_first_col(code)];
         // lanes above Z carry no data and are filled with noise
         if (code_z(code) == Z_HALF)
           for (int j = Z_HALF; j < Z_MAX; j++) load.llr[j] = LLR_W'(rand32());

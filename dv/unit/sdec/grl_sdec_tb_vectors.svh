@@ -5,7 +5,7 @@ int case_stop[$];
 int unsigned case_stop_after[$];
 bit case_converged[$];
 int unsigned case_iterations[$];
-int unsigned case_wfinal[$];
+int unsigned case_final_weight[$];
 int unsigned case_corrected[$];
 int unsigned case_summaries[$];
 int unsigned case_sum_base[$];
@@ -49,18 +49,28 @@ task automatic read_vectors();
   if ($fscanf(fd, "%d", count) != 1) $fatal(1, "case count");
   case_count = count;
   for (int i = 0; i < count; i++) begin
-    int code, stop, after, conv, iters, wf, corr, sums, check, change;
+    int code, stop, after, converged, iterations, final_weight, corrected, sums, check, change;
     if ($fscanf(
-            fd, "%s %d %d %d %d %d %d %d %d", token, code, stop, after, conv, iters, wf, corr, sums
+            fd,
+            "%s %d %d %d %d %d %d %d %d",
+            token,
+            code,
+            stop,
+            after,
+            converged,
+            iterations,
+            final_weight,
+            corrected,
+            sums
         ) != 9 || token != "C" || code < 0 || code >= CODES)
       $fatal(1, "case %0d header", i);
     case_code.push_back(code);
     case_stop.push_back(stop);
     case_stop_after.push_back(after);
-    case_converged.push_back(conv != 0);
-    case_iterations.push_back(iters);
-    case_wfinal.push_back(wf);
-    case_corrected.push_back(corr);
+    case_converged.push_back(converged != 0);
+    case_iterations.push_back(iterations);
+    case_final_weight.push_back(final_weight);
+    case_corrected.push_back(corrected);
     case_summaries.push_back(sums);
     if ($fscanf(fd, "%s", token) != 1 || token != "S") $fatal(1, "case %0d summaries", i);
     case_sum_base.push_back(sum_check.size());
