@@ -16,8 +16,7 @@ from grl_model.encoder import random_codeword  # noqa: E402
 
 BEAT_BITS = 256
 
-# Threshold voltages are in units of one offset step. The erased state (bit 1)
-# sits below the read reference and the programmed state (bit 0) above it.
+# threshold voltages in offset steps, the erased state (bit 1) below the read reference
 HALF_GAP = {0: 32.0, 1: 28.0, 2: 24.0, 3: 26.0}
 # mean loss per unit of retention, programmed and erased state
 DRIFT = {0: (6.0, 1.0), 1: (6.5, 1.0), 2: (7.0, 1.5), 3: (6.5, 1.2)}
