@@ -28,7 +28,7 @@ module grl_stats_tb;
 
   grl_stats #(
       .STREAMS(STREAMS)
-  ) dut (
+  ) u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .hif_stats_reg_valid    (hif_stats_reg_valid),
@@ -84,23 +84,23 @@ module grl_stats_tb;
     seq_stats_cpl <= cpl;
   endtask
 
-  task automatic decode(int is_soft, int discarded, int w0, int iterations);
-    decode_res_t res;
-    res = decode_res_t'({$urandom, $urandom});
-    res.is_soft = 1'(is_soft);
-    res.discarded = 1'(discarded);
-    res.initial_weight = SYN_WEIGHT_W'(w0);
-    res.iterations = ITER_W'(iterations);
+  task automatic decode(int is_soft, int discarded, int initial_weight, int iterations);
+    decode_res_t result;
+    result = decode_res_t'({$urandom, $urandom});
+    result.is_soft = 1'(is_soft);
+    result.discarded = 1'(discarded);
+    result.initial_weight = SYN_WEIGHT_W'(initial_weight);
+    result.iterations = ITER_W'(iterations);
     disp_stats_decode_valid <= 1'b1;
-    disp_stats_decode <= res;
+    disp_stats_decode <= result;
   endtask
 
   task automatic check(int passed);
-    check_res_t res;
-    res = check_res_t'({$urandom, $urandom});
-    res.pass = 1'(passed);
+    check_res_t result;
+    result = check_res_t'({$urandom, $urandom});
+    result.pass = 1'(passed);
     disp_stats_check_valid <= 1'b1;
-    disp_stats_check <= res;
+    disp_stats_check <= result;
   endtask
 
   task automatic register(bit write, int addr, int data, int expect_data, int expect_error);
