@@ -62,8 +62,8 @@ module grl_chk_tb;
     int col_base;
   } codeword_t;
 
-  codeword_t cws[$];
-  codeword_t expect_q[$];
+  codeword_t codewords[$];
+  codeword_t expected_queue[$];
   int slot_of_ref[16];
   code_ref_t ref_of_slot[SLOTS];
 
@@ -110,7 +110,7 @@ module grl_chk_tb;
   initial begin
     #(64'd10 * 4 * TIMEOUT_CYCLES);
     $display("FAIL test-chk: global time-out, %0d verdicts, %0d pending, load valid %0b", verdicts,
-             expect_q.size(), chk_ct_load_valid);
+             expected_queue.size(), chk_ct_load_valid);
     $fatal(1);
   end
 
@@ -190,8 +190,8 @@ module grl_chk_tb;
   end
 
   // drain side: one codeword after another, columns in order, driven at the falling edge
-  task automatic send_codeword(codeword_t cw);
-    code_rec_t rec = record_of(cw.slot);
+  task automatic send_codeword(codeword_t codeword);
+    code_rec_t rec = record_of(codeword.slot);
     int n_cols = int'(rec.n_cols);
     for (int c = 0; c < n_cols && !in_reset; c++) begin
       if (chance(col_gap_pct)) begin
@@ -199,8 +199,8 @@ module grl_chk_tb;
         repeat (1 + $urandom % 3) @(negedge clk);
       end
       disp_chk_col_valid = 1'b1;
-      disp_chk_col.tag = cw.tag;
-      disp_chk_col.code = ref_of_slot[cw.slot];
+      disp_chk_col.tag = codeword.tag;
+      disp_chk_col.code = ref_of_slot[codeword.slot];
       disp_chk_col.geom.z512 = rec.z512;
       disp_chk_col.geom.n_cols = rec.n_cols;
       disp_chk_col.geom.m_rows = rec.m_rows;
@@ -208,7 +208,7 @@ module grl_chk_tb;
       disp_chk_col.first = (c == 0);
       disp_chk_col.last = (c == n_cols - 1);
       disp_chk_col.col = COL_W'(c);
-      disp_chk_col.bits = col_mem[cw.col_base+c];
+      disp_chk_col.bits = col_mem[codeword.col_base+c];
       disp_chk_col.corrected = CORRECTED_W'($urandom);
       while (!chk_disp_col_ready && !in_reset) @(negedge clk);
       @(negedge clk);
@@ -220,24 +220,24 @@ module grl_chk_tb;
 
   always @(negedge clk) begin
     if (!in_reset && chk_disp_verdict_valid) begin
-      if (expect_q.size() == 0) begin
+      if (expected_queue.size() == 0) begin
         fail("verdict without a codeword");
       end else begin
-        codeword_t cw;
-        cw = expect_q.pop_front();
-        if (chk_disp_verdict.tag != cw.tag || chk_disp_verdict.syn_zero != cw.syn_zero
-            || chk_disp_verdict.crc_ok != cw.crc_ok || int'(chk_disp_verdict.weight) != cw.weight) begin
+        codeword_t codeword;
+        codeword = expected_queue.pop_front();
+        if (chk_disp_verdict.tag != codeword.tag || chk_disp_verdict.syn_zero != codeword.syn_zero
+            || chk_disp_verdict.crc_ok != codeword.crc_ok || int'(chk_disp_verdict.weight) != codeword.weight) begin
           fail($sformatf(
                "codeword of slot %0d tag %0d: got tag %0d syn_zero %0b crc_ok %0b weight %0d, expected syn_zero %0b crc_ok %0b weight %0d",
-               cw.slot,
-               cw.tag,
+               codeword.slot,
+               codeword.tag,
                chk_disp_verdict.tag,
                chk_disp_verdict.syn_zero,
                chk_disp_verdict.crc_ok,
                chk_disp_verdict.weight,
-               cw.syn_zero,
-               cw.crc_ok,
-               cw.weight
+               codeword.syn_zero,
+               codeword.crc_ok,
+               codeword.weight
                ));
         end
         verdicts++;
@@ -257,10 +257,10 @@ module grl_chk_tb;
 
   task automatic wait_verdicts(string phase);
     int unsigned start = cycle;
-    while (expect_q.size() > 0) begin
+    while (expected_queue.size() > 0) begin
       @(negedge clk);
       if (cycle - start > TIMEOUT_CYCLES) begin
-        fail($sformatf("%s: timed out with %0d verdicts missing", phase, expect_q.size()));
+        fail($sformatf("%s: timed out with %0d verdicts missing", phase, expected_queue.size()));
         $display("FAIL test-chk: %0d errors", errors);
         $fatal(1);
       end
@@ -298,8 +298,8 @@ module grl_chk_tb;
         ct_chk_inval_valid = 1'b0;
         invals++;
       end
-      expect_q.push_back(cws[i]);
-      send_codeword(cws[i]);
+      expected_queue.push_back(codewords[i]);
+      send_codeword(codewords[i]);
     end
     wait_verdicts(phase);
   endtask
@@ -342,15 +342,15 @@ module grl_chk_tb;
     foreach (slots[k]) begin
       int seen = 0;
       int pick = -1;
-      for (int i = 0; i < cws.size() && pick < 0; i++) begin
-        if (cws[i].slot == slots[k]) begin
+      for (int i = 0; i < codewords.size() && pick < 0; i++) begin
+        if (codewords[i].slot == slots[k]) begin
           if (seen == int'(policy_pick[slots[k]] % 8)) pick = i;
           seen++;
         end
       end
       policy_pick[slots[k]]++;
-      expect_q.push_back(cws[pick]);
-      send_codeword(cws[pick]);
+      expected_queue.push_back(codewords[pick]);
+      send_codeword(codewords[pick]);
     end
     wait_verdicts("policy");
     if (int'(loads - loads_before) != expected) begin
@@ -381,20 +381,20 @@ module grl_chk_tb;
     end
     for (int r = 0; r < 16; r++) slot_of_ref[r] = -1;
     for (int i = 0; i < count; i++) begin
-      codeword_t cw;
+      codeword_t codeword;
       code_rec_t rec;
-      cw.slot = int'(meta_mem[1+META_WORDS*i]);
-      cw.code = code_ref_t'(meta_mem[2+META_WORDS*i][3:0]);
-      cw.tag = TAG_W'(meta_mem[3+META_WORDS*i]);
-      cw.weight = int'(meta_mem[4+META_WORDS*i]);
-      cw.syn_zero = meta_mem[5+META_WORDS*i][0];
-      cw.crc_ok = meta_mem[5+META_WORDS*i][1];
-      cw.col_base = col_base;
-      rec = record_of(cw.slot);
+      codeword.slot = int'(meta_mem[1+META_WORDS*i]);
+      codeword.code = code_ref_t'(meta_mem[2+META_WORDS*i][3:0]);
+      codeword.tag = TAG_W'(meta_mem[3+META_WORDS*i]);
+      codeword.weight = int'(meta_mem[4+META_WORDS*i]);
+      codeword.syn_zero = meta_mem[5+META_WORDS*i][0];
+      codeword.crc_ok = meta_mem[5+META_WORDS*i][1];
+      codeword.col_base = col_base;
+      rec = record_of(codeword.slot);
       col_base += int'(rec.n_cols);
-      slot_of_ref[cw.code] = cw.slot;
-      ref_of_slot[cw.slot] = cw.code;
-      cws.push_back(cw);
+      slot_of_ref[codeword.code] = codeword.slot;
+      ref_of_slot[codeword.slot] = codeword.code;
+      codewords.push_back(codeword);
     end
     if (col_base > MAX_COLUMNS) begin
       $display("FAIL test-chk: too many columns");
@@ -417,8 +417,8 @@ module grl_chk_tb;
     fork
       begin
         for (int i = random_count / 2; i < random_count / 2 + 3 && !in_reset; i++) begin
-          expect_q.push_back(cws[i]);
-          send_codeword(cws[i]);
+          expected_queue.push_back(codewords[i]);
+          send_codeword(codewords[i]);
         end
       end
       begin
@@ -431,7 +431,7 @@ module grl_chk_tb;
     rst_n = 1'b0;
     disp_chk_col_valid = 1'b0;
     repeat (3) @(negedge clk);
-    expect_q.delete();
+    expected_queue.delete();
     rst_n = 1'b1;
     in_reset = 1'b0;
     run(random_count / 2 + 3, random_count - random_count / 2 - 3, 15, "after reset");
