@@ -1,5 +1,3 @@
-# grums-ldpc build and test entry points
-
 SHELL := /bin/bash
 BUILD := build
 PYTHON ?= python3
