@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# runs every proof and cover task of dv/formal; anything but a pass fails
+# anything but a pass fails, a time-out or a missing verdict included
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 repo=$(pwd)
