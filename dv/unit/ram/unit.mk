@@ -19,7 +19,7 @@ $(RAM_BUILD)/macros/sim: $(RAM_TB_FILES) $(RAM_MACRO_FILES)
 # every ram shape of both builds must be in the testbench's list
 RAM_SHAPE_CHECK = $(PYTHON) dv/unit/ram/ram_shapes.py --build-dir $(RAM_BUILD)/$@ --testbench dv/unit/ram/grl_ram_tb.sv
 
-# target, simulator, plusargs; the two macro targets share one simulator, built under a lock
+# target, simulator and plusargs, the two macro targets sharing one simulator built under a lock
 define RAM_RUN
 	mkdir -p $(RAM_BUILD) && flock $(RAM_BUILD)/$(2).lock $(MAKE) --no-print-directory $(RAM_BUILD)/$(2)/sim
 	$(RAM_BUILD)/$(2)/sim $(SIM_RUN_FLAGS) +seed=$(or $(UNIT_SEED),1) $(3) > $(RAM_BUILD)/$(1).log 2>&1; \
@@ -45,7 +45,7 @@ test-ram-macros:
 	@echo "PASS test-ram-macros"
 
 # the soft decoder testbench on the tiled rams, with test-sdec's generator and seed cut to 200 random
-# codewords and the directed cases; outside ci, its own simulator build alone takes about four minutes
+# codewords and the directed cases, outside ci because its simulator build alone takes about four minutes
 .PHONY: test-sdec-macros
 SDEC_MACROS_BUILD := $(BUILD)/ram/sdec-macros
 

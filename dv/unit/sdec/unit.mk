@@ -25,7 +25,7 @@ $(SDEC_TB_BUILD)/sim: dv/unit/sdec/grl_sdec_tb.sv $(wildcard dv/unit/sdec/*.svh)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-MULTITOP --top-module grl_sdec_tb -Mdir $(SDEC_TB_BUILD)/obj \
 		-o ../sim $(SDEC_TB_FILES) > $(SDEC_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(SDEC_TB_BUILD)/build.log; exit 1)
 
-# the targets share one simulator, built under a lock; each writes its own vectors
+# the targets share one simulator built under a lock, and each writes its own vectors
 SDEC_TB_SIM = mkdir -p $(SDEC_TB_BUILD) && flock $(SDEC_TB_BUILD)/build.lock $(MAKE) --no-print-directory $(SDEC_TB_BUILD)/sim
 
 define SDEC_TB_RUN

@@ -4,8 +4,8 @@ SEQ_BUILD := $(BUILD)/seq
 SEQ_FILES := -Idv/unit/seq -f rtl/common.f -f rtl/seq/seq.f rtl/common/grl_hs_sva.sv -f rtl/seq/sva.f \
 	dv/unit/seq/grl_seq_tb_env.sv dv/unit/seq/grl_seq_tb.sv
 
-# One binary runs the client build (one stream) and the enterprise build (two
-# streams) side by side. Loops over the 64 tags stay loops to keep the C++ small.
+# one binary runs the client build (one stream) and the enterprise build (two streams) side by
+# side, and loops over the 64 tags stay loops to keep the c++ small
 test-seq:
 	@mkdir -p $(SEQ_BUILD)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --unroll-count 4 --top-module grl_seq_tb \
