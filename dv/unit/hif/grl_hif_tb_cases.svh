@@ -214,7 +214,7 @@ endtask
 
 task automatic reset_with_access();
   logic [31:0] data;
-  bit err;
+  bit error;
   @(negedge clk);
   rst_n = 1'b0;
   apb_psel = 1'b0;
@@ -234,9 +234,9 @@ task automatic reset_with_access();
   // the access starts in the first cycle with reset released
   @(negedge clk);
   rst_n = 1'b1;
-  apb_access(0, A_ID, 0, 0, data, err, 1);
-  if (err || data != 32'h4C44_0112)
-    fail($sformatf("first access after reset: %h err %0d", data, err));
+  apb_access(0, A_ID, 0, 0, data, error, 1);
+  if (error || data != 32'h4C44_0112)
+    fail($sformatf("first access after reset: %h err %0d", data, error));
 endtask
 
 task automatic check_reset_values();
@@ -359,7 +359,7 @@ endtask
 
 task automatic case_registers();
   logic [31:0] data;
-  bit err;
+  bit error;
   logic [11:0] unmapped[] = '{
       12'h014,
       12'h018,
@@ -407,16 +407,16 @@ task automatic case_registers();
 
   // partial strobes change nothing
   for (int unsigned strb = 0; strb < 15; strb++) begin
-    apb_access(1, A_CTRL, 32'h1, 4'(strb), data, err);
-    if (!err) fail($sformatf("partial strobe %h accepted", strb));
+    apb_access(1, A_CTRL, 32'h1, 4'(strb), data, error);
+    if (!error) fail($sformatf("partial strobe %h accepted", strb));
   end
   reg_check(A_CTRL, 0);
   reg_write(12'h104, 32'h3C);
-  apb_access(1, 12'h104, 32'h55, 4'h7, data, err);
-  if (!err) fail("partial strobe on retry table accepted");
+  apb_access(1, 12'h104, 32'h55, 4'h7, data, error);
+  if (!error) fail("partial strobe on retry table accepted");
   reg_check(12'h104, 32'h3C);
-  apb_access(1, A_SQ_BASE_HI, 32'h0, 4'hE, data, err);
-  if (!err) fail("partial strobe on base accepted");
+  apb_access(1, A_SQ_BASE_HI, 32'h0, 4'hE, data, error);
+  if (!error) fail("partial strobe on base accepted");
   reg_check(A_SQ_BASE_HI, 32'hDEAD_BEEF);
 
   // read-only registers
@@ -490,8 +490,8 @@ task automatic case_registers();
   if (ct_last_waddr != 12'h088 || ct_last_wdata != 32'h0001_0123) fail("ct write not forwarded");
   reg_write(12'h08C, 32'h8000_0001, 1);
   ct_last_waddr = 0;
-  apb_access(1, 12'h08C, 32'h0000_0001, 4'h3, data, err);
-  if (!err || ct_last_waddr != 0) fail("partial ct write forwarded");
+  apb_access(1, 12'h08C, 32'h0000_0001, 4'h3, data, error);
+  if (!error || ct_last_waddr != 0) fail("partial ct write forwarded");
 endtask
 
 // rings that wrap several times, with a lazy consumer so the completion ring fills

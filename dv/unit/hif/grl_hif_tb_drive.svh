@@ -44,7 +44,7 @@ initial begin
 end
 
 task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, output logic [31:0] rdata_out, output bit err,
+                          input logic [3:0] strb, output logic [31:0] rdata_out, output bit error,
                           input bit now = 0);
   apb_req_write = write;
   apb_req_addr = addr;
@@ -55,24 +55,24 @@ task automatic apb_access(input bit write, input logic [11:0] addr, input logic 
   apb_go = 1;
   wait (apb_finished);
   rdata_out = apb_rsp_data;
-  err = apb_rsp_err;
+  error = apb_rsp_err;
 endtask
 
 task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                          input bit error_expected = 0);
-  logic [31:0] reg_read;
-  bit err;
-  apb_access(1, addr, data, 4'hF, reg_read, err);
-  if (err != error_expected)
-    fail($sformatf("write %h = %h: pslverr %0d, expected %0d", addr, data, err, error_expected));
+  logic [31:0] read_data;
+  bit error;
+  apb_access(1, addr, data, 4'hF, read_data, error);
+  if (error != error_expected)
+    fail($sformatf("write %h = %h: pslverr %0d, expected %0d", addr, data, error, error_expected));
 endtask
 
 task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
                         input bit error_expected = 0);
-  bit err;
-  apb_access(0, addr, 0, 4'h0, data, err);
-  if (err != error_expected)
-    fail($sformatf("read %h: pslverr %0d, expected %0d", addr, err, error_expected));
+  bit error;
+  apb_access(0, addr, 0, 4'h0, data, error);
+  if (error != error_expected)
+    fail($sformatf("read %h: pslverr %0d, expected %0d", addr, error, error_expected));
 endtask
 
 task automatic reg_check(input logic [11:0] addr, input logic [31:0] expected);

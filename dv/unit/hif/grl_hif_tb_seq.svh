@@ -30,7 +30,7 @@ typedef struct {
   logic [TAG_W-1:0] tag;
   int unsigned beats;
   longint unsigned addr;
-  bit err;
+  bit error;
   int unsigned serial;
 } payload_t;
 payload_t payload_cmd_queue[$];
@@ -192,7 +192,7 @@ always @(posedge clk or negedge rst_n) begin
         cmd.tag = running[i].tag;
         cmd.beats = chance(20) ? random_range(1, 160) : random_range(1, 24);
         cmd.addr = desc_of_tag[cmd.tag].buf_addr;
-        cmd.err = payload_error(cmd.addr, cmd.beats);
+        cmd.error = payload_error(cmd.addr, cmd.beats);
         cmd.serial = payload_serial++;
         payload_cmd_queue.push_back(cmd);
         payload_finished[cmd.tag] = 0;
@@ -254,17 +254,17 @@ always @(posedge clk or negedge rst_n) begin
         fail("write done without a command");
       end else begin
         cmd = payload_done_queue.pop_front();
-        if (hif_wr_done.tag != cmd.tag || hif_wr_done.error != cmd.err) begin
+        if (hif_wr_done.tag != cmd.tag || hif_wr_done.error != cmd.error) begin
           fail($sformatf(
                "write done tag %0d err %0d, expected tag %0d err %0d",
                hif_wr_done.tag,
                hif_wr_done.error,
                cmd.tag,
-               cmd.err
+               cmd.error
                ));
         end
-        if (cmd.err) write_error_seen++;
-        if (!cmd.err) begin
+        if (cmd.error) write_error_seen++;
+        if (!cmd.error) begin
           for (int unsigned i = 0; i < cmd.beats; i++) begin
             if (mem_read(cmd.addr + 32 * i) != payload_data(cmd.serial, i)) begin
               fail($sformatf("payload beat %0d of tag %0d wrong", i, cmd.tag));
