@@ -79,8 +79,8 @@ module grl_hdec_smoke_tb;
   int unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void fail(string msg);
-    $display("ERROR @%0d: %s", cycle, msg);
+  function automatic void fail(string message);
+    $display("ERROR @%0d: %s", cycle, message);
     errors++;
   endfunction
 
@@ -113,10 +113,10 @@ module grl_hdec_smoke_tb;
       int shifts[$];
       if (c < nb - m) begin
         int weight = (c < heavy) ? 4 : 3;
-        int perm[$];
-        for (int r = 0; r < m; r++) perm.push_back(r);
-        perm.shuffle();
-        for (int k = 0; k < weight; k++) rows.push_back(perm[k]);
+        int row_order[$];
+        for (int r = 0; r < m; r++) row_order.push_back(r);
+        row_order.shuffle();
+        for (int k = 0; k < weight; k++) rows.push_back(row_order[k]);
         rows.sort();
         foreach (rows[k]) shifts.push_back($urandom % z);
       end else if (c == nb - m) begin

@@ -72,8 +72,8 @@ module grl_sdec_smoke_tb;
   int unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  function automatic void fail(string msg);
-    $display("ERROR @%0d: %s", cycle, msg);
+  function automatic void fail(string message);
+    $display("ERROR @%0d: %s", cycle, message);
     errors++;
   endfunction
 
@@ -110,10 +110,10 @@ module grl_sdec_smoke_tb;
     for (int c = 0; c < nb; c++) begin
       if (c < nb - m) begin
         int weight = (c < heavy) ? 4 : 3;
-        int perm[$];
-        for (int r = 0; r < m; r++) perm.push_back(r);
-        perm.shuffle();
-        for (int k = 0; k < weight; k++) base_shift[id][perm[k]][c] = $urandom % z;
+        int row_order[$];
+        for (int r = 0; r < m; r++) row_order.push_back(r);
+        row_order.shuffle();
+        for (int k = 0; k < weight; k++) base_shift[id][row_order[k]][c] = $urandom % z;
       end else if (c == nb - m) begin
         base_shift[id][0][c]   = a;
         base_shift[id][mid][c] = 0;
@@ -129,12 +129,12 @@ module grl_sdec_smoke_tb;
         for (int c = 0; c < nb; c++) begin
           bit next;
           bit previous;
-          int c_key;
+          int column_key;
           if (base_shift[id][r][c] < 0) continue;
           next = base_shift[id][(r+1)%m][c] >= 0;
           previous = base_shift[id][(r+m-1)%m][c] >= 0;
-          c_key = (next && !previous) ? 0 : (previous && !next) ? 2 : 1;
-          if (c_key == key) order.push_back(c);
+          column_key = (next && !previous) ? 0 : (previous && !next) ? 2 : 1;
+          if (column_key == key) order.push_back(c);
         end
       end
       foreach (order[k]) begin
@@ -233,13 +233,13 @@ module grl_sdec_smoke_tb;
     int e_count = code_edges[id];
     int limit = (code_rec[id].soft_iter_max == 0) ? 1 : int'(code_rec[id].soft_iter_max);
     int post[NB_MAX][Z_MAX];
-    int msg[EDGE_MAX][Z_MAX];
+    int message[EDGE_MAX][Z_MAX];
     int q[EDGE_MAX][Z_MAX];
     bit h[EDGE_MAX][Z_MAX];
     for (int c = 0; c < nb; c++) begin
       for (int l = 0; l < z; l++) post[c][l] = pinned(id, c, l) ? 127 : j.llr[c][l];
     end
-    for (int e = 0; e < e_count; e++) for (int l = 0; l < z; l++) msg[e][l] = 0;
+    for (int e = 0; e < e_count; e++) for (int l = 0; l < z; l++) message[e][l] = 0;
     j.checks = {};
     j.changes = {};
     j.converged = 1'b0;
@@ -261,19 +261,19 @@ module grl_sdec_smoke_tb;
           for (int e = e0; e <= e1; e++) begin
             int c = edge_col[id][e];
             int n = (l + edge_shift[id][e]) % z;
-            int mag;
-            q[e][l] = sat(post[c][n] - msg[e][l], 8);
+            int q_magnitude;
+            q[e][l] = sat(post[c][n] - message[e][l], 8);
             h[e][l] = post[c][n] < 0;
             check ^= h[e][l];
-            mag = (q[e][l] < 0) ? -q[e][l] : q[e][l];
-            if (mag > 31) mag = 31;
+            q_magnitude = (q[e][l] < 0) ? -q[e][l] : q[e][l];
+            if (q_magnitude > 31) q_magnitude = 31;
             sigma ^= (q[e][l] < 0);
-            if (mag < min1) begin
+            if (q_magnitude < min1) begin
               min2 = min1;
-              min1 = mag;
+              min1 = q_magnitude;
               idx  = e;
-            end else if (mag < min2) begin
-              min2 = mag;
+            end else if (q_magnitude < min2) begin
+              min2 = q_magnitude;
             end
           end
           check_weight += check;
@@ -281,9 +281,9 @@ module grl_sdec_smoke_tb;
             int c = edge_col[id][e];
             int n = (l + edge_shift[id][e]) % z;
             int m = (e == idx) ? min2 : min1;
-            int mag = (m > beta) ? m - beta : 0;
-            msg[e][l]  = (sigma ^ (q[e][l] < 0)) ? -mag : mag;
-            post[c][n] = pinned(id, c, n) ? 127 : sat(q[e][l] + msg[e][l], 8);
+            int q_magnitude = (m > beta) ? m - beta : 0;
+            message[e][l] = (sigma ^ (q[e][l] < 0)) ? -q_magnitude : q_magnitude;
+            post[c][n] = pinned(id, c, n) ? 127 : sat(q[e][l] + message[e][l], 8);
             change_count += ((post[c][n] < 0) != h[e][l]);
           end
         end
