@@ -81,7 +81,7 @@ module grl_ct_tb;
   int model_count[CT_BANKS];
   logic [CT_ADDR_W-1:0] model_index;
   bit model_bank;
-  logic [31:0] model_record[CT_BANKS][CT_CODES][CT_REC_WORDS];
+  logic [CT_WORD_W-1:0] model_record[CT_BANKS][CT_CODES][CT_REC_WORDS];
   bit model_record_known[CT_BANKS][CT_CODES][CT_REC_WORDS];
   logic [19:0] model_edge[CT_BANKS][LIST_WORDS];
   bit model_edge_known[CT_BANKS][LIST_WORDS];
@@ -91,7 +91,7 @@ module grl_ct_tb;
   bit lookup_armed;
   bit lookup_known;
   code_ref_t lookup_ref;
-  logic [31:0] lookup_words[CT_REC_WORDS];
+  logic [CT_WORD_W-1:0] lookup_words[CT_REC_WORDS];
 
   // load bookkeeping per client
   bit load_open[CT_CLIENTS];

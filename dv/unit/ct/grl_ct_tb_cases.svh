@@ -2,7 +2,7 @@ bit bank_filled[CT_BANKS];
 int code_edges[CT_BANKS][CT_CODES];
 
 task automatic test_reset_access();
-  logic [31:0] rdata;
+  logic [APB_DATA_W-1:0] rdata;
   // request already there in the first cycle after reset
   rst_n = 1'b0;
   idle(1);
@@ -24,7 +24,7 @@ task automatic test_reset_access();
 endtask
 
 task automatic test_registers();
-  logic [31:0] rdata;
+  logic [APB_DATA_W-1:0] rdata;
   set_window(1'b1, 'h1ABC);
   reg_expect(ADDR_CT_ADDR, 32'h0001_1ABC, "window readback");
   reg_write(ADDR_CT_ADDR, 32'hFFFF_FFFF, 1'b0);
@@ -47,7 +47,7 @@ task automatic test_registers();
 endtask
 
 task automatic test_refusals();
-  logic [31:0] rdata;
+  logic [APB_DATA_W-1:0] rdata;
   int pulses_before;
   // active bank
   set_window(model_active, LAYER_BASE);
@@ -188,7 +188,7 @@ task automatic test_counts();
     automatic bit finish = 1'($urandom_range(0, 1)) && model_count[end_bank] > 0;
     job_event(start, start_bank, finish, end_bank);
     if (k % 97 == 0) begin
-      logic [31:0] rdata;
+      logic [APB_DATA_W-1:0] rdata;
       reg_read(ADDR_CT_COUNT, rdata, 1'b0);
     end
   end
@@ -257,7 +257,7 @@ task automatic test_loads();
 endtask
 
 task automatic test_access_during_load();
-  logic [31:0] rdata;
+  logic [APB_DATA_W-1:0] rdata;
   bit bank;
   bank = 1'b0;
   fork
@@ -276,7 +276,7 @@ task automatic test_access_during_load();
 endtask
 
 task automatic test_reset_in_load();
-  logic [31:0] rdata;
+  logic [APB_DATA_W-1:0] rdata;
   int client;
   client = $urandom_range(0, 1);
   client_ct_load_valid[client] = 1'b1;
@@ -336,7 +336,7 @@ task automatic test_random_mix();
       for (int k = 0; k < 3000; k++) begin
         automatic int kind = $urandom_range(0, 99);
         automatic bit bank = 1'($urandom);
-        logic [31:0] rdata;
+        logic [APB_DATA_W-1:0] rdata;
         bit error;
         if (kind < 30) begin
           set_window(bank, (kind < 10) ? $urandom_range(0, 'h3F) : $urandom_range(LAYER_BASE, 'h1FFF

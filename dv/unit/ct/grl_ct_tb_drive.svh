@@ -1,6 +1,6 @@
 // register bus driver
-task automatic reg_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
-                          output logic [31:0] rdata, output bit error);
+task automatic reg_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                          output logic [APB_DATA_W-1:0] rdata, output bit error);
   hif_ct_reg_valid = 1'b1;
   hif_ct_reg_write = write;
   hif_ct_reg_addr  = addr;
@@ -17,8 +17,9 @@ task automatic reg_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] w
   hif_ct_reg_wdata = $urandom;
 endtask
 
-task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata, bit expect_error);
-  logic [31:0] rdata;
+task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                         bit expect_error);
+  logic [APB_DATA_W-1:0] rdata;
   bit error;
   reg_access(1'b1, addr, wdata, rdata, error);
   if (error != expect_error) begin
@@ -32,7 +33,7 @@ task automatic reg_write(logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata, bit ex
   end
 endtask
 
-task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] rdata,
+task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] rdata,
                         input bit expect_error);
   bit error;
   reg_access(1'b0, addr, '0, rdata, error);
@@ -46,8 +47,8 @@ task automatic reg_read(logic [APB_ADDR_W-1:0] addr, output logic [31:0] rdata,
   end
 endtask
 
-task automatic reg_expect(logic [APB_ADDR_W-1:0] addr, logic [31:0] value, string what);
-  logic [31:0] rdata;
+task automatic reg_expect(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] value, string what);
+  logic [APB_DATA_W-1:0] rdata;
   reg_read(addr, rdata, 1'b0);
   if (rdata !== value) begin
     fail($sformatf("%s: 0x%08x, expected 0x%08x", what, rdata, value));
@@ -73,8 +74,8 @@ task automatic job_event(bit start, bit start_bank, bit finish, bit finish_bank)
 endtask
 
 // a record whose edge count is given, other fields random
-function automatic logic [31:0] record_word(int word, int edges);
-  logic [31:0] value;
+function automatic logic [CT_WORD_W-1:0] record_word(int word, int edges);
+  logic [APB_DATA_W-1:0] value;
   value = $urandom;
   if (word == 0) begin
     value[0] = 1'b1;
@@ -102,7 +103,7 @@ task automatic fill_code(bit bank, int code, int edges);
 endtask
 
 task automatic read_back(bit bank, int code);
-  logic [31:0] rdata;
+  logic [APB_DATA_W-1:0] rdata;
   set_window(bank, 8 * code);
   for (int word = 0; word < CT_REC_WORDS; word++) begin
     reg_read(ADDR_CT_DATA, rdata, 1'b0);

@@ -24,7 +24,7 @@ endfunction
 
 // record word fields
 task automatic check_record(code_rec_t got, bit bank, int code, string where);
-  logic [31:0] w[CT_REC_WORDS];
+  logic [CT_WORD_W-1:0] w[CT_REC_WORDS];
   if (!record_known(bank, code)) begin
     return;
   end
@@ -34,8 +34,8 @@ task automatic check_record(code_rec_t got, bit bank, int code, string where);
   check_record_words(got, w, bank, code, where);
 endtask
 
-task automatic check_record_words(code_rec_t got, logic [31:0] w[CT_REC_WORDS], bit bank, int code,
-                                  string where);
+task automatic check_record_words(code_rec_t got, logic [CT_WORD_W-1:0] w[CT_REC_WORDS], bit bank,
+                                  int code, string where);
   bit ok;
   ok = got.valid == w[0][0] && got.z512 == w[0][1] && got.m_rows == w[0][7:4]
       && got.n_cols == w[0][14:8] && got.shorten == w[0][23:16] && got.parity_mid == w[0][26:24]
@@ -56,10 +56,10 @@ task automatic check_record_words(code_rec_t got, logic [31:0] w[CT_REC_WORDS], 
 endtask
 
 // apply one completed register access to the model and compare the answer
-task automatic model_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [31:0] wdata,
-                            logic [31:0] rdata, bit error);
+task automatic model_access(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+                            logic [APB_DATA_W-1:0] rdata, bit error);
   bit expected_error;
-  logic [31:0] expected_rdata;
+  logic [APB_DATA_W-1:0] expected_rdata;
   bit check_data;
   expected_error = 1'b0;
   expected_rdata = '0;

@@ -182,7 +182,7 @@ task automatic traffic(int unsigned total, int unsigned bad_pct, int unsigned co
   int unsigned sent = 0;
   longint unsigned progress = cycle;
   while (sent < total) begin
-    logic [31:0] head;
+    logic [APB_DATA_W-1:0] head;
     int unsigned room;
     int unsigned batch;
     if (cycle - progress > 100000) begin
@@ -213,7 +213,7 @@ task automatic traffic(int unsigned total, int unsigned bad_pct, int unsigned co
 endtask
 
 task automatic reset_with_access();
-  logic [31:0] data;
+  logic [APB_DATA_W-1:0] data;
   bit error;
   @(negedge clk);
   rst_n = 1'b0;
@@ -270,7 +270,7 @@ always @(posedge clk) begin
 end
 
 task automatic case_nand_fault();
-  logic [31:0] data;
+  logic [APB_DATA_W-1:0] data;
   $display("case: nand fault");
   reg_check(A_NAND_TIMEOUT, 32'h0010_0000);
   reg_write(A_NAND_TIMEOUT, 32'h0, 1);
@@ -338,12 +338,12 @@ endtask
 
 // register map rules
 // the retry and soft tables hold what was written last, reset or not
-logic [31:0] page_table_values[4][10];
+logic [APB_DATA_W-1:0] page_table_values[4][10];
 
 task automatic check_page_tables();
   for (int unsigned p = 0; p < 4; p++) begin
     for (int unsigned k = 0; k < 10; k++) begin
-      logic [31:0] expected;
+      logic [APB_DATA_W-1:0] expected;
       expected = (k < 9) ? (page_table_values[p][k] & 32'hFF) : (page_table_values[p][k] & 32'h1FFF_00FF);
       reg_check(12'(12'h100 + 64 * p + 4 * k), expected);
       if (k < 9 && hif_seq_page_cfg[p].offsets[k] != page_table_values[p][k][7:0]) begin
@@ -358,9 +358,9 @@ task automatic check_page_tables();
 endtask
 
 task automatic case_registers();
-  logic [31:0] data;
+  logic [APB_DATA_W-1:0] data;
   bit error;
-  logic [11:0] unmapped[] = '{
+  logic [APB_ADDR_W-1:0] unmapped[] = '{
       12'h014,
       12'h018,
       12'h01C,
@@ -381,7 +381,7 @@ task automatic case_registers();
       12'h001,
       12'h08E
   };
-  logic [11:0] read_only[] = '{A_ID, A_STATUS, A_SQ_HEAD, A_CQ_TAIL, A_ABORT_IGNORED};
+  logic [APB_ADDR_W-1:0] read_only[] = '{A_ID, A_STATUS, A_SQ_HEAD, A_CQ_TAIL, A_ABORT_IGNORED};
   $display("case: registers");
   check_reset_values();
   reg_write(A_CTRL, 32'hFFFF_FFFF);
@@ -534,7 +534,7 @@ endtask
 
 // every tag in flight
 task automatic case_all_tags();
-  logic [31:0] status;
+  logic [APB_DATA_W-1:0] status;
   $display("case: %0d tags in flight", TAGS);
   rings(7, 7, 64'h0000_0001_0020_0000, 64'h0000_0002_0020_0000);
   seq_hold = 1;
@@ -608,7 +608,7 @@ task automatic case_abort();
   desc_t desc;
   logic bank;
   int unsigned ignored;
-  logic [31:0] count;
+  logic [APB_DATA_W-1:0] count;
   // tags of the three jobs and of the two aborts of free tags, wrapped to the tag count
   int unsigned running_tag = 9 % TAGS;
   int unsigned aligned_tag = 11 % TAGS;
@@ -705,7 +705,7 @@ endtask
 // descriptor fetch error: fatal, fetch stops, earlier descriptors still run
 task automatic case_fetch_error();
   err_range_t range;
-  logic [31:0] data;
+  logic [APB_DATA_W-1:0] data;
   int unsigned reads;
   int unsigned completions;
   int unsigned dones;

@@ -4,10 +4,10 @@ bit apb_go = 0;
 bit apb_finished = 0;
 bit apb_now;
 bit apb_req_write;
-logic [11:0] apb_req_addr;
-logic [31:0] apb_req_data;
+logic [APB_ADDR_W-1:0] apb_req_addr;
+logic [APB_DATA_W-1:0] apb_req_data;
 logic [3:0] apb_req_strb;
-logic [31:0] apb_rsp_data;
+logic [APB_DATA_W-1:0] apb_rsp_data;
 bit apb_rsp_err;
 
 initial begin
@@ -43,8 +43,9 @@ initial begin
   end
 end
 
-task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, output logic [31:0] rdata_out, output bit error,
+task automatic apb_access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                          input logic [APB_DATA_W-1:0] data, input logic [3:0] strb,
+                          output logic [APB_DATA_W-1:0] rdata_out, output bit error,
                           input bit now = 0);
   apb_req_write = write;
   apb_req_addr = addr;
@@ -58,16 +59,16 @@ task automatic apb_access(input bit write, input logic [11:0] addr, input logic 
   error = apb_rsp_err;
 endtask
 
-task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
                          input bit error_expected = 0);
-  logic [31:0] read_data;
+  logic [APB_DATA_W-1:0] read_data;
   bit error;
   apb_access(1, addr, data, 4'hF, read_data, error);
   if (error != error_expected)
     fail($sformatf("write %h = %h: pslverr %0d, expected %0d", addr, data, error, error_expected));
 endtask
 
-task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
+task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
                         input bit error_expected = 0);
   bit error;
   apb_access(0, addr, 0, 4'h0, data, error);
@@ -75,8 +76,8 @@ task automatic reg_read(input logic [11:0] addr, output logic [31:0] data,
     fail($sformatf("read %h: pslverr %0d, expected %0d", addr, error, error_expected));
 endtask
 
-task automatic reg_check(input logic [11:0] addr, input logic [31:0] expected);
-  logic [31:0] data;
+task automatic reg_check(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] expected);
+  logic [APB_DATA_W-1:0] data;
   reg_read(addr, data);
   if (data != expected) fail($sformatf("read %h = %h, expected %h", addr, data, expected));
 endtask
