@@ -6,7 +6,8 @@ STATS_TB_BUILD := $(BUILD)/stats
 $(STATS_TB_BUILD)/%/sim: dv/unit/stats/grl_stats_tb.sv $(wildcard rtl/stats/*.sv rtl/common/*.sv rtl/bind/grl_stats_bind.sv)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module grl_stats_tb -GSTREAMS=$* -Mdir $(@D)/obj -o ../sim \
-		-f rtl/common.f -f rtl/stats/stats.f -f rtl/stats/sva.f dv/unit/stats/grl_stats_tb.sv \
+		-f rtl/common.f -f rtl/stats/stats.f rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
+		-f rtl/stats/sva.f dv/unit/stats/grl_stats_tb.sv \
 		> $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 STATS_TB_VECTORS := vectors$(if $(UNIT_SEED),-seed$(UNIT_SEED)).txt
