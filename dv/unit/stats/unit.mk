@@ -3,7 +3,7 @@ TESTS += test-stats
 STATS_TB_BUILD := $(BUILD)/stats
 
 # one simulator per stream count, vectors from the model beside it
-$(STATS_TB_BUILD)/%/sim: dv/unit/stats/grl_stats_tb.sv $(wildcard rtl/stats/*.sv rtl/common/*.sv rtl/bind/grl_stats_bind.sv)
+$(STATS_TB_BUILD)/%/sim: dv/unit/stats/grl_stats_tb.sv $(wildcard rtl/stats/*.sv rtl/common/*.sv rtl/bind/grl_stats_bind.sv rtl/bind/grl_common_bind.sv)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module grl_stats_tb -GSTREAMS=$* -Mdir $(@D)/obj -o ../sim \
 		-f rtl/common.f -f rtl/stats/stats.f rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
