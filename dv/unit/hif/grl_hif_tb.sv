@@ -6,25 +6,25 @@ module grl_hif_tb;
   localparam int unsigned PERIOD = 10;
 
   // register offsets, from the register map
-  localparam logic [11:0] A_ID = 12'h000;
-  localparam logic [11:0] A_CTRL = 12'h004;
-  localparam logic [11:0] A_STATUS = 12'h008;
-  localparam logic [11:0] A_INT_STATUS = 12'h00C;
-  localparam logic [11:0] A_INT_ENABLE = 12'h010;
-  localparam logic [11:0] A_SQ_BASE_LO = 12'h020;
-  localparam logic [11:0] A_SQ_BASE_HI = 12'h024;
-  localparam logic [11:0] A_SQ_SIZE = 12'h028;
-  localparam logic [11:0] A_SQ_TAIL = 12'h02C;
-  localparam logic [11:0] A_SQ_HEAD = 12'h030;
-  localparam logic [11:0] A_CQ_BASE_LO = 12'h040;
-  localparam logic [11:0] A_CQ_BASE_HI = 12'h044;
-  localparam logic [11:0] A_CQ_SIZE = 12'h048;
-  localparam logic [11:0] A_CQ_HEAD = 12'h04C;
-  localparam logic [11:0] A_CQ_TAIL = 12'h050;
-  localparam logic [11:0] A_ABORT = 12'h060;
-  localparam logic [11:0] A_ABORT_IGNORED = 12'h064;
-  localparam logic [11:0] A_NAND_TIMEOUT = 12'h090;
-  localparam logic [11:0] A_NAND_FAULT = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] A_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] A_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] A_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] A_INT_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] A_INT_ENABLE = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] A_SQ_BASE_LO = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] A_SQ_BASE_HI = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] A_SQ_SIZE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] A_SQ_TAIL = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] A_SQ_HEAD = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] A_CQ_BASE_LO = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] A_CQ_BASE_HI = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] A_CQ_SIZE = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] A_CQ_HEAD = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] A_CQ_TAIL = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] A_ABORT = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] A_ABORT_IGNORED = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] A_NAND_TIMEOUT = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] A_NAND_FAULT = 12'h094;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -266,7 +266,7 @@ module grl_hif_tb;
     end
   endfunction
 
-  function automatic int unsigned rnd(int unsigned lo, int unsigned hi);
+  function automatic int unsigned random_range(int unsigned lo, int unsigned hi);
     return lo + ($urandom % (hi - lo + 1));
   endfunction
 
@@ -277,19 +277,19 @@ module grl_hif_tb;
   `include "grl_hif_tb_host.svh"
 
   // code table stand-in
-  code_rec_t rec_tab[2][8];
-  logic bank_of_idx[4096];
+  code_rec_t record_table[2][8];
+  logic bank_of_index[4096];
   int unsigned ct_delay = 0;
   int unsigned ct_starts[2];
   int unsigned ct_ends[2];
   logic [APB_DATA_W-1:0] ct_last_wdata;
   logic [APB_ADDR_W-1:0] ct_last_waddr;
 
-  assign ct_hif_active_bank = bank_of_idx[hif_ct_sq_head[11:0]];
+  assign ct_hif_active_bank = bank_of_index[hif_ct_sq_head[11:0]];
 
   // the code table answers a lookup one cycle after its reference
   always @(posedge clk) begin
-    ct_hif_rec <= rec_tab[hif_ct_rec_ref.bank][hif_ct_rec_ref.code];
+    ct_hif_rec <= record_table[hif_ct_rec_ref.bank][hif_ct_rec_ref.code];
   end
 
   // statistics window stand-in: reads answer with their address, writes and 0x7f0 are refused
@@ -312,7 +312,7 @@ module grl_hif_tb;
     end else begin
       ct_hif_reg_ready <= 1'b0;
       if (hif_ct_reg_valid && !ct_hif_reg_ready) begin
-        if (ct_delay == 0) ct_delay = rnd(1, 4);
+        if (ct_delay == 0) ct_delay = random_range(1, 4);
         ct_delay--;
         if (ct_delay == 0) begin
           ct_hif_reg_ready <= 1'b1;
