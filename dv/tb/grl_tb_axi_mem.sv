@@ -268,6 +268,7 @@ module grl_tb_axi_mem
         longint unsigned first;
         check_ax("read", arid, araddr, int'(arlen), arsize, arburst, arlock, arcache, arprot,
                  arqos);
+        ar_bursts[arid]++;
         if (arid != AXI_ID_DESC_FETCH && arid != AXI_ID_ENC_PAYLOAD)
           fail($sformatf("read with id %0d", arid));
         first = araddr >> 5;
@@ -312,7 +313,9 @@ module grl_tb_axi_mem
           rvalid <= 1'b1;
           rid <= AXI_ID_W'(id);
           rdata <= host_read((r.addr >> 5) + longint'(r.beat));
-          rresp <= r.resp;
+          rresp <= r.resp != AXI_RESP_OKAY ? r.resp : beat_resp(
+              r.addr + longint'(r.beat) * BEAT_BYTES
+          );
           rlast <= (r.beat == r.len);
         end else begin
           rvalid <= 1'b0;
@@ -325,6 +328,7 @@ module grl_tb_axi_mem
         longint unsigned first;
         check_ax("write", awid, awaddr, int'(awlen), awsize, awburst, awlock, awcache, awprot,
                  awqos);
+        aw_bursts[awid]++;
         first = awaddr >> 5;
         w.id = awid;
         w.addr = awaddr;

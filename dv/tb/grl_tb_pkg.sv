@@ -52,14 +52,26 @@ package grl_tb_pkg;
     longint unsigned hi;
     logic [1:0] resp;
     bit is_write;
+    bit per_beat;
   } err_range_t;
 
   err_range_t err_ranges[$];
 
+  // a range answers every beat of a burst that touches it, or a read range only its own beats
   function automatic logic [1:0] range_resp(input longint unsigned lo, input longint unsigned hi,
                                             input bit is_write);
     foreach (err_ranges[i]) begin
-      if (err_ranges[i].is_write == is_write && lo < err_ranges[i].hi && hi > err_ranges[i].lo)
+      if (err_ranges[i].is_write == is_write && !err_ranges[i].per_beat && lo < err_ranges[i].hi &&
+          hi > err_ranges[i].lo)
+        return err_ranges[i].resp;
+    end
+    return AXI_RESP_OKAY;
+  endfunction
+
+  function automatic logic [1:0] beat_resp(input longint unsigned addr);
+    foreach (err_ranges[i]) begin
+      if (!err_ranges[i].is_write && err_ranges[i].per_beat && addr < err_ranges[i].hi &&
+          addr + longint'(BEAT_BYTES) > err_ranges[i].lo)
         return err_ranges[i].resp;
     end
     return AXI_RESP_OKAY;
@@ -191,6 +203,10 @@ package grl_tb_pkg;
   // longest run of cycles a stream had a request offered or outstanding with data ready low
   int masked_max[STREAMS_MAX] = '{0, 0};
   logic [31:0] int_enable_shadow = '0;
+
+  // address bursts by id since the script last cleared them
+  int ar_bursts[1<<AXI_ID_W];
+  int aw_bursts[1<<AXI_ID_W];
 
   // axi timing
   int axi_ready_pct = 100;
