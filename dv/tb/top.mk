@@ -265,3 +265,21 @@ $(eval $(call ENC_TEST,test-top-tmo-meet-enterprise,enterprise,tmo_meet))
 # these run up to three minutes on a loaded machine, so their wall-clock limit is raised
 RULES_LONG_TESTS := $(foreach t,reset-edge abort-count,test-top-$(t)-client test-top-$(t)-enterprise)
 $(RULES_LONG_TESTS): export SIM_TIMEOUT := 1200
+
+# values the other tests leave at one setting: code record fields, a bank rewritten under the same
+# code indices, soft settings at the edges of their range, write errors on every kind of payload,
+# fatal errors with jobs in flight
+$(eval $(call TOP_TEST,test-top-ct-fields-client,client,ct_fields))
+$(eval $(call TOP_TEST,test-top-ct-fields-enterprise,enterprise,ct_fields))
+$(eval $(call ENC_TEST,test-top-ct-rewrite-client,client,ct_rewrite))
+$(eval $(call ENC_TEST,test-top-ct-rewrite-enterprise,enterprise,ct_rewrite))
+$(eval $(call TOP_TEST,test-top-soft-cfg-client,client,soft_cfg))
+$(eval $(call TOP_TEST,test-top-soft-cfg-enterprise,enterprise,soft_cfg))
+$(eval $(call TOP_TEST,test-top-write-errors-client,client,write_errors))
+$(eval $(call TOP_TEST,test-top-write-errors-enterprise,enterprise,write_errors))
+$(eval $(call TOP_TEST,test-top-fatal-edge-client,client,fatal_edge))
+$(eval $(call TOP_TEST,test-top-fatal-edge-enterprise,enterprise,fatal_edge))
+$(eval $(call TOP_TEST,test-top-stats-tmo-client,client,stats_tmo))
+$(eval $(call TOP_TEST,test-top-stats-tmo-enterprise,enterprise,stats_tmo))
+$(eval $(call TOP_TEST,test-top-hdec-bands-client,client,hdec_bands))
+$(eval $(call TOP_TEST,test-top-hdec-bands-enterprise,enterprise,hdec_bands))
