@@ -227,6 +227,33 @@ def sc_ct_rewrite(sc):
     write_encodes(sc)
 
 
+def sc_flip_mixed(sc):
+    """Hard and start-at-soft reads of both banks in flight together on every stream, across three
+    flips, where each code index holds codes of other sizes in the two banks. Every job must
+    decode with the code of the bank that was active at its admission."""
+    z256, shortened, default = load_code("z256"), load_code("shortened"), load_code("default")
+    sc.setup({0: z256, 1: shortened, 2: default})
+    sc.load_bank(0, {0: default, 1: z256, 2: shortened})
+    for _ in range(3):
+        first = sc.next_job
+        for bank in (sc.active, 1 - sc.active):
+            if bank != sc.active:
+                sc.submit(first, sc.next_job - 1)
+                sc.apbw(REG_CT_CTRL, 1)
+                second = sc.next_job
+            for index in range(3):
+                code = sc.banks[bank][index]
+                for stream in range(sc.streams):
+                    sc.read_job(code.name, [("ok",)], bank=bank, code_index=index, stream=stream)
+                    word, cell = pick_page(sc, code, 1, 0, -3, 3, want=OK)
+                    soft_read(sc, code.name, index, word, cell, -3, 3, bank=bank, stream=stream,
+                              page_type=1)
+        sc.active = 1 - sc.active
+        sc.submit(second, sc.next_job - 1)
+        sc.wait_all()
+    sc.apbr(REG_CT_COUNT, 0)
+
+
 # soft steps whose group offsets wrap: 3 x 0x55 is one below the center, 2 x 0x80 is the center
 SOFT_STEPS = [0x55, 0x00, 0xC8, 0x80]
 # default offsets near the ends of the range, so the suggestion wraps too
@@ -515,6 +542,7 @@ def sc_stats_tmo(sc):
 EDGE_SCENARIOS = {
     "ct_fields": sc_ct_fields,
     "ct_rewrite": sc_ct_rewrite,
+    "flip_mixed": sc_flip_mixed,
     "soft_cfg": sc_soft_cfg,
     "write_errors": sc_write_errors,
     "fatal_edge": sc_fatal_edge,
