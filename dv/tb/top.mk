@@ -271,6 +271,9 @@ $(RULES_LONG_TESTS): export SIM_TIMEOUT := 1200
 # fatal errors with jobs in flight
 $(eval $(call TOP_TEST,test-top-ct-fields-client,client,ct_fields))
 $(eval $(call TOP_TEST,test-top-ct-fields-enterprise,enterprise,ct_fields))
+# the decodes at hard limits of 20 and 255 take two to four minutes on a loaded machine, so the
+# wall-clock limit is raised
+test-top-ct-fields-client test-top-ct-fields-enterprise: export SIM_TIMEOUT := 1200
 $(eval $(call ENC_TEST,test-top-ct-rewrite-client,client,ct_rewrite))
 $(eval $(call ENC_TEST,test-top-ct-rewrite-enterprise,enterprise,ct_rewrite))
 $(eval $(call TOP_TEST,test-top-flip-mixed-client,client,flip_mixed))
