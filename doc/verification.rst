@@ -291,6 +291,12 @@ Host interface and errors
    * - stalls of the block's own, and a time-out meeting an error flag
      - ``test-top-tmo-masked-*``: a limit of 150 cycles against data-ready-low stalls of 1,084 cycles (client) and 1,508 and 2,094 (enterprise), with no fault and every job model-exact. ``test-top-tmo-meet-*``: an error flag and a time-out on the same sense at the default read and at a retry, both NAND_ERROR with the same step and senses, and encode jobs naming the faulted stream completing while it is in fault
      - ``cover_tb_nand_timeout``
+   * - write errors on every kind of payload
+     - ``test-top-write-errors-*``: SLVERR and DECERR on the first, a middle or the last beat of hard payloads (default read, retry) and of soft decisions whose read passed, did not converge or converged to another codeword. Each job ends HOST_WRITE_ERROR with every field from the model and a corrected count of zero, and the statistics are compared
+     - none
+   * - fatal errors with jobs in flight
+     - ``test-top-fatal-edge-*``: a fetch error on the third beat of a burst, after which the two descriptors before it write their payloads and the others neither sense nor write, with ``SQ_HEAD`` and ``CQ_TAIL`` exact and no later fetch or completion write. A completion write error while three jobs are still sensing, after which they write their payloads, exactly one completion write is seen, and ``CQ_TAIL`` stays on the failed entry
+     - none
 
 The register, reset, abort, flip and time-out rows above were added after an audit of the interface specification's sections Reset, Abort, NAND channel time-out, Registers and Where requests meet against the existing checks, written without reading the RTL. ``test-top-reset-keep-*`` failed at first: reset cleared the retry and soft tables and the LLR tables, which the specification keeps. The host interface now keeps them, and its unit test checks them after a reset. The audit also found that the specification did not say whether the time-out counter restarts in a cycle of the block's own stall with a request offered. It restarts, as the testbench's reference had taken it, and the specification says so now. Each new check was shown to fail once on a copy with a fault planted in the scenario's input or expectation.
 
@@ -334,6 +340,24 @@ Read flow and decoders
    * - statistics
      - ``test-top-stats-*``, ``test-top-stats-live-*``, ``test-top-stats-reset-*``
      - ``cover_stats_snapshot_only``, ``cover_stats_clear``
+   * - code record fields
+     - ``test-top-ct-fields-*``: copies of the family's codes with hard limits of 3, 12, 20 and 255, soft limits of 0 and 1, channel weights 1 to 3, other band bounds (one of 0, one above 4,095) and flip thresholds, and min-sum offsets that differ by iteration up to 23 iterations. The generator requires that each copy decodes some page otherwise than its original code and that a hard decode reaches 15 iterations. Every completion and statistics register is compared with the model
+     - none
+   * - band bounds at the syndrome weight
+     - ``test-top-hdec-bands-*``: one of B1, B2 and B3 equals a page's initial weight and the other two are 8,191, with other thresholds per band. The generator requires that the decode changes when the bound is one higher
+     - none
+   * - a bank rewritten under the same code indices
+     - ``test-top-ct-rewrite-*``: hard, soft and encode jobs use bank 1, then bank 0 with other codes at the same indices. Bank 1 is rewritten with other shifts and sizes and flipped back while bank-0 jobs are held. Every job is model-exact and every encoded codeword passes H c = 0
+     - none
+   * - flips with both banks in flight on every stream
+     - ``test-top-flip-mixed-*``: hard and start-at-soft reads of both banks, whose indices hold codes of other sizes, run together on every stream across three flips
+     - none
+   * - wide threshold and soft step edges
+     - ``test-top-soft-cfg-*``: the wide threshold equals the best initial weight and one below it, with budgets of 8 and 9, so it decides both the last retry and the group size, and one threshold has bit 12 set. Soft steps of 0, 0x55, 0x80 and 0xC8 and default offsets near the ends of the range make group and suggested offsets wrap. The generator requires the sense count each case gives
+     - none
+   * - statistics around time-outs
+     - ``test-top-stats-tmo-*``: a hard page cut in mid-page, soft groups cut at their center and at their last sense, and a group after a failed hard read. No decode or record is added, and every register but ``STATS_SENSES`` (a range for caught jobs) equals the model's
+     - none
 
 Recovery sets
 -------------
