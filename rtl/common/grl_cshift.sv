@@ -15,7 +15,6 @@ module grl_cshift
 
   localparam int unsigned LOW_LEVELS = 4;
 
-  // first stage: rotate by amount[3:0] within each ring
   logic [Z_MAX-1:0][LANE_W-1:0] low_rotated;
   logic [Z_MAX-1:0][LANE_W-1:0] low_data_s1;
   logic [SHIFT_W-1:0] amount_s1;
@@ -38,6 +37,7 @@ module grl_cshift
     return result;
   endfunction
 
+  // first stage rotates by amount[3:0] within each ring
   always_comb begin
     low_rotated = in_data;
     for (int unsigned level = 0; level < LOW_LEVELS; level++) begin
@@ -65,8 +65,7 @@ module grl_cshift
     end
   end
 
-  // second stage: rotate by amount[8:4], bit 8 only at z = 512
-
+  // second stage rotates by amount[8:4], and bit 8 only at z = 512
   always_comb begin
     high_rotated = low_data_s1;
     for (int unsigned level = LOW_LEVELS; level < SHIFT_W; level++) begin

@@ -51,7 +51,7 @@ module grl_fifo #(
     end
   end
 
-  // storage is not reset, count_q qualifies every entry
+  // storage is not reset, because count_q qualifies every entry
   always_ff @(posedge clk) begin
     if (push) begin
       entry_q[write_ptr_q] <= push_data;

@@ -134,17 +134,20 @@ package grl_pkg;
   localparam int unsigned HDEC_BANKS = 2;
   localparam int unsigned HDEC_BANK_W = 1;
 
-  // hard decoder schedule: writes of slot t land at slot t + HDEC_WRITE_DELAY
+  // hard decoder schedule
+  // a write issued in slot t lands in slot t + HDEC_WRITE_DELAY
   localparam int unsigned HDEC_WRITE_DELAY = 12;
 
-  // descriptor opcodes
-  typedef enum logic [7:0] {
+  // descriptor opcodes and completion status
+  localparam int unsigned OPCODE_W = 8;
+  localparam int unsigned STATUS_W = 8;
+
+  typedef enum logic [OPCODE_W-1:0] {
     OP_READ   = 8'h01,
     OP_ENCODE = 8'h02
   } opcode_e;
 
-  // completion status
-  typedef enum logic [7:0] {
+  typedef enum logic [STATUS_W-1:0] {
     ST_OK             = 8'h00,
     ST_UNCORRECTABLE  = 8'h01,
     ST_CHECK_MISMATCH = 8'h02,
@@ -238,7 +241,7 @@ package grl_pkg;
   typedef struct packed {
     logic [63:0] reserved7_6;
     logic [AXI_ADDR_W-1:0] buf_addr;
-    logic [31:0] cookie;
+    logic [COOKIE_W-1:0] cookie;
     logic [31:24] reserved2b;
     logic [VOFFSET_W-1:0] soft_center;
     logic [15:9] reserved2a;
@@ -257,13 +260,13 @@ package grl_pkg;
     logic [CT_CODE_W-1:0] code;
     logic [15:14] reserved0d;
     logic [TAG_W-1:0] tag;
-    logic [7:0] opcode;
+    logic [OPCODE_W-1:0] opcode;
   } desc_t;
 
   // completion entry, one 256-bit beat
   typedef struct packed {
     logic [95:0] reserved7_5;
-    logic [31:0] cookie;
+    logic [COOKIE_W-1:0] cookie;
     logic [31:8] reserved3;
     logic [VOFFSET_W-1:0] best_offset;
     logic [CPL_WEIGHT_W-1:0] final_weight;
@@ -273,7 +276,7 @@ package grl_pkg;
     logic [ITER_W-1:0] iterations;
     logic [31:28] reserved0a;
     logic [STEP_W-1:0] step;
-    logic [7:0] status;
+    logic [STATUS_W-1:0] status;
     logic [15:14] reserved0b;
     logic [TAG_W-1:0] tag;
     logic [7:1] reserved0c;
@@ -340,17 +343,19 @@ package grl_pkg;
     logic is_soft;
   } sense_req_t;
 
-  // soft read groups: position 0 is the center, positions 2k - 1 and 2k sit at +k and -k soft steps
+  // soft read groups
+  // position 0 is the center, and positions 2k - 1 and 2k sit at +k and -k soft steps
   localparam int unsigned SENSES_NARROW = 3;
   localparam int unsigned SENSES_MAX = 7;
   localparam int unsigned REGIONS = 8;
   localparam int unsigned REGION_COUNT_W = 16;
+  localparam int unsigned SENSE_ONES_W = 16;
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic group_last;
     logic error;
-    logic [15:0] ones;
+    logic [SENSE_ONES_W-1:0] ones;
     logic [REGIONS-1:0][REGION_COUNT_W-1:0] regions;
   } sense_done_t;
 
