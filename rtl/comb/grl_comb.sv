@@ -319,7 +319,8 @@ module grl_comb
       .count     (queue_count)
   );
 
-  // beat position: page bit p is codeword bit S + p, counted here in 256-bit halves
+  // beat position in 256-bit halves
+  // page bit p is codeword bit S + p, so the shortened halves are added to the beat count
   assign col_room = (col_count + COL_COUNT_W'(col_push_valid) < COL_COUNT_W'(COL_FIFO_DEPTH));
   assign data_ready_normal = queue_head_valid && col_room && !fault_q;
   assign nand_data_ready = data_ready_normal || fault_q;
@@ -330,7 +331,8 @@ module grl_comb
   assign col_complete = !queue_head.geom.z512 || half_pos[0];
   assign beat_col = queue_head.geom.z512 ? half_pos[COL_W:1] : half_pos[COL_W-1:0];
 
-  // a wrong echoed tag or a misplaced last flag counts as an error beat, the count still ends the page
+  // a wrong echoed tag or a misplaced last flag marks an error beat, and the beat count still
+  // ends the page
   assign beat_fault = fault_q || nand_data.error || (nand_data.tag != queue_head.tag)
       || (nand_data.last != beat_last);
 
