@@ -110,7 +110,7 @@ module grl_disp
   logic [DECODERS-1:0] done_drain;
   decode_res_t [DECODERS-1:0] done_report;
 
-  logic [DECODERS-1:0] done_cand;
+  logic [DECODERS-1:0] done_candidate;
   logic done_any;
   logic [DEC_W-1:0] done_pick;
   logic [DEC_W-1:0] done_ptr_q;
@@ -267,7 +267,7 @@ module grl_disp
     );
 
     // a result that needs a drain waits for the drain path and a buffer
-    assign done_cand[d] = port_enable_q && dec_done_valid[d] &&
+    assign done_candidate[d] = port_enable_q && dec_done_valid[d] &&
         (!done_drain[d] || (!drain_busy && obuf_any));
     assign dec_done_ready[d] = done_take && done_pick == DEC_W'(d);
     assign dec_drain_ready[d] = drain_ready && drain_src_q == DEC_W'(d);
@@ -293,7 +293,7 @@ module grl_disp
     done_pick = done_ptr_q;
     index = done_ptr_q;
     for (int k = 0; k < DECODERS; k++) begin
-      if (!done_any && done_cand[index]) begin
+      if (!done_any && done_candidate[index]) begin
         done_any  = 1'b1;
         done_pick = index;
       end

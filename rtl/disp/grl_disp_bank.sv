@@ -46,9 +46,9 @@ module grl_disp_bank
   logic [DEC_BANKS-1:0][TAG_W-1:0] tag_q;
   logic [DEC_BANKS-1:0] abort_q;
   logic [DEC_BANKS-1:0] error_q;
-  logic [DEC_BANKS-1:0] stop_pend_q;
-  logic [DEC_BANKS-1:0] release_pend_q;
-  logic [DEC_BANKS-1:0] drain_pend_q;
+  logic [DEC_BANKS-1:0] stop_pending_q;
+  logic [DEC_BANKS-1:0] release_pending_q;
+  logic [DEC_BANKS-1:0] drain_pending_q;
 
   logic [DEC_BANKS-1:0] abort_hit;
   logic [DEC_BANKS-1:0] grant_hit;
@@ -94,19 +94,19 @@ module grl_disp_bank
     cmd_sel_valid = 1'b0;
     cmd_sel = '{bank: '0, cmd: BANK_CMD_STOP};
     for (int b = DEC_BANKS - 1; b >= 0; b--) begin
-      if (stop_pend_q[b]) begin
+      if (stop_pending_q[b]) begin
         cmd_sel_valid = 1'b1;
         cmd_sel = '{bank: DEC_BANK_W'(b), cmd: BANK_CMD_STOP};
       end
     end
     for (int b = DEC_BANKS - 1; b >= 0; b--) begin
-      if (drain_pend_q[b]) begin
+      if (drain_pending_q[b]) begin
         cmd_sel_valid = 1'b1;
         cmd_sel = '{bank: DEC_BANK_W'(b), cmd: BANK_CMD_DRAIN};
       end
     end
     for (int b = DEC_BANKS - 1; b >= 0; b--) begin
-      if (release_pend_q[b]) begin
+      if (release_pending_q[b]) begin
         cmd_sel_valid = 1'b1;
         cmd_sel = '{bank: DEC_BANK_W'(b), cmd: BANK_CMD_RELEASE};
       end
@@ -149,9 +149,9 @@ module grl_disp_bank
         tag_q[b] <= '0;
         abort_q[b] <= 1'b0;
         error_q[b] <= 1'b0;
-        stop_pend_q[b] <= 1'b0;
-        release_pend_q[b] <= 1'b0;
-        drain_pend_q[b] <= 1'b0;
+        stop_pending_q[b] <= 1'b0;
+        release_pending_q[b] <= 1'b0;
+        drain_pending_q[b] <= 1'b0;
       end else begin
         unique case (state_q[b])
           BANK_FREE: begin
@@ -173,18 +173,18 @@ module grl_disp_bank
             // a marked group is stopped once its last column is in the bank
             if (sent_hit[b] && load_sent_last) begin
               state_q[b] <= BANK_BUSY;
-              stop_pend_q[b] <= abort_q[b] || abort_hit[b] || error_q[b] || load_sent_error;
+              stop_pending_q[b] <= abort_q[b] || abort_hit[b] || error_q[b] || load_sent_error;
             end
           end
           BANK_BUSY: begin
             if (done_hit[b]) begin
-              stop_pend_q[b] <= 1'b0;
+              stop_pending_q[b] <= 1'b0;
               if (done_drain) begin
                 state_q[b] <= BANK_DRAIN;
-                drain_pend_q[b] <= 1'b1;
+                drain_pending_q[b] <= 1'b1;
               end else begin
                 state_q[b] <= BANK_RELEASE;
-                release_pend_q[b] <= 1'b1;
+                release_pending_q[b] <= 1'b1;
               end
             end else begin
               if (abort_hit[b]) begin
@@ -192,15 +192,15 @@ module grl_disp_bank
               end
               // a result already offered makes the stop useless
               if (abort_hit[b] && !abort_q[b] && !error_q[b] && !done_shown[b]) begin
-                stop_pend_q[b] <= 1'b1;
+                stop_pending_q[b] <= 1'b1;
               end else if (cmd_load_hit[b]) begin
-                stop_pend_q[b] <= 1'b0;
+                stop_pending_q[b] <= 1'b0;
               end
             end
           end
           BANK_RELEASE: begin
             if (cmd_load_hit[b]) begin
-              release_pend_q[b] <= 1'b0;
+              release_pending_q[b] <= 1'b0;
             end
             if (cmd_release_hit[b]) begin
               state_q[b] <= BANK_FREE;
@@ -208,7 +208,7 @@ module grl_disp_bank
           end
           BANK_DRAIN: begin
             if (cmd_load_hit[b]) begin
-              drain_pend_q[b] <= 1'b0;
+              drain_pending_q[b] <= 1'b0;
             end
             if (drain_end_valid) begin
               state_q[b] <= BANK_FREE;

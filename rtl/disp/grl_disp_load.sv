@@ -68,8 +68,8 @@ module grl_disp_load
   logic [STREAMS-1:0][TAG_W-1:0] tail_tag_q;
   logic [STREAMS-1:0] ungranted_q;
   logic [STREAMS-1:0] abort_ungranted;
-  logic [STREAMS-1:0] abort_pend_q;
-  logic [STREAMS-1:0][TAG_W-1:0] abort_pend_tag_q;
+  logic [STREAMS-1:0] abort_pending_q;
+  logic [STREAMS-1:0][TAG_W-1:0] abort_pending_tag_q;
 
   logic [STREAMS-1:0] grant_req;
   logic [STREAMS-1:0] grant_hit;
@@ -177,13 +177,13 @@ module grl_disp_load
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        abort_pend_q[s] <= 1'b0;
-        abort_pend_tag_q[s] <= '0;
+        abort_pending_q[s] <= 1'b0;
+        abort_pending_tag_q[s] <= '0;
       end else if (abort_ungranted[s]) begin
-        abort_pend_q[s] <= 1'b1;
-        abort_pend_tag_q[s] <= seq_disp_abort_tag;
+        abort_pending_q[s] <= 1'b1;
+        abort_pending_tag_q[s] <= seq_disp_abort_tag;
       end else if (grant_hit[s]) begin
-        abort_pend_q[s] <= 1'b0;
+        abort_pending_q[s] <= 1'b0;
       end
     end
 
@@ -266,8 +266,8 @@ module grl_disp_load
   assign load_grant_dec = grant_soft ? DEC_W'(DEC_SOFT + 32'(soft_core)) : DEC_W'(DEC_HARD);
   assign load_grant_bank = grant_soft ? soft_bank : hard_bank;
   assign load_grant_tag = in_pop_data[grant_pick].tag;
-  assign load_grant_abort = abort_pend_q[grant_pick] &&
-      abort_pend_tag_q[grant_pick] == in_pop_data[grant_pick].tag;
+  assign load_grant_abort = abort_pending_q[grant_pick] &&
+      abort_pending_tag_q[grant_pick] == in_pop_data[grant_pick].tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -70,7 +70,7 @@ module grl_disp_obuf
 
   logic [OUT_BUFS-1:0][OBUF_WORD_W-1:0] ram_read_data;
   wr_beat_t beat_push_data;
-  // reads are issued only against free slots, the checker watches this
+  // reads are issued only against free slots, so push_ready is read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic beat_push_ready;
   // verilator lint_on UNUSEDSIGNAL

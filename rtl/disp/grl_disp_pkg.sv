@@ -49,7 +49,12 @@ package grl_disp_pkg;
     bank_cmd_e cmd;
   } dec_cmd_t;
 
-  typedef enum logic [2:0] {
+  // bank, buffer and write engine states
+  localparam int unsigned DEC_BANK_STATE_W = 3;
+  localparam int unsigned OBUF_STATE_W = 3;
+  localparam int unsigned ENG_STATE_W = 2;
+
+  typedef enum logic [DEC_BANK_STATE_W-1:0] {
     BANK_FREE    = 3'd0,
     BANK_FILL    = 3'd1,
     BANK_BUSY    = 3'd2,
@@ -57,7 +62,7 @@ package grl_disp_pkg;
     BANK_DRAIN   = 3'd4
   } bank_state_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [OBUF_STATE_W-1:0] {
     OBUF_FREE    = 3'd0,
     OBUF_FILL    = 3'd1,
     OBUF_CHECKED = 3'd2,
@@ -67,7 +72,7 @@ package grl_disp_pkg;
   } obuf_state_e;
 
   // output buffer write engine
-  typedef enum logic [1:0] {
+  typedef enum logic [ENG_STATE_W-1:0] {
     ENG_IDLE  = 2'd0,
     ENG_CMD   = 2'd1,
     ENG_READ  = 2'd2,
