@@ -117,7 +117,8 @@ module grl_enc
   logic parity_done;
   logic parity_done_set;
 
-  // job reservation: sets are taken and freed in job order
+  // job reservation
+  // sets are taken and freed in job order
   always_comb begin
     for (int unsigned copy = 0; copy < ENC_COPIES; copy++) begin
       copy_in_use[copy] = 1'b0;
@@ -207,7 +208,8 @@ module grl_enc
     end
   end
 
-  // column intake: lanes above Z and below S are cleared, the crc share is classified
+  // column intake
+  // lanes above Z and below S are cleared, and the column's crc share is classified
   assign col_accept = hif_enc_col_valid && enc_hif_col_ready;
   assign enc_hif_col_ready = set_filling_q[fill_ptr_q];
   assign fill_z512 = set_code_q[fill_ptr_q].z512;
@@ -267,7 +269,7 @@ module grl_enc
     end
   end
 
-  // crc-32c over the payload, the field itself is replaced
+  // crc-32c over the payload, with the crc field itself replaced
   assign crc_base = first_s1 ? CRC_INIT : crc_q;
   assign half_bits = (mode_s1 == CRC_UPPER) ? bits_s1[Z_MAX-1:Z_HALF] : bits_s1[Z_HALF-1:0];
   assign crc_tail_in = (mode_s1 == CRC_TAIL_FULL) ? crc_half : crc_base;

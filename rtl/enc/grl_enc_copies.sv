@@ -27,18 +27,21 @@ module grl_enc_copies
     output ct_load_req_t  enc_ct_load_req,
     input  logic          ct_enc_load_ready,
     input  logic          ct_enc_beat_valid,
-    // edges are placed by column and row, index and first add nothing
-    /* verilator lint_off UNUSEDSIGNAL */
+    // edges are placed by column and row, so the beat's index and first flag are unused
+    // only the fields an encode needs are read from the record
+    // verilator lint_off UNUSEDSIGNAL
     input  ct_load_beat_t ct_enc_beat,
     input  code_rec_t     ct_enc_rec,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // verilator lint_on UNUSEDSIGNAL
     input  logic          ct_enc_inval_valid,
     input  logic          ct_enc_inval_bank
 );
 
   localparam int unsigned RAM_DEPTH = ENC_COPIES * COL_SLOTS;
 
-  typedef enum logic [1:0] {
+  localparam int unsigned LOAD_STATE_W = 2;
+
+  typedef enum logic [LOAD_STATE_W-1:0] {
     LOAD_IDLE,
     LOAD_REQUEST,
     LOAD_BEATS
@@ -60,7 +63,7 @@ module grl_enc_copies
   logic load_stale_q;
   logic beat_take;
   logic load_done;
-  logic load_inval;
+  logic load_invalidated;
   edge_t beat_edge;
   col_edges_t column_q;
   col_edges_t column_next;
@@ -76,7 +79,8 @@ module grl_enc_copies
   assign lookup_copy = hit[1];
   assign load_busy   = (load_state_q != LOAD_IDLE);
 
-  // victim: never a copy in use, an empty copy before the older one
+  // victim choice
+  // a copy in use is never chosen, and an empty copy goes before the older one
   always_comb begin
     if (copy_in_use[0]) begin
       victim = 1'b1;
@@ -103,7 +107,7 @@ module grl_enc_copies
   assign beat_take = ct_enc_beat_valid && (ct_enc_beat.client == CT_CLIENT_W'(CT_CLIENT_ENC))
       && (load_state_q != LOAD_IDLE);
   assign load_done = beat_take && ct_enc_beat.last;
-  assign load_inval = ct_enc_inval_valid && (ct_enc_inval_bank == load_code_q.bank);
+  assign load_invalidated = ct_enc_inval_valid && (ct_enc_inval_bank == load_code_q.bank);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +144,7 @@ module grl_enc_copies
       load_copy_q  <= victim;
       load_code_q  <= lookup_code;
       load_stale_q <= 1'b0;
-    end else if (load_inval) begin
+    end else if (load_invalidated) begin
       load_stale_q <= 1'b1;
     end
   end
@@ -148,7 +152,8 @@ module grl_enc_copies
   assign enc_ct_load_valid = (load_state_q == LOAD_REQUEST);
   assign enc_ct_load_req   = '{code: load_code_q, list: LIST_COLUMN};
 
-  // tags: a bank write invalidates its copies, and a load that saw one stays invalid
+  // copy tags
+  // a bank write invalidates its copies, and a load that saw one stays invalid
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_q <= '0;
@@ -157,7 +162,7 @@ module grl_enc_copies
         if (load_start && !load_busy && (victim == copy[0])) begin
           tag_q[copy].valid <= 1'b0;
         end else if (load_done && (load_copy_q == copy[0])) begin
-          tag_q[copy].valid <= !load_stale_q && !load_inval;
+          tag_q[copy].valid <= !load_stale_q && !load_invalidated;
           tag_q[copy].code  <= load_code_q;
         end else if (ct_enc_inval_valid && (tag_q[copy].code.bank == ct_enc_inval_bank)) begin
           tag_q[copy].valid <= 1'b0;

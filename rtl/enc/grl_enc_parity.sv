@@ -32,10 +32,10 @@ module grl_enc_parity
   logic [ROW_W-1:0] index_q;
   logic [Z_MAX-1:0] current_q;
   logic [Z_MAX-1:0] p0_q;
-  logic rot_start_q;
-  logic rot_ready_q;
-  logic rot_valid;
-  logic [Z_MAX-1:0] rot_data;
+  logic rotate_start_q;
+  logic rotate_ready_q;
+  logic rotate_valid;
+  logic [Z_MAX-1:0] rotate_data;
 
   logic out_valid_q;
   logic out_set_q;
@@ -67,19 +67,19 @@ module grl_enc_parity
   end
 
   // p1 from row 0 and p0 rotated by a, then each column from its neighbour
-  assign p1 = acc_rows[set_q][0] ^ rot_data;
+  assign p1 = acc_rows[set_q][0] ^ rotate_data;
   assign row_next = acc_rows[set_q][index_q] ^ current_q ^ ((index_q == code_mid) ? p0_q : '0);
-  assign p1_ready = rot_ready_q || rot_valid;
+  assign p1_ready = rotate_ready_q || rotate_valid;
 
   grl_cshift u_rotate (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (rot_start_q),
+      .in_valid (rotate_start_q),
       .in_z512  (code_z512),
       .in_amount(code_shift),
       .in_data  (p0_q),
-      .out_valid(rot_valid),
-      .out_data (rot_data)
+      .out_valid(rotate_valid),
+      .out_data (rotate_data)
   );
 
   assign idle = !busy_q;
@@ -92,18 +92,18 @@ module grl_enc_parity
       busy_q <= 1'b0;
       current_valid_q <= 1'b0;
       index_q <= '0;
-      rot_start_q <= 1'b0;
-      rot_ready_q <= 1'b0;
+      rotate_start_q <= 1'b0;
+      rotate_ready_q <= 1'b0;
     end else begin
-      rot_start_q <= start_valid && !start_drop;
+      rotate_start_q <= start_valid && !start_drop;
       if (start_valid) begin
         busy_q <= 1'b1;
         current_valid_q <= 1'b1;
         index_q <= '0;
-        rot_ready_q <= 1'b0;
+        rotate_ready_q <= 1'b0;
       end else begin
-        if (rot_valid) begin
-          rot_ready_q <= 1'b1;
+        if (rotate_valid) begin
+          rotate_ready_q <= 1'b1;
         end
         if (advance) begin
           if (current_last) begin

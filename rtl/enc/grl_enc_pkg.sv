@@ -23,7 +23,9 @@ package grl_enc_pkg;
   } col_edges_t;
 
   // crc share of an input column
-  typedef enum logic [2:0] {
+  localparam int unsigned CRC_MODE_W = 3;
+
+  typedef enum logic [CRC_MODE_W-1:0] {
     CRC_SKIP,
     CRC_LOWER,
     CRC_UPPER,
