@@ -37,7 +37,9 @@ module grl_stats
 );
 
   // scalar counters
-  typedef enum logic [2:0] {
+  localparam int unsigned SCALAR_W = $clog2(SCALARS);
+
+  typedef enum logic [SCALAR_W-1:0] {
     SCALAR_JOBS       = 3'd0,
     SCALAR_SENSES     = 3'd1,
     SCALAR_CORRECTED  = 3'd2,
@@ -76,6 +78,9 @@ module grl_stats
   localparam int unsigned RECORD_PAGE_LSB = 5;
   localparam int unsigned RECORD_STREAM_LSB = 7;
   localparam int unsigned RECORD_STREAM_BYTES = 128;
+  localparam int unsigned REGION_PAIR_W = $clog2(REGIONS / 2);
+  localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
+  localparam int unsigned WORD_SHIFT = $clog2(WORD_BYTES);
 
   // events, registered once
   logic cpl_valid_s1;
@@ -93,9 +98,9 @@ module grl_stats
   // counters and records
   counters_t live_q;
   counters_t live_next;
-  counters_t snap_q;
+  counters_t snapshot_counters_q;
   record_t [STREAMS-1:0][PAGE_TYPES-1:0] record_q;
-  record_t [STREAMS-1:0][PAGE_TYPES-1:0] record_snap_q;
+  record_t [STREAMS-1:0][PAGE_TYPES-1:0] record_snapshot_q;
   logic [STREAMS-1:0] stream_record_valid;
   logic [STREAMS-1:0][PAGE_TYPE_W-1:0] stream_record_page_type;
   logic [STREAMS-1:0][REGIONS-1:0][REGION_COUNT_W-1:0] stream_record_regions;
@@ -123,9 +128,10 @@ module grl_stats
   logic [STREAM_W-1:0] record_stream;
   logic [PAGE_TYPE_W-1:0] record_page;
   logic [RECORD_WORD_W-1:0] record_word;
+  logic [REGION_PAIR_W-1:0] record_pair;
 
-  function automatic logic [COUNTER_W-1:0] sat_add(input logic [COUNTER_W-1:0] count,
-                                                   input logic [COUNTER_W-1:0] amount);
+  function automatic logic [COUNTER_W-1:0] saturating_add(input logic [COUNTER_W-1:0] count,
+                                                          input logic [COUNTER_W-1:0] amount);
     logic [COUNTER_W:0] sum;
     sum = {1'b0, count} + {1'b0, amount};
     return sum[COUNTER_W] ? '1 : sum[COUNTER_W-1:0];
@@ -170,41 +176,45 @@ module grl_stats
   always_comb begin
     live_next = clear ? '0 : live_q;
     if (cpl_valid_s1) begin
-      live_next.scalars[SCALAR_JOBS] = sat_add(live_next.scalars[SCALAR_JOBS], COUNTER_W'(1));
+      live_next.scalars[SCALAR_JOBS] =
+          saturating_add(live_next.scalars[SCALAR_JOBS], COUNTER_W'(1));
       live_next.scalars[SCALAR_SENSES] =
-          sat_add(live_next.scalars[SCALAR_SENSES], COUNTER_W'(cpl_s1.senses));
+          saturating_add(live_next.scalars[SCALAR_SENSES], COUNTER_W'(cpl_s1.senses));
       live_next.scalars[SCALAR_CORRECTED] =
-          sat_add(live_next.scalars[SCALAR_CORRECTED], COUNTER_W'(cpl_s1.corrected));
+          saturating_add(live_next.scalars[SCALAR_CORRECTED], COUNTER_W'(cpl_s1.corrected));
       if (cpl_s1.status < status_e'(STATUS_NUM)) begin
-        live_next.status[cpl_s1.status] = sat_add(live_next.status[cpl_s1.status], COUNTER_W'(1));
+        live_next.status[cpl_s1.status] =
+            saturating_add(live_next.status[cpl_s1.status], COUNTER_W'(1));
       end
     end
     if (check_valid_s1) begin
       if (check_pass_s1) begin
         live_next.scalars[SCALAR_CHECK_PASS] =
-            sat_add(live_next.scalars[SCALAR_CHECK_PASS], COUNTER_W'(1));
+            saturating_add(live_next.scalars[SCALAR_CHECK_PASS], COUNTER_W'(1));
       end else begin
         live_next.scalars[SCALAR_CHECK_FAIL] =
-            sat_add(live_next.scalars[SCALAR_CHECK_FAIL], COUNTER_W'(1));
+            saturating_add(live_next.scalars[SCALAR_CHECK_FAIL], COUNTER_W'(1));
       end
     end
     if (hard_valid_s1) begin
-      live_next.w0_hist[w0_bin_s1] = sat_add(live_next.w0_hist[w0_bin_s1], COUNTER_W'(1));
-      live_next.hard_iter[iter_bin_s1] = sat_add(live_next.hard_iter[iter_bin_s1], COUNTER_W'(1));
+      live_next.w0_hist[w0_bin_s1] = saturating_add(live_next.w0_hist[w0_bin_s1], COUNTER_W'(1));
+      live_next.hard_iter[iter_bin_s1] =
+          saturating_add(live_next.hard_iter[iter_bin_s1], COUNTER_W'(1));
     end
     if (soft_valid_s1) begin
-      live_next.soft_iter[iter_bin_s1] = sat_add(live_next.soft_iter[iter_bin_s1], COUNTER_W'(1));
+      live_next.soft_iter[iter_bin_s1] =
+          saturating_add(live_next.soft_iter[iter_bin_s1], COUNTER_W'(1));
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
-      snap_q <= '0;
+      snapshot_counters_q <= '0;
     end else begin
       live_q <= live_next;
       if (snapshot) begin
-        snap_q <= live_q;
+        snapshot_counters_q <= live_q;
       end
     end
   end
@@ -228,10 +238,10 @@ module grl_stats
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         record_q[stream] <= '0;
-        record_snap_q[stream] <= '0;
+        record_snapshot_q[stream] <= '0;
       end else begin
         if (snapshot) begin
-          record_snap_q[stream] <= record_q[stream];
+          record_snapshot_q[stream] <= record_q[stream];
         end
         for (int page = 0; page < PAGE_TYPES; page++) begin
           if (stream_record_valid[stream] && stream_record_page_type[stream] == PAGE_TYPE_W'(page))
@@ -256,6 +266,7 @@ module grl_stats
   assign record_stream = hif_stats_reg_addr[RECORD_STREAM_LSB+:STREAM_W];
   assign record_page = hif_stats_reg_addr[RECORD_PAGE_LSB+:PAGE_TYPE_W];
   assign record_word = hif_stats_reg_addr[RECORD_WORD_LSB+:RECORD_WORD_W];
+  assign record_pair = record_word[REGION_PAIR_W-1:0];
   assign offset = hif_stats_reg_addr;
 
   always_comb begin
@@ -265,33 +276,33 @@ module grl_stats
     if (offset == ADDR_CTRL) begin
       mapped = 1'b1;
       read_only = 1'b0;
-    end else if (offset >= ADDR_SCALAR && offset < ADDR_SCALAR + APB_ADDR_W'(4 * SCALARS)) begin
+    end else if (offset >= ADDR_SCALAR && offset < ADDR_SCALAR + APB_ADDR_W'(WORD_BYTES * SCALARS)) begin
       mapped = 1'b1;
-      read_value = snap_q.scalars[(offset-ADDR_SCALAR)>>2];
-    end else if (offset >= ADDR_STATUS && offset < ADDR_STATUS + APB_ADDR_W'(4 * STATUS_NUM)) begin
+      read_value = snapshot_counters_q.scalars[(offset-ADDR_SCALAR)>>WORD_SHIFT];
+    end else if (offset >= ADDR_STATUS && offset < ADDR_STATUS + APB_ADDR_W'(WORD_BYTES * STATUS_NUM)) begin
       mapped = 1'b1;
-      read_value = snap_q.status[(offset-ADDR_STATUS)>>2];
-    end else if (offset >= ADDR_W0_HIST && offset < ADDR_W0_HIST + APB_ADDR_W'(4 * BINS)) begin
+      read_value = snapshot_counters_q.status[(offset-ADDR_STATUS)>>WORD_SHIFT];
+    end else if (offset >= ADDR_W0_HIST && offset < ADDR_W0_HIST + APB_ADDR_W'(WORD_BYTES * BINS)) begin
       mapped = 1'b1;
-      read_value = snap_q.w0_hist[(offset-ADDR_W0_HIST)>>2];
-    end else if (offset >= ADDR_HARD_ITER && offset < ADDR_HARD_ITER + APB_ADDR_W'(4 * BINS)) begin
+      read_value = snapshot_counters_q.w0_hist[(offset-ADDR_W0_HIST)>>WORD_SHIFT];
+    end else if (offset >= ADDR_HARD_ITER && offset < ADDR_HARD_ITER + APB_ADDR_W'(WORD_BYTES * BINS)) begin
       mapped = 1'b1;
-      read_value = snap_q.hard_iter[(offset-ADDR_HARD_ITER)>>2];
-    end else if (offset >= ADDR_SOFT_ITER && offset < ADDR_SOFT_ITER + APB_ADDR_W'(4 * BINS)) begin
+      read_value = snapshot_counters_q.hard_iter[(offset-ADDR_HARD_ITER)>>WORD_SHIFT];
+    end else if (offset >= ADDR_SOFT_ITER && offset < ADDR_SOFT_ITER + APB_ADDR_W'(WORD_BYTES * BINS)) begin
       mapped = 1'b1;
-      read_value = snap_q.soft_iter[(offset-ADDR_SOFT_ITER)>>2];
+      read_value = snapshot_counters_q.soft_iter[(offset-ADDR_SOFT_ITER)>>WORD_SHIFT];
     end else if (offset >= ADDR_REGION && offset < ADDR_REGION + APB_ADDR_W'(RECORD_STREAM_BYTES * STREAMS)) begin
       if (record_word < RECORD_WORD_W'(RECORD_WORDS)) begin
         mapped = 1'b1;
         if (record_word == RECORD_WORD_W'(RECORD_WORDS - 1)) begin
           read_value = APB_DATA_W'({
-            record_snap_q[record_stream][record_page].valid,
-            record_snap_q[record_stream][record_page].offset
+            record_snapshot_q[record_stream][record_page].valid,
+            record_snapshot_q[record_stream][record_page].offset
           });
         end else begin
           read_value = {
-            record_snap_q[record_stream][record_page].regions[{record_word[1:0], 1'b1}],
-            record_snap_q[record_stream][record_page].regions[{record_word[1:0], 1'b0}]
+            record_snapshot_q[record_stream][record_page].regions[{record_pair, 1'b1}],
+            record_snapshot_q[record_stream][record_page].regions[{record_pair, 1'b0}]
           };
         end
       end

@@ -108,7 +108,7 @@ module grl_stats_stream
     end
   end
 
-  // weak bits above and below the center decide the direction
+  // record of a clean soft group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_valid <= 1'b0;
@@ -117,6 +117,7 @@ module grl_stats_stream
     end
   end
 
+  // weak bits above and below the center decide the direction
   always_ff @(posedge clk) begin
     if (record_take) begin
       record_page_type <= group_head.page_type;
