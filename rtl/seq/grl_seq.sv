@@ -171,8 +171,8 @@ module grl_seq
   end
 
   // candidates of the three pickers
-  // A retry senses only once the buffer command of its failed check is issued, because the
-  // entry holds one command and the retry's own check would overwrite it.
+  // a retry senses only once the buffer command of its failed check is issued, because the
+  // entry holds one command and the retry's own check would overwrite it
   always_comb begin
     for (int unsigned tag = 0; tag < TAGS; tag++) begin
       for (int unsigned stream = 0; stream < STREAMS; stream++) begin

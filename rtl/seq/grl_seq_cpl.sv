@@ -35,13 +35,13 @@ module grl_seq_cpl
   logic load_s2;
   logic load_s1;
   // the entry is read only for the fields of this port
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   seq_entry_t picked;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   logic aborted;
   cpl_req_t built;
 
-  // stage 1: round-robin pick
+  // round-robin pick in stage 1
   assign load_s2   = pick_valid_s1 && (!cpl_valid_s2 || hif_seq_cpl_ready);
   assign load_s1   = !pick_valid_s1 || load_s2;
   assign cpl_issue = grant & {TAGS{load_s1}};
@@ -72,7 +72,7 @@ module grl_seq_cpl
     end
   end
 
-  // stage 2: completion entry
+  // completion entry in stage 2
   // an abort that arrives before the entry is offered still wins, so both
   // the registered abort and the one on the port this cycle are looked at
   assign picked = entry[pick_tag_s1];

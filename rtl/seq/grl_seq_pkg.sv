@@ -2,7 +2,9 @@ package grl_seq_pkg;
 
   import grl_pkg::*;
 
-  typedef enum logic [2:0] {
+  localparam int unsigned PHASE_W = 3;
+
+  typedef enum logic [PHASE_W-1:0] {
     PHASE_FREE   = 3'd0,
     PHASE_SENSE  = 3'd1,
     PHASE_DECODE = 3'd2,
@@ -16,8 +18,8 @@ package grl_seq_pkg;
   localparam int unsigned OUTSTANDING_W = 4;
 
   // senses the soft read keeps in reserve
-  localparam logic [BUDGET_W-1:0] NEED_NARROW = BUDGET_W'(3);
-  localparam logic [BUDGET_W-1:0] NEED_WIDE = BUDGET_W'(7);
+  localparam logic [BUDGET_W-1:0] NEED_NARROW = BUDGET_W'(SENSES_NARROW);
+  localparam logic [BUDGET_W-1:0] NEED_WIDE = BUDGET_W'(SENSES_MAX);
 
   // senses of one read
   localparam logic [SENSE_POS_W-1:0] GROUP_HARD = SENSE_POS_W'(1);

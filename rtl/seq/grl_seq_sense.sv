@@ -27,6 +27,9 @@ module grl_seq_sense
     input  logic       comb_seq_sense_ready
 );
 
+  // soft sense pairs above and below the center
+  localparam int unsigned PAIR_W = $clog2((SENSES_MAX - 1) / 2 + 1);
+
   logic [TAGS-1:0] grant;
   logic [TAG_W-1:0] grant_index;
   logic grant_valid;
@@ -48,17 +51,17 @@ module grl_seq_sense
   logic [STEP_W-1:0] retry_step;
   logic [VOFFSET_W-1:0] retry_offset;
   logic [SENSE_POS_W-1:0] position;
-  logic [1:0] pair;
+  logic [PAIR_W-1:0] pair;
   logic [VOFFSET_W-1:0] distance;
   logic [VOFFSET_W-1:0] soft_step;
   logic [VOFFSET_W-1:0] built_offset;
   // the entry is read only for the fields of this port
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
   seq_entry_t picked;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   sense_req_t built;
 
-  // stage 1: round-robin pick
+  // round-robin pick in stage 1
   // a job aborted while its pick waits here is dropped, so no sense is offered for it after
   // the abort, and only a group's first sense is dropped because the combiner merges whole groups
   assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
@@ -105,7 +108,7 @@ module grl_seq_sense
     end
   end
 
-  // stage 2: build the request from the job table
+  // request built from the job table in stage 2
   // a sense counts once the combiner takes it, and one waiting here when its stream times out
   // is dropped, so the job never counts it
   assign picked = entry[pick_tag_s1];
@@ -117,7 +120,7 @@ module grl_seq_sense
 
   // soft positions 2k - 1 and 2k sit k steps above and below the center
   assign position = picked.picked - SENSE_POS_W'(1);
-  assign pair = 2'((position + SENSE_POS_W'(1)) >> 1);
+  assign pair = PAIR_W'((position + SENSE_POS_W'(1)) >> 1);
   assign soft_step = page_cfg[picked.page_type].soft_step;
   assign distance = (pair[0] ? soft_step : '0) + (pair[1] ? {soft_step[VOFFSET_W-2:0], 1'b0} : '0);
   assign retry_step = picked.is_soft ? STEP_DEFAULT : picked.step;

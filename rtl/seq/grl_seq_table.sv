@@ -11,13 +11,13 @@ module grl_seq_table
 
     input entry_events_t [TAGS-1:0]                events,
     input logic          [TAGS-1:0][VOFFSET_W-1:0] offset_value,
-    // tags are decoded outside, the entry knows whether its read is soft and
-    // pass already sums up the check flags
-    /* verilator lint_off UNUSEDSIGNAL */
+    // tags are decoded outside, the entry knows whether its read is soft, and pass already
+    // sums up the check flags, so some fields of these records are unused
+    // verilator lint_off UNUSEDSIGNAL
     input seq_job_t                                job,
     input decode_res_t                             decode_res,
     input check_res_t                              check_res,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // verilator lint_on UNUSEDSIGNAL
     input logic                                    wr_error,
     input logic                                    outbuf_write,
 
