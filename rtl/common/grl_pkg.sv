@@ -577,33 +577,106 @@ package grl_pkg;
   localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
 
-  // record word decoding
+  // code record words
+  typedef struct packed {
+    logic [31:27] reserved_27;
+    logic [ROW_W-1:0] parity_mid;
+    logic [SHORTEN_W-1:0] shorten;
+    logic [15:15] reserved_15;
+    logic [COL_W-1:0] n_cols;
+    logic [M_ROWS_W-1:0] m_rows;
+    logic [3:2] reserved_2;
+    logic z512;
+    logic valid;
+  } rec_word0_t;
+
+  typedef struct packed {
+    logic [31:25] reserved_25;
+    logic [SHIFT_W-1:0] parity_shift;
+    logic [15:9] reserved_9;
+    logic [EDGE_CNT_W-1:0] edges;
+  } rec_word1_t;
+
+  typedef struct packed {
+    logic [31:18] reserved_18;
+    logic [CHAN_WEIGHT_W-1:0] chan_weight;
+    logic [ITER_W-1:0] hard_iter_max;
+    logic [ITER_W-1:0] soft_iter_max;
+  } rec_word2_t;
+
+  // words 3 and 4 hold one offset a nibble
+  typedef struct packed {
+    logic [3:3] reserved_3;
+    logic [OFFSET_W-1:0] offset;
+  } rec_offset_t;
+
+  typedef rec_offset_t [OFFSET_NUM/2-1:0] rec_offset_word_t;
+
+  typedef struct packed {
+    logic [31:29] reserved_29;
+    logic [SYN_WEIGHT_W-1:0] band_bound_2;
+    logic [15:13] reserved_13;
+    logic [SYN_WEIGHT_W-1:0] band_bound_1;
+  } rec_word5_t;
+
+  typedef struct packed {
+    logic [BAND_NUM-1:0][THRESH_W-1:0] thresholds_heavy;
+    logic [15:13] reserved_13;
+    logic [SYN_WEIGHT_W-1:0] band_bound_3;
+  } rec_word6_t;
+
+  typedef struct packed {
+    logic [BAND_NUM-1:0][THRESH_W-1:0] thresholds_low;
+    logic [BAND_NUM-1:0][THRESH_W-1:0] thresholds_mid;
+  } rec_word7_t;
+
+  // record word decoding, reserved bits left unread
+  // verilator lint_off UNUSEDSIGNAL
   function automatic code_rec_t rec_decode(input logic [CT_REC_WORDS-1:0][CT_WORD_W-1:0] words);
     code_rec_t rec;
-    rec.valid = words[0][0];
-    rec.z512 = words[0][1];
-    rec.m_rows = words[0][7:4];
-    rec.n_cols = words[0][14:8];
-    rec.shorten = words[0][23:16];
-    rec.parity_mid = words[0][26:24];
-    rec.edges = words[1][8:0];
-    rec.parity_shift = words[1][24:16];
-    rec.soft_iter_max = words[2][7:0];
-    rec.hard_iter_max = words[2][15:8];
-    rec.chan_weight = words[2][17:16];
+    rec_word0_t word0;
+    rec_word1_t word1;
+    rec_word2_t word2;
+    rec_offset_word_t word3;
+    rec_offset_word_t word4;
+    rec_word5_t word5;
+    rec_word6_t word6;
+    rec_word7_t word7;
+
+    word0 = words[0];
+    word1 = words[1];
+    word2 = words[2];
+    word3 = words[3];
+    word4 = words[4];
+    word5 = words[5];
+    word6 = words[6];
+    word7 = words[7];
+
+    rec.valid = word0.valid;
+    rec.z512 = word0.z512;
+    rec.m_rows = word0.m_rows;
+    rec.n_cols = word0.n_cols;
+    rec.shorten = word0.shorten;
+    rec.parity_mid = word0.parity_mid;
+    rec.edges = word1.edges;
+    rec.parity_shift = word1.parity_shift;
+    rec.soft_iter_max = word2.soft_iter_max;
+    rec.hard_iter_max = word2.hard_iter_max;
+    rec.chan_weight = word2.chan_weight;
     for (int unsigned i = 0; i < OFFSET_NUM / 2; i++) begin
-      rec.offsets[i] = words[3][4*i+:OFFSET_W];
-      rec.offsets[i+OFFSET_NUM/2] = words[4][4*i+:OFFSET_W];
+      rec.offsets[i] = word3[i].offset;
+      rec.offsets[i+OFFSET_NUM/2] = word4[i].offset;
     end
-    rec.band_bounds[0] = words[5][12:0];
-    rec.band_bounds[1] = words[5][28:16];
-    rec.band_bounds[2] = words[6][12:0];
+    rec.band_bounds[0] = word5.band_bound_1;
+    rec.band_bounds[1] = word5.band_bound_2;
+    rec.band_bounds[2] = word6.band_bound_3;
     for (int unsigned i = 0; i < BAND_NUM; i++) begin
-      rec.thresholds[i][0] = words[7][16+4*i+:THRESH_W];
-      rec.thresholds[i][1] = words[7][4*i+:THRESH_W];
-      rec.thresholds[i][2] = words[6][16+4*i+:THRESH_W];
+      rec.thresholds[i][0] = word7.thresholds_low[i];
+      rec.thresholds[i][1] = word7.thresholds_mid[i];
+      rec.thresholds[i][2] = word6.thresholds_heavy[i];
     end
     return rec;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
 endpackage
