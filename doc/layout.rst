@@ -89,7 +89,7 @@ Layout runs one unit at a time through the whole flow, from synthesis to the fin
 
 Every flop that a port feeds directly needs a hold buffer once the clock tree delays its clock (about 200 ps against the minimum input delay of 125 ps). The dispatcher has more such flops than the resizer's default limit of buffers (a fifth of the instances), so the repair after clock tree synthesis and after global routing may insert up to half the instance count (``syn/hold_repair.tcl``). The router leaves a few picoseconds of hold slack on register-to-RAM paths that the repair before it had met, so the repair leaves a margin of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
 
-The resizer ends a hold repair after the first pass in which it backs out a buffer that cost setup slack, even with violations left, so ``syn/hold_repair.tcl`` runs the repair again while the worst hold slack improves, up to 8 times. Each repeat has its own limit of half the instance count, so the buffers in all are not capped at half.
+The resizer ends a hold repair after the first pass in which it backs out a buffer that cost setup slack, even with violations left, so ``syn/hold_repair.tcl`` runs the repair again while the worst hold slack improves, up to 8 times. Each repeat has its own limit of half the instance count, so the buffers in all are not capped at half. The resizer raises an error when it reaches its buffer limit, which stopped the posterior array's first run. The error is caught and the repair is run again from there, so the final slack decides. The posterior array's limit is its instance count and it is placed at 20% utilization (``syn/config.mk``), because nearly every one of its flops and macro pins is fed by a port.
 
 A unit laid out alone launches its inputs from an ideal clock while its own flops see the whole clock tree (376 ps at BC in the code table, 167 ps in the encoder). The hold buffers of its input-fed flops therefore also sit on the paths that run from an input straight through the unit to an output, which then end close to zero setup slack (+8.8 ps in the code table, +59.7 ps in the encoder). The code table's ``ct_client_load_ready`` is formed from ``client_ct_load_valid`` by the load arbiter in the same cycle, and ``ct_hif_active_bank`` from ``hif_ct_sq_head``. A grant picked from the previous cycle's requests would remove the first such path at the cost of one cycle of load latency, and has not been made.
 
@@ -293,6 +293,48 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - detailed routing, first pass, killed at 12.2 GB when the machine ran out of memory
      - after clock tree synthesis the first repair stopped at -117.7 ps (input ``hif_ct_sq_tail`` to ``flip_point_q``) and the repeated one reached +20.2 ps; after global routing setup +8.8 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit), hold +23.7 ps BC
      - stopped
+   * - ``grl_enc``
+     - 2
+     - hold repair run again while it gains, run from nothing on the current RTL
+     - finished, in 1 hour 33 minutes, 9.2 GB at its peak in detailed routing
+     - in the README's table, setup +71.4 ps WC (input ``hif_enc_job`` to output ``enc_hif_job_ready``, through the unit)
+     - clean
+   * - ``grl_sdec_issue``
+     - 1
+     -
+     - finished, in 16 minutes, 3.8 GB at its peak
+     - in the README's table, setup +10.9 ps WC (input ``write_col`` to output ``post_read``, through the unit)
+     - clean
+   * - ``grl_sdec_result``
+     - 1
+     -
+     - finished, in 16 minutes, 1.9 GB at its peak
+     - in the README's table
+     - clean
+   * - ``grl_sdec_copies``
+     - 1
+     -
+     - finished, in 19 minutes, 2.7 GB at its peak
+     - in the README's table, hold +18.9 ps WC (input ``ct_sdec_beat`` to an edge-list RAM's write data)
+     - clean
+   * - ``grl_sdec_ram``
+     - 1
+     -
+     - clock tree synthesis, stopped by the resizer's error at its buffer limit
+     - hold -165.4 ps before repair on the macros' address and data pins and the flops the ports feed, -58.5 ps after 2,601 buffers (half the instances)
+     - stopped
+   * - ``grl_sdec_ram``
+     - 2
+     - buffer limit of the instance count, repair run again after the limit's error
+     - clock tree synthesis, detailed placement failed with 5,737 hold buffers beside the eight macros at 40% utilization
+     - hold +20.0 ps after the repeated repair
+     - stopped
+   * - ``grl_sdec_ram``
+     - 3
+     - placed at 20% utilization
+     - finished, in 45 minutes, 5.4 GB at its peak, with about 6,800 hold buffers
+     - in the README's table
+     - clean
 
 Gate-level runs
 ---------------
@@ -339,6 +381,10 @@ Gate-level simulation has run on units alone and on the client top with units re
      - routed, run 1
      - ``make gl-reset``
      - its 5 control outputs known in every one of the 32 cycles after reset
+   * - ``grl_enc``
+     - routed, run 2, 28,508 cells
+     - ``make gl-reset``
+     - its 4 control outputs known in every one of the 32 cycles after reset
    * - ``grl_sdec``
      - the flow's synthesis at 64 lanes, ``CORE=1``, 104,234 cells, 50 RAM macros
      - ``make gl-test``

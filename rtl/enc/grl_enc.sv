@@ -36,6 +36,11 @@ module grl_enc
   localparam logic [CRC_BITS-1:0] CRC_XOR_OUT = '1;
   localparam int unsigned TAIL_W = Z_HALF - CRC_BITS;
 
+  // set pointers and copy indexes are one bit
+  if (ENC_COPIES != 2 || ENC_SETS != 2) begin : g_sets_check
+    $error("grl_enc keeps exactly two code copies and two accumulator sets");
+  end
+
   // sets and copies
   logic [ENC_SETS-1:0] set_busy_q;
   logic [ENC_SETS-1:0] set_filling_q;

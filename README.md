@@ -132,6 +132,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_sdec_copies` | CORE=1 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,747 | 4 | 1,460 | +926.6 ps | +18.9 ps | +1,134.6 ps | +36.6 ps | 0 | 0 |
 | `grl_sdec_drain` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 5,338 | 0 | 664 | +298.0 ps | +33.7 ps | +408.5 ps | +40.6 ps | 0 | 0 |
 | `grl_sdec_issue` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 4,347 | 0 | 534 | +10.9 ps | +31.4 ps | +277.3 ps | +41.0 ps | 0 | 0 |
+| `grl_sdec_ram` | WIDTH=512 DEPTH=80 SLICE_W=64 HOLD_READ=1 | 10,962 | 8 | 3,399 | +783.8 ps | +56.4 ps | +1,036.5 ps | +11.3 ps | 0 | 0 |
 | `grl_sdec_result` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,280 | 0 | 291 | +976.9 ps | +31.5 ps | +1,264.7 ps | +25.0 ps | 0 | 0 |
 | `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 32,190 | 0 | 3,946 | +297.6 ps | +41.7 ps | +969.4 ps | +36.7 ps | 0 | 0 |
 
