@@ -216,9 +216,15 @@ module grl_bank_table
       end
 
       // completion order of done reports
-      for (int b = 0; b < BANKS; b++) begin
-        if (done_new[b] && !(done_pending_q[1-b] && !(done_fire && done_bank == BANK_W'(1 - b)))) begin
-          done_first_q <= BANK_W'(b);
+      // the report on show keeps first place until it is taken, because the other bank may
+      // complete behind it while ready is low
+      if (done_valid && !done_fire) begin
+        done_first_q <= done_bank;
+      end else begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (done_new[b]) begin
+            done_first_q <= BANK_W'(b);
+          end
         end
       end
       for (int b = 0; b < BANKS; b++) begin
