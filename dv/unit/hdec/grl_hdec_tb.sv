@@ -10,6 +10,9 @@ module grl_hdec_tb;
   localparam int unsigned PHASE_CASES = 150;
   localparam int unsigned STALL_LIMIT = 40000;
   localparam int unsigned FAILURES_SHOWN = 20;
+  localparam int unsigned SLOW_FIRST_CASE = 40;
+  localparam int unsigned SLOW_CASES = 24;
+  localparam int unsigned SLOW_TAKE_GAP = 3000;
 
   typedef enum logic [2:0] {
     BANK_IDLE,
@@ -264,6 +267,10 @@ module grl_hdec_tb;
   int unsigned interleaved_count;
   int unsigned reload_count;
   int unsigned done_cycles[$];
+  int unsigned slow_wait;
+  int unsigned slow_taken_count;
+  bit done_held;
+  hdec_done_t done_held_report;
 
   // code table server
   bit ct_busy;
@@ -394,12 +401,22 @@ module grl_hdec_tb;
         $display("%t ERROR handshake active in reset", $time);
         failures++;
       end
+      done_held = 1'b0;
       if (reset_pending) abandon_in_flight();
     end else begin
       cycle++;
 
       // weight reports
       if (hdec_iter_valid) check_iter(hdec_iter);
+
+      // an offered result stays on show until it is taken
+      if (done_held && !hdec_disp_done_valid)
+        fail(0, "done valid dropped before the transfer", 1, 0);
+      else if (done_held && hdec_disp_done != done_held_report)
+        fail(bank_case[done_held_report.bank], "done payload changed before the transfer",
+             int'(done_held_report.bank), int'(hdec_disp_done.bank));
+      done_held = hdec_disp_done_valid && !disp_hdec_done_ready;
+      done_held_report = hdec_disp_done;
 
       // done results
       if (hdec_disp_done_valid && disp_hdec_done_ready) begin
@@ -547,7 +564,18 @@ module grl_hdec_tb;
         end
       end
 
-      disp_hdec_done_ready <= pace(60);
+      // a stretch of cases where one result is taken every SLOW_TAKE_GAP cycles, as when the
+      // dispatcher waits for output buffers, so results of both banks wait behind each other
+      if (!cycle_mode && next_case >= SLOW_FIRST_CASE && next_case < SLOW_FIRST_CASE + SLOW_CASES)
+      begin
+        if (hdec_disp_done_valid && disp_hdec_done_ready) slow_taken_count++;
+        if (slow_wait > 0) slow_wait--;
+        disp_hdec_done_ready <= hdec_disp_done_valid && !disp_hdec_done_ready && slow_wait == 0;
+        if (hdec_disp_done_valid && !disp_hdec_done_ready && slow_wait == 0)
+          slow_wait = SLOW_TAKE_GAP;
+      end else begin
+        disp_hdec_done_ready <= pace(60);
+      end
       disp_hdec_drain_ready <= pace(70);
 
       // code table loads
@@ -671,9 +699,13 @@ module grl_hdec_tb;
       end
     end
     $display(
-        "%0d codewords in %0d cycles: %0d drained, %0d stopped, %0d cut by reset, %0d interleaved loads, %0d code loads",
+        "%0d codewords in %0d cycles: %0d drained, %0d stopped, %0d cut by reset, %0d interleaved loads, %0d code loads, %0d results taken slowly",
         cases_finished, cycle, drained_count, stopped_count, abandoned_count, interleaved_count,
-        reload_count);
+        reload_count, slow_taken_count);
+    if (!cycle_mode && slow_taken_count == 0) begin
+      $display("ERROR no result taken in the slow stretch");
+      failures++;
+    end
     if (failure_fd != 0) $fclose(failure_fd);
     if (failures != 0) begin
       $display("FAIL %0d mismatches", failures);
