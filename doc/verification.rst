@@ -689,7 +689,7 @@ Formal
      - 2
      - 4 s
    * - ``grl_sdec_banks``, ``sdec_banks prove``
-     - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions
+     - every bank state defined and a done report pending only in the done state; a first column lands only in a free bank and later columns only in the bank they load; one decode per load, started only on a queued bank whose code copy is ready while the core is idle; one drain per load, after the done report is taken; a bank is freed once per load, after its done report, and claimed again only after that; a stop of a queued bank leaves it done with a stopped report of no iterations, a stop of the decoding bank reaches the core, and a stop of any other bank leaves it to its own transitions; an offered done report keeps valid and its payload until it is taken
      - 2 banks
      - ``abc pdr``
      - none
@@ -833,7 +833,7 @@ A bounded run of the untimed harness without the assumption, asserting only that
 
 The bound checker ``grl_seq_job_sva`` asserts the same properties in every simulation, each at every tag. Its sense-gap and completion time bounds use the formulas above with the longest wait of each answer seen since reset instead of the fixed waits (the buffer command's wait included in the sense gap), and ``TAGS`` of 64, so it holds the product's neighbours to the bound that the proof gives for waits that long. The unit testbench may send a decode report in the cycle of the group's last done event, which the checker accepts and the proofs do not.
 
-Each job-path proof task has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and under Deliberate test bugs below: F01 to F04 for the host interface, code table, hard decoder and output buffer proofs, and F05, F15 and F16 for the sequencer's ownership, budget and time proofs. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal``, makes the reduced packages there and expects the proof to fail with a counterexample. F16 keeps the sequencer's copy of the busy flags at its reset value of all ones, so no job completes. It would break ``finish_in_time`` only 65 cycles after a job's last sense, and it is caught at step 2 by the invariant that the copy follows the dispatcher's flags.
+Each job-path proof task has a deliberate test bug, listed in ``dv/formal/planted.tsv`` and under Deliberate test bugs below: F01 to F04 for the host interface, code table, hard decoder and output buffer proofs, and F05, F15 and F16 for the sequencer's ownership, budget and time proofs, and F17 for the soft decoder's bank control. ``make formal-planted`` applies each to a copy of ``rtl`` and ``dv/formal``, makes the reduced packages there and expects the proof to fail with a counterexample. F16 keeps the sequencer's copy of the busy flags at its reset value of all ones, so no job completes. It would break ``finish_in_time`` only 65 cycles after a job's last sense, and it is caught at step 2 by the invariant that the copy follows the dispatcher's flags.
 
 The tag pool has no parameter of its own. At 64 tags neither solver finishes the population count within 5 minutes, so ``dv/formal/run.sh`` proves it on copies of ``grl_pkg`` with 8 and 16 tags and leaves it out of the 64-tag job. The arbiter is proved at up to 8 requesters, while the product instances have 64, where ``abc pdr`` did not finish in 150 s.
 
@@ -932,8 +932,12 @@ Deliberate test bugs
      - The sequencer's copy of the dispatcher's busy flags never falls once raised
      - ``seq_job timed``
      - ``busy_copy`` (invariant)
+   * - F17
+     - The bank table puts a newly completed report first while another is on show and not taken
+     - ``sdec_banks prove``
+     - ``done_stable``
 
-In one run of ``make formal-planted`` each bug failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run. In a run of the sequencer's three rows on the harness with the buffer-command wait, F05 failed after 13 s, F15 after 18 s and F16 after 10 s. Each is caught by an invariant of the harness, which fails earlier than the property it supports.
+In one run of ``make formal-planted`` each bug failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run. In a run of the sequencer's three rows on the harness with the buffer-command wait, F05 failed after 13 s, F15 after 18 s and F16 after 10 s. Each is caught by an invariant of the harness, which fails earlier than the property it supports. F17 failed after 3 s on ``done_stable``.
 
 Elaboration
 -----------

@@ -325,6 +325,26 @@ module grl_sdec_banks_formal
     end
   end
 
+  // an offered done report stays until it is taken
+  logic done_held_q;
+  sdec_done_t done_held_report_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_held_q <= 1'b0;
+      done_held_report_q <= '0;
+    end else begin
+      done_held_q <= done_valid && !done_ready;
+      done_held_report_q <= done;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && done_held_q) begin
+      done_stable : assert (done_valid && done == done_held_report_q);
+    end
+  end
+
   // the antecedents are reachable
   always_comb begin
     if (rst_n) begin
@@ -336,6 +356,7 @@ module grl_sdec_banks_formal
       stop_queued_seen : cover (stop_landed_q && stop_state_q == BANK_QUEUED);
       stop_decoding_seen : cover (stop_landed_q && stop_state_q == BANK_DECODING && core_stop_q);
       both_queued_seen : cover (bank_state[0] == BANK_QUEUED && bank_state[1] == BANK_QUEUED);
+      done_held_both_seen : cover (done_held_q && done_pending[0] && done_pending[1]);
     end
   end
 
