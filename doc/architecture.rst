@@ -191,7 +191,7 @@ Hard decoder
 
 ``grl_hdec`` follows the schedule of the interface specification. The syndrome (8 by 512 bits) is in flops. Each slot reads two syndrome rows through two read shifters into column alignment, counts unsatisfied checks per lane, and at a column's last edge decides its flips and writes the decisions. The flips return through two write shifters in the same slot order D = 12 slots later. The first pass uses the write path with the received bits. The syndrome weight is summed by the common four-stage popcount at the end of each pass.
 
-Each bank holds received bits and decisions in ``grl_ram_1r1w`` of 80 by 512 bits. A bank moves through free, loading, queued, decoding, done and draining. Bank states are offered as ``hdec_disp_bank_free``. Loading a column writes it into both arrays. A queued bank decodes when the core is free, in the order of their loads. ``hdec_disp_done`` (valid/ready) reports the bank's result, after which the dispatcher drains or releases it. A report on show stays on show until it is taken, and a report of the other bank that completes meanwhile waits behind it. The soft decoder's banks share this table (``grl_bank_table``). A stop squashes a queued or running decode at the next slot boundary, waits until no write is in flight, and reports done with ``stopped`` set. The drain reads one column per cycle with backpressure, and the last column carries the count of decisions that differ from the received bits. ``hdec_iter`` reports the syndrome weight after every pass for the unit tests. The top leaves it unconnected, so synthesis removes the logic behind it.
+Each bank holds received bits and decisions in ``grl_ram_1r1w`` of 80 by 512 bits. A bank moves through free, loading, queued, decoding, done and draining. Bank states are offered as ``hdec_disp_bank_free``. Loading a column writes it into both arrays. A queued bank decodes when the core is free, in the order of their loads. ``hdec_disp_done`` (valid/ready) reports the bank's result, after which the dispatcher drains or releases it. A report on show stays on show until it is taken, and a report of the other bank that completes meanwhile waits behind it. The soft decoder's banks share this table (``grl_bank_table``). A stop squashes a queued or running decode at the next slot boundary, waits until no write is in flight, and reports done with ``stopped`` set. The drain reads one column per cycle with backpressure, and the last column carries the count of decisions that differ from the received bits. ``hdec_iter`` reports the syndrome weight after every pass for the unit tests. The top leaves it unconnected.
 
 The first pass takes T + 8 cycles and each iteration T + D + 6 (pipeline drain, then a four-stage weight sum). Flips wait in a store of eight columns, indexed by column mod 8, which suffices because every column has at least two edges. Decodes start strictly in load order. A stopped decode reports the iterations it completed, W_0 if the first pass finished, and the last weight it computed. A stop that meets a decode's natural end in the same cycle, or reaches a bank whose result is already reported, is ignored. A bank is freed after its drain's last column or at a release. Lanes below S and, at Z = 256, lanes 256 and up read as zero everywhere, the drain included.
 
