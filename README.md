@@ -129,6 +129,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 16,167 | 2 | 2,724 | +1,033.7 ps | +42.5 ps | +1,266.7 ps | -7.2 ps | 0 | 0 |
 | `grl_enc` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 28,508 | 2 | 4,156 | +71.4 ps | +88.6 ps | +301.0 ps | +1.4 ps | 0 | 0 |
 | `grl_hdec` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 35,191 | 6 | 6,298 | +620.2 ps | +78.1 ps | +1,065.7 ps | +33.4 ps | 0 | 0 |
+| `grl_sdec_banks` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 1,023 | 0 | 119 | +237.6 ps | +23.7 ps | +380.8 ps | +36.3 ps | 0 | 0 |
 | `grl_sdec_copies` | CORE=1 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,747 | 4 | 1,460 | +926.6 ps | +18.9 ps | +1,134.6 ps | +36.6 ps | 0 | 0 |
 | `grl_sdec_drain` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 5,338 | 0 | 664 | +298.0 ps | +33.7 ps | +408.5 ps | +40.6 ps | 0 | 0 |
 | `grl_sdec_issue` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 4,347 | 0 | 534 | +10.9 ps | +31.4 ps | +277.3 ps | +41.0 ps | 0 | 0 |
