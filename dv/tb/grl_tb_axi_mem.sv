@@ -55,6 +55,7 @@ module grl_tb_axi_mem
     logic [1:0] resp;
     longint unsigned ready_at;
     int owner;
+    int cpl_job;
   } burst_t;
 
   typedef struct {
@@ -87,14 +88,39 @@ module grl_tb_axi_mem
            "%s id %0d lock %0d cache %h prot %0d qos %0d", name, id, lock, cache, prot, qos));
   endfunction
 
+  // job whose descriptor the next beat of a fetch carries, or -1
+  function automatic int fetch_beat_job(input burst_t r);
+    longint unsigned beat;
+    beat = (r.addr >> 5) + longint'(r.beat);
+    return sq_slot_job.exists(beat) ? sq_slot_job[beat] : -1;
+  endfunction
+
+  function automatic bit fetch_held(input int id);
+    int j;
+    if (id != int'(AXI_ID_DESC_FETCH) || fetch_hold_job < 0) return 1'b0;
+    j = fetch_beat_job(read_q[id][0]);
+    if (j != fetch_hold_job) return 1'b0;
+    return jobs[fetch_hold_after].release_cycle == 0 ||
+        cycle < jobs[fetch_hold_after].release_cycle + longint'(fetch_hold_cycles);
+  endfunction
+
+  function automatic bit release_held(input int id);
+    if (id != int'(AXI_ID_COMPLETION) || release_hold_job < 0) return 1'b0;
+    if (b_q[id][0].cpl_job != release_hold_job) return 1'b0;
+    return jobs[release_hold_after].fetch_cycle == 0 ||
+        cycle < jobs[release_hold_after].fetch_cycle + longint'(release_hold_cycles);
+  endfunction
+
   function automatic int pick_ready(input bit is_b);
     int ids[$];
     for (int i = 0; i < IDS; i++) begin
       if (is_b) begin
-        if (b_q[i].size() != 0 && b_q[i][0].ready_at <= cycle) ids.push_back(i);
+        if (b_q[i].size() != 0 && b_q[i][0].ready_at <= cycle && !release_held(i)) ids.push_back(i);
       end else begin
         if (read_q[i].size() != 0 && read_q[i][0].ready_at <= cycle &&
-            !(axi_hold_read && i == int'(AXI_ID_ENC_PAYLOAD)))
+            !(axi_hold_read && i == int'(AXI_ID_ENC_PAYLOAD)) && !fetch_held(
+                i
+            ))
           ids.push_back(i);
       end
     end
@@ -155,6 +181,8 @@ module grl_tb_axi_mem
         int j;
         j = cookie_job[cookie];
         jobs[j].cpl_cycle = cycle;
+        aw.cpl_job = j;
+        aw_q[0].cpl_job = j;
         if (jobs[j].pay_bs_pending != 0)
           fail($sformatf(
                "completion of job %0d written with %0d payload responses open",
@@ -268,6 +296,7 @@ module grl_tb_axi_mem
         longint unsigned first;
         check_ax("read", arid, araddr, int'(arlen), arsize, arburst, arlock, arcache, arprot,
                  arqos);
+        axi_ars[arid]++;
         if (arid != AXI_ID_DESC_FETCH && arid != AXI_ID_ENC_PAYLOAD)
           fail($sformatf("read with id %0d", arid));
         first = araddr >> 5;
@@ -282,6 +311,7 @@ module grl_tb_axi_mem
         r.resp = range_resp(araddr, araddr + (longint'(arlen) + 1) * BEAT_BYTES, 1'b0);
         r.ready_at = cycle + 1 + latency();
         r.owner = -1;
+        r.cpl_job = -1;
         if (arid == AXI_ID_ENC_PAYLOAD) r.owner = encode_read(araddr, int'(arlen));
         read_q[arid].push_back(r);
         reads_open++;
@@ -291,6 +321,12 @@ module grl_tb_axi_mem
 
       // read data
       if (rvalid && rready) begin
+        if (rid == AXI_ID_DESC_FETCH) begin
+          int j;
+          j = fetch_beat_job(read_q[rid][0]);
+          if (j >= 0) jobs[j].fetch_cycle = cycle;
+          if (j >= 0 && j == fetch_hold_job) fetch_hold_job = -1;
+        end
         if (read_q[rid][0].owner >= 0) begin
           if (rresp != AXI_RESP_OKAY && enc_jobs[read_q[rid][0].owner].error_cycle == 0)
             enc_jobs[read_q[rid][0].owner].error_cycle = cycle;
@@ -325,6 +361,7 @@ module grl_tb_axi_mem
         longint unsigned first;
         check_ax("write", awid, awaddr, int'(awlen), awsize, awburst, awlock, awcache, awprot,
                  awqos);
+        axi_aws[awid]++;
         first = awaddr >> 5;
         w.id = awid;
         w.addr = awaddr;
@@ -333,6 +370,7 @@ module grl_tb_axi_mem
         w.resp = range_resp(awaddr, awaddr + (longint'(awlen) + 1) * BEAT_BYTES, 1'b1);
         w.ready_at = 0;
         w.owner = -1;
+        w.cpl_job = -1;
         if (awid == AXI_ID_DEC_PAYLOAD) begin
           w.owner = host_owner.exists(first) ? host_owner[first] : -1;
           for (int b = 0; b <= int'(awlen); b++) begin
@@ -376,6 +414,8 @@ module grl_tb_axi_mem
         burst_t b;
         b = b_q[bid].pop_front();
         if (b.owner >= 0) jobs[b.owner].pay_bs_pending--;
+        if (b.cpl_job >= 0) jobs[b.cpl_job].release_cycle = cycle;
+        if (b.cpl_job >= 0 && b.cpl_job == release_hold_job) release_hold_job = -1;
         if (b.owner >= 0 && is_encode(b.owner) && b.resp != AXI_RESP_OKAY)
           enc_jobs[b.owner].write_error = 1'b1;
         // data becomes visible to firmware with its response

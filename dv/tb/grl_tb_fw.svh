@@ -88,6 +88,7 @@ function automatic int job_progress(input int j, input int what);
     4: return jobs[j].pay_ws;
     6: return is_encode(j) ? enc_jobs[j].ars : 0;
     7: return is_encode(j) ? enc_jobs[j].r_beats : 0;
+    8: return jobs[j].cpl_cycle != 0 ? 1 : 0;
     default: return jobs[j].consumed;
   endcase
 endfunction
@@ -196,6 +197,29 @@ task automatic reset_rise(input int first_access);
     apb_expect(REG_INT_ENABLE, 32'h3, 32'h3, 1'b0);
     int_enable_shadow = 32'h3;
   end
+endtask
+
+// address handshakes of one id since the last mark
+int axi_ars_mark[16];
+int axi_aws_mark[16];
+
+function automatic void axi_mark();
+  axi_ars_mark = axi_ars;
+  axi_aws_mark = axi_aws;
+endfunction
+
+task automatic expect_axi(input int id, input bit is_write, input int count);
+  int seen;
+  seen = is_write ? axi_aws[id] - axi_aws_mark[id] : axi_ars[id] - axi_ars_mark[id];
+  if (seen != count)
+    fail($sformatf(
+         "%0d %s bursts of id %0d since the mark, expected %0d",
+         seen,
+         is_write ? "write" : "read",
+         id,
+         count
+         ));
+  note($sformatf("%0d %s bursts of id %0d since the mark", seen, is_write ? "write" : "read", id));
 endtask
 
 task automatic measure(input int j0, input int j1, input int limit, input int kind,
@@ -405,6 +429,22 @@ task automatic run_script();
       "expect_fatal": begin
         if (fatal_seen != (a[0] != 0))
           fail($sformatf("fatal interrupt seen %0d, expected %0d", fatal_seen, a[0]));
+      end
+      "strict_cpl": strict_cpl = a[0] != 0;
+      "fetch_after": begin
+        fetch_hold_job = int'(a[0]);
+        fetch_hold_after = int'(a[1]);
+        fetch_hold_cycles = int'(a[2]);
+      end
+      "release_after": begin
+        release_hold_job = int'(a[0]);
+        release_hold_after = int'(a[1]);
+        release_hold_cycles = int'(a[2]);
+      end
+      "axi_mark": axi_mark();
+      "expect_axi": expect_axi(int'(a[0]), a[1] != 0, int'(a[2]));
+      "expect_fetched": begin
+        if (jobs[int'(a[0])].fetch_cycle == 0) fail($sformatf("job %0d was never fetched", a[0]));
       end
       "end": break;
       default: fail($sformatf("unknown script command '%s'", cmd));

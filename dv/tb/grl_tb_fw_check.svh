@@ -64,6 +64,7 @@ function automatic void consume(input logic [255:0] e);
            ));
   end
   if (jobs[j].bounded) check_bounds(j, w);
+  if (strict_cpl) check_strict(j, w);
   if (is_encode(j)) begin
     enc_consume(j, status);
     return;
@@ -101,6 +102,41 @@ function automatic void consume(input logic [255:0] e);
     );
   for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
   consumed_total++;
+endfunction
+
+// every completion: no corrected count unless OK, no step without a sense, a step the job has
+function automatic void check_strict(input int j, input logic [7:0][31:0] w);
+  logic [7:0] status;
+  logic [3:0] step;
+  int senses;
+  status = w[0][23:16];
+  step   = w[0][27:24];
+  senses = int'(w[1][15:8]);
+  if (status != ST_OK && w[1][31:16] != 0)
+    fail($sformatf(
+         "job %0d tag %0d status %0d reports %0d corrected", j, job_tag(j), status, w[1][31:16]));
+  if (senses == 0 && step != STEP_NONE)
+    fail($sformatf("job %0d tag %0d reports step %0d without a sense", j, job_tag(j), step));
+  if (step != STEP_NONE && step != STEP_SOFT && 32'(step) > 32'(jobs[j].desc[2][3:0]))
+    fail($sformatf(
+         "job %0d tag %0d reports step %0d beyond its %0d retries",
+         j,
+         job_tag(
+             j
+         ),
+         step,
+         jobs[j].desc[2][3:0]
+         ));
+  if (senses > int'(jobs[j].desc[2][8:4]) && !is_encode(j))
+    fail($sformatf(
+         "job %0d tag %0d reports %0d senses beyond its budget %0d",
+         j,
+         job_tag(
+             j
+         ),
+         senses,
+         jobs[j].desc[2][8:4]
+         ));
 endfunction
 
 // a job a fault may catch: its senses within the model's range, never below the requests the

@@ -180,6 +180,9 @@ task automatic submit(input int j);
   jobs[j].consumed = 0;
   jobs[j].submit_cycle = cycle;
   jobs[j].submitted = 1'b1;
+  jobs[j].fetch_cycle = 0;
+  jobs[j].release_cycle = 0;
   host_mem[at(sq_base>>5, sq_tail)] = d;
+  sq_slot_job[at(sq_base>>5, sq_tail)] = j;
   sq_tail = (sq_tail + 1) % sq_entries;
 endtask

@@ -127,6 +127,9 @@ package grl_tb_pkg;
     longint unsigned cycles_max;
     longint unsigned submit_cycle;
     longint unsigned abort_cycle;
+    // descriptor beat taken and completion response given, for tag reuse at the boundary
+    longint unsigned fetch_cycle;
+    longint unsigned release_cycle;
   } job_t;
 
   job_t jobs[JOBS_MAX];
@@ -229,6 +232,25 @@ package grl_tb_pkg;
   int enc_submitted = 0;
   // holds the data of encode payload reads only, so descriptors are still fetched
   bit axi_hold_read = 1'b0;
+
+  // job of each sq slot, by beat address
+  int sq_slot_job[longint unsigned];
+
+  // a job's descriptor beat held until another job's completion response, and a completion
+  // response held until another job's descriptor beat, each plus some cycles
+  int fetch_hold_job = -1;
+  int fetch_hold_after = -1;
+  int fetch_hold_cycles = 0;
+  int release_hold_job = -1;
+  int release_hold_after = -1;
+  int release_hold_cycles = 0;
+
+  // address handshakes per id, reads and writes
+  int axi_ars[16] = '{default: 0};
+  int axi_aws[16] = '{default: 0};
+
+  // completion fields every completion must meet, beyond the ones a job compares
+  bit strict_cpl = 1'b0;
 
   // cycles allowed for a read already on its way when an abort or a read error is taken
   localparam int unsigned ENC_READ_STOP_CYCLES = 16;
