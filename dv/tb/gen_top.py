@@ -326,6 +326,8 @@ class Scenario:
         d[3] = job["cookie"]
         d[4] = job["buf"] & 0xFFFF_FFFF
         d[5] = job["buf"] >> 32
+        for w, bits in enumerate(job.get("reserved", [])):
+            d[w] |= bits
         return d
 
     def new_job(self, **fields):
@@ -1268,6 +1270,7 @@ from sc_corner import CORNER_SCENARIOS  # noqa: E402
 from sc_mix import MIX_SCENARIOS  # noqa: E402
 from sc_rules import RULES_SCENARIOS  # noqa: E402
 from sc_gate import GATE_SCENARIOS  # noqa: E402
+from sc_host import HOST_SCENARIOS  # noqa: E402
 
 
 def main():
@@ -1276,7 +1279,8 @@ def main():
                         + sorted(SOFT_SCENARIOS) + sorted(STATS_SCENARIOS)
                         + sorted(STRESS_SCENARIOS) + sorted(TMO_SCENARIOS)
                         + sorted(CORNER_SCENARIOS) + sorted(MIX_SCENARIOS)
-                        + sorted(RULES_SCENARIOS) + sorted(GATE_SCENARIOS))
+                        + sorted(RULES_SCENARIOS) + sorted(GATE_SCENARIOS)
+                        + sorted(HOST_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1301,6 +1305,8 @@ def main():
         seed = args.seed * 1000 + 100 + sorted(RULES_SCENARIOS).index(args.scenario)
     elif args.scenario in GATE_SCENARIOS:
         seed = args.seed * 1000 + 200 + sorted(GATE_SCENARIOS).index(args.scenario)
+    elif args.scenario in HOST_SCENARIOS:
+        seed = args.seed * 1000 + 350 + sorted(HOST_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
@@ -1308,7 +1314,7 @@ def main():
     sc.args = args
     {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
      **STRESS_SCENARIOS, **TMO_SCENARIOS, **CORNER_SCENARIOS, **MIX_SCENARIOS,
-     **RULES_SCENARIOS, **GATE_SCENARIOS}[args.scenario](sc)
+     **RULES_SCENARIOS, **GATE_SCENARIOS, **HOST_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 

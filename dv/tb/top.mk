@@ -265,3 +265,15 @@ $(eval $(call ENC_TEST,test-top-tmo-meet-enterprise,enterprise,tmo_meet))
 # these run up to three minutes on a loaded machine, so their wall-clock limit is raised
 RULES_LONG_TESTS := $(foreach t,reset-edge abort-count,test-top-$(t)-client test-top-$(t)-enterprise)
 $(RULES_LONG_TESTS): export SIM_TIMEOUT := 1200
+
+# host side: reserved descriptor bits, opcodes and the order of the admission checks, tags of
+# refused descriptors and of jobs at their completion response, the fields of completions that
+# end early, and fetches and completion writes stopped by CTRL.ENABLE and by a fatal error
+$(eval $(call ENC_TEST,test-top-desc-fields-client,client,desc_fields))
+$(eval $(call ENC_TEST,test-top-desc-fields-enterprise,enterprise,desc_fields))
+$(eval $(call ENC_TEST,test-top-tag-reuse-client,client,tag_reuse))
+$(eval $(call ENC_TEST,test-top-tag-reuse-enterprise,enterprise,tag_reuse))
+$(eval $(call TOP_TEST,test-top-early-fields-client,client,early_fields))
+$(eval $(call TOP_TEST,test-top-early-fields-enterprise,enterprise,early_fields))
+$(eval $(call TOP_TEST,test-top-fetch-stop-client,client,fetch_stop))
+$(eval $(call TOP_TEST,test-top-fetch-stop-enterprise,enterprise,fetch_stop))
