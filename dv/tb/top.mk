@@ -288,3 +288,14 @@ $(eval $(call TOP_TEST,test-top-stats-tmo-client,client,stats_tmo))
 $(eval $(call TOP_TEST,test-top-stats-tmo-enterprise,enterprise,stats_tmo))
 $(eval $(call TOP_TEST,test-top-hdec-bands-client,client,hdec_bands))
 $(eval $(call TOP_TEST,test-top-hdec-bands-enterprise,enterprise,hdec_bands))
+# host side: reserved descriptor bits, opcodes and the order of the admission checks, tags of
+# refused descriptors and of jobs at their completion response, the fields of completions that
+# end early, and fetches and completion writes stopped by CTRL.ENABLE and by a fatal error
+$(eval $(call ENC_TEST,test-top-desc-fields-client,client,desc_fields))
+$(eval $(call ENC_TEST,test-top-desc-fields-enterprise,enterprise,desc_fields))
+$(eval $(call ENC_TEST,test-top-tag-reuse-client,client,tag_reuse))
+$(eval $(call ENC_TEST,test-top-tag-reuse-enterprise,enterprise,tag_reuse))
+$(eval $(call TOP_TEST,test-top-early-fields-client,client,early_fields))
+$(eval $(call TOP_TEST,test-top-early-fields-enterprise,enterprise,early_fields))
+$(eval $(call TOP_TEST,test-top-fetch-stop-client,client,fetch_stop))
+$(eval $(call TOP_TEST,test-top-fetch-stop-enterprise,enterprise,fetch_stop))
