@@ -180,4 +180,17 @@ module grl_sdec_bind;
       .write_addr  (write_addr)
   );
 
+  bind grl_sdec_issue grl_sdec_issue_sva #(
+      .PREFETCH(PREFETCH)
+  ) u_issue_sva (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .restart  (start_valid || squash),
+      .push     (fetch_valid_q),
+      .push_edge(fetched),
+      .pop      (issue),
+      .pop_edge (head),
+      .count    (queue_count_q)
+  );
+
 endmodule
