@@ -318,4 +318,44 @@ module grl_hif_bind;
       .rready (m_axi_rready)
   );
 
+  bind grl_hif grl_hs_sva #(
+      .WIDTH(AXI_ID_W + AXI_ADDR_W + AXI_LEN_W)
+  ) u_fetch_ar_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fetch_ar_valid),
+      .ready  (fetch_ar_ready),
+      .payload({fetch_ar_id, fetch_ar_addr, fetch_ar_len})
+  );
+
+  bind grl_hif grl_hif_bus_sva u_bus_sva (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .fatal              (fatal),
+      .cq_clear           (cq_clear),
+      .cpl_aw_valid       (cpl_aw_valid),
+      .cpl_aw_ready       (cpl_aw_ready),
+      .cpl_aw_addr        (cpl_aw_addr),
+      .enc_ar_valid       (enc_ar_valid),
+      .enc_ar_ready       (enc_ar_ready),
+      .enc_ar_addr        (enc_ar_addr),
+      .enc_ar_len         (enc_ar_len),
+      .w_valid            (u_axi_wr.wvalid_q),
+      .w_free             (u_axi_wr.w_out_free),
+      .w_take             (u_axi_wr.data_beat || u_axi_wr.cpl_beat),
+      .skid_valid         (u_axi_wr.skid_valid_q),
+      .skid_data          (u_axi_wr.skid_data_q),
+      .skid_strb          (u_axi_wr.skid_strb_q),
+      .skid_last          (u_axi_wr.skid_last_q),
+      .w_data             (u_axi_wr.wdata_q),
+      .w_strb             (u_axi_wr.wstrb_q),
+      .w_last             (u_axi_wr.wlast_q),
+      .order_push         (u_axi_wr.aw_fire),
+      .order_push_ready   (u_axi_wr.token_push_ready),
+      .enc_admit_valid    (enc_admit_valid),
+      .enc_admit_room     (enc_admit_room),
+      .enc_done_push      (u_enc.u_wr.done_push),
+      .enc_done_push_ready(u_enc.u_wr.done_push_ready)
+  );
+
 endmodule
