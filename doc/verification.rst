@@ -598,7 +598,7 @@ M46 changes the reset value of the combiner's LLR table, and its sequential proo
 Formal
 ------
 
-``make formal`` runs the SymbiYosys jobs of ``dv/formal``, one ``.sby`` file per unit, through ``dv/formal/run.sh``. Each job reads the unit's RTL unchanged with ``read_slang`` and places it in a harness (``grl_<unit>_formal``) that drives every input freely, holds reset in the first cycle only and states the properties as immediate assertions. A proof with ``abc pdr`` is unbounded. A proof by k-induction in ``smtbmc`` with yices is unbounded as well once the induction step passes at the depth given. A cover job per unit reaches the case each bound is about, so the assumptions are known to leave it reachable. A job that fails, times out or ends undecided fails the target. The same properties are written as concurrent assertions in the unit's bound checker, so every simulation checks them too. In simulation the FIFO checker compares every word with a model queue instead of following two marked words.
+``make formal`` runs the SymbiYosys jobs of ``dv/formal``, one ``.sby`` file per unit, through ``dv/formal/run.sh``. Each job reads the unit's RTL unchanged with ``read_slang`` and places it in a harness (``grl_<unit>_formal``) that drives every input freely, holds reset in the first cycle only and states the properties as immediate assertions. A proof with ``abc pdr`` is unbounded. A proof by k-induction in ``smtbmc`` with yices is unbounded as well once the induction step passes at the depth given. A cover job per unit reaches the case each bound is about, so the assumptions are known to leave it reachable. A job that fails, times out or ends undecided fails the target. The same properties are written as concurrent assertions in the unit's bound checker, so every simulation checks them too. In simulation the FIFO checker compares every word with a model queue instead of following two marked words. The soft decoder's prefetch queue has its own bound checker (``grl_sdec_issue_sva``): no push when full, no pop when empty, the count within its four entries and equal to the transfers, and every fetched edge issued once and in order. In the host interface, ``grl_hif_bus_sva`` checks the fetch and completion address requests and the encode read request between its blocks with the valid/ready rule, the one-beat skid entry of the write arbiter, and the three queues whose room is reserved before the push (write order, encode jobs, encode done). Each of these assertions was shown to fail once on a copy with a fault planted in the RTL.
 
 .. list-table::
    :header-rows: 1

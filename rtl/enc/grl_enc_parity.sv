@@ -120,10 +120,19 @@ module grl_enc_parity
     end
   end
 
+  // accumulator set and drop of the job in progress
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_q  <= 1'b0;
+      drop_q <= 1'b0;
+    end else if (start_valid) begin
+      set_q  <= start_set;
+      drop_q <= start_drop;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start_valid) begin
-      set_q <= start_set;
-      drop_q <= start_drop;
       p0_q <= sum;
       current_q <= sum;
     end else if (advance && !current_last) begin

@@ -163,22 +163,37 @@ module grl_hif_enc_rd
     end
   end
 
+  // job tag, burst count and length
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_q <= '0;
+      remaining_q <= '0;
+      len_q <= '0;
+      last_q <= 1'b0;
+    end else begin
+      if (job_pop) begin
+        tag_q <= job.tag;
+        remaining_q <= info_beats;
+      end
+      if ((state_q == RD_CALC) && !stop) begin
+        len_q  <= len;
+        last_q <= (ENC_BEAT_W'(len) == remaining_q);
+      end
+      if (grant) begin
+        remaining_q <= remaining_q - ENC_BEAT_W'(len_q);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (job_pop) begin
-      tag_q <= job.tag;
       z512_q <= job.geom.z512;
       upper_only_q <= job.geom.z512 && job.geom.shorten[0];
       first_col_q <= job.geom.z512 ? COL_W'(job.geom.shorten >> 1) : COL_W'(job.geom.shorten);
       addr_q <= job.buf_base;
-      remaining_q <= info_beats;
-    end
-    if ((state_q == RD_CALC) && !stop) begin
-      len_q  <= len;
-      last_q <= (ENC_BEAT_W'(len) == remaining_q);
     end
     if (grant) begin
       addr_q <= addr_q + BASE_W'(len_q);
-      remaining_q <= remaining_q - ENC_BEAT_W'(len_q);
     end
   end
 

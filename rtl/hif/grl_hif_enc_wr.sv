@@ -215,18 +215,32 @@ module grl_hif_enc_wr
     end
   end
 
+  // burst count and length
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q <= '0;
+      len_q <= '0;
+      aw_last_q <= 1'b0;
+    end else begin
+      if (start) begin
+        remaining_q <= info.beats;
+      end
+      if (aw_state_q == AW_CALC) begin
+        len_q <= len;
+        aw_last_q <= (ENC_BEAT_W'(len) == remaining_q);
+      end
+      if (grant) begin
+        remaining_q <= remaining_q - ENC_BEAT_W'(len_q);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       addr_q <= info.base;
-      remaining_q <= info.beats;
-    end
-    if (aw_state_q == AW_CALC) begin
-      len_q <= len;
-      aw_last_q <= (ENC_BEAT_W'(len) == remaining_q);
     end
     if (grant) begin
       addr_q <= addr_q + BASE_W'(len_q);
-      remaining_q <= remaining_q - ENC_BEAT_W'(len_q);
     end
   end
 

@@ -109,22 +109,36 @@ module grl_hif_wr
     end
   end
 
+  // burst count and length
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remaining_q <= '0;
+      len_q <= '0;
+      last_q <= 1'b0;
+    end else begin
+      if (cmd_accept) begin
+        remaining_q <= disp_hif_wr_cmd.beats;
+      end
+      if (state_q == WR_CALC) begin
+        len_q  <= len;
+        last_q <= (OUT_BEAT_W'(len) == remaining_q);
+      end
+      if (grant) begin
+        remaining_q <= remaining_q - OUT_BEAT_W'(len_q);
+      end
+    end
+  end
+
   // datapath qualified by state_q
   always_ff @(posedge clk) begin
     if (cmd_accept) begin
       tag_q <= disp_hif_wr_cmd.tag;
-      remaining_q <= disp_hif_wr_cmd.beats;
     end
     if (state_q == WR_ADDR) begin
       addr_q <= buf_read_data;
     end
-    if (state_q == WR_CALC) begin
-      len_q  <= len;
-      last_q <= (OUT_BEAT_W'(len) == remaining_q);
-    end
     if (grant) begin
       addr_q <= addr_q + BASE_W'(len_q);
-      remaining_q <= remaining_q - OUT_BEAT_W'(len_q);
     end
   end
 

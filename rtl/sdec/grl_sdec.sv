@@ -160,8 +160,12 @@ module grl_sdec
   end
 
   always_ff @(posedge clk) begin
-    load_q <= disp_sdec_load;
-    cmd_q  <= disp_sdec_cmd;
+    if (disp_sdec_load_valid) begin
+      load_q <= disp_sdec_load;
+    end
+    if (disp_sdec_cmd_valid) begin
+      cmd_q <= disp_sdec_cmd;
+    end
   end
 
   grl_sdec_banks u_banks (
