@@ -567,6 +567,8 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 60 deliberate test bugs, half on control lines: 30 drawn once across the units, then rows for each unit or soft-read change when its tests first passed (``dv/mutants/README.rst``). ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. The results of the last run are given in the README's measured results. Six rows are proved equivalent: five loop bounds past the end of an array, and M46. M12, M15 and M18 had left the table when the soft read rewrote their lines, and are back with their original faults.
 
+M07 and M27 are waived, with their reasons in ``dv/mutants/waived.tsv``. M07 adds a clear of the hard decoder's corrected-bit total in idle cycles, and the total is read only during a drain, which clears it first. M27 changes the reset value of the checker's load code, which every load start overwrites before it is used.
+
 M13 runs a loop over the job table's tags one past the end. It is proved equivalent, because the extra pass writes nothing. Earlier releases killed it only because the simulator wrapped a write past the end of an array.
 
 M46 changes the reset value of the combiner's LLR table, and its sequential proof (``dv/mutants/comb_table.sby``) shows that the value is never read. The proof takes the sequencer's sense order as given, and also the time-out registers' write rules. In that order a group's senses come back to back in position order from its center, and none comes after a fault ends the group. The register rules are a non-zero limit and a clear refused while a caught job remains. The sequencer's bound checker asserts the order in every simulation (``group_contiguous``), and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
@@ -1035,6 +1037,8 @@ The sequencer unit test accepts, for a job that was in flight while its stream w
 The clear test keeps a caught job from completing by a full completion ring. A clear is refused while a caught job still holds a decoder bank, because the caught bit stays set until the job's completion is offered and a completion waits until the dispatcher holds nothing for the job. The tests reach that case only when the firmware model's first clear happens to come early enough, and no test requires it.
 
 The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot, and counter saturation is checked only in the unit test.
+
+A reset pulse shorter than a clock period is tested only with the block idle (``test-top-reset-edge-*``). The handshake checkers in Verilator take their reset at clock edges, so to them a pulse between two edges in mid-traffic would look like a valid withdrawn without a transfer. The block itself is reset by the pulse, because the reset synchronizer clears its flops asynchronously and holds ``rst_sync_n`` low until the third clock edge after the pulse, and every unit takes its reset from ``rst_sync_n``.
 
 The top-level abort tests reach the stages after the last sense (decoding, draining, checked) by timing, and cannot observe the stage inside the block. The host interface unit test runs the client build only and has no encode cases, so the encode path is tested at the top level only.
 

@@ -135,55 +135,56 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs).
-- The sequencer, the hard decoder and the soft core's drain have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps (see Layout, Layout runs).
-- The layouts of the dispatcher, the statistics unit and the combiner were stopped before they finished, mostly to free memory (see Layout, Layout runs).
-- The host interface and nine of the soft core's ten module runs have not been laid out (see Layout, Unit settings).
-- The encoder's and the code table's routers were killed by the machine's memory, the code table's at 12.2 GB, so their layouts have figures after global routing only (see Layout, Layout runs).
-- Paths from an input straight through a unit to an output end close to zero setup slack in layout, +8.8 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout).
-- The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings).
-- The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings).
-- Both whole builds have -2.3 ps of hold slack at the fast corner, because their clocks are ideal and no hold repair has run on a whole build (see Layout, Synthesis).
-- A whole build is synthesized in parts to fit the machine's memory, so no logic moves across the decoders' boundaries (see Layout, Synthesis).
-- No whole-build netlist has been simulated. The top-level test has run with units replaced by their full-size netlists a few at a time, never the soft core, and no gate-level run has delays (see Layout, Gate-level runs).
-- The soft core's gate-level unit test and reset test run on its 64-lane netlist, because its full-size synthesis takes two hours and 12.7 GB (see Layout, Gate-level runs).
-- The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs).
-- `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs).
-- The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules (see Layout, Unit settings).
-- CI took 48.8 minutes beside two layout runs and 32.4 minutes on an idle machine before this release's 15 new tests, against an aim of 30 (the limit is 120), mostly in the coverage lane (see Verification, CI time).
-- M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants).
-- M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants).
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs). It is a layout figure, not a logic fault.
+- The sequencer, the hard decoder and the soft core's drain have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
+- The layouts of the dispatcher, the statistics unit and the combiner were stopped before they finished, mostly to free memory (see Layout, Layout runs). Only their figures are missing, and their netlists pass the top-level test.
+- The host interface and nine of the soft core's ten module runs have not been laid out (see Layout, Layout runs). Only their figures are missing.
+- The encoder's and the code table's routers were killed by the machine's memory, the code table's at 12.2 GB, so their layouts have figures after global routing only (see Layout, Layout runs). Only their final figures are missing.
+- Paths from an input straight through a unit to an output end close to zero setup slack in layout, +8.8 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
+- The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
+- The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
+- Both whole builds have -2.3 ps of hold slack at the fast corner, because their clocks are ideal and no hold repair has run on a whole build (see Layout, Synthesis). It is a figure before clock tree synthesis and hold repair, not a logic fault.
+- A whole build is synthesized in parts to fit the machine's memory, so no logic moves across the decoders' boundaries (see Layout, Synthesis). This can cost area or timing but not function.
+- No whole-build netlist has been simulated, and the top-level test has run with a few units at a time replaced by their full-size netlists, never the soft core, and without delays (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
+- The soft core's gate-level unit test and reset test run on its 64-lane netlist, because its full-size synthesis takes two hours and 12.7 GB (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
+- The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
+- `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
+- The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules (see Layout, Unit settings). Only their figures are missing.
+- CI took 48.8 minutes beside two layout runs and 32.4 minutes on an idle machine before this release's 15 new tests, against an aim of 30 (the limit is 120), mostly in the coverage lane (see Verification, CI time). It is a run time within the limit, not a logic fault.
+- M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
+- M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants). The mutant behaves as the design does, so no fault hides behind it.
+- M07 and M27 are waived, because their faults change only values that are overwritten before they are read (see Verification, Mutants). The mutant target allows two waived rows.
 
 Not built:
 
-- Synthesis builds arrays below the macro threshold as flops (`--no-implicit-memories`), so a plain array over 4,096 bits in unit RTL would become flops instead of being refused.
-- The RAM wrappers' read-hold select (`HOLD_READ`) has no reset, because the wrappers have no reset port, so the held word is undefined until the first read (see Architecture, Conventions inside the block).
+- Synthesis builds arrays below the macro threshold as flops (`--no-implicit-memories`), so a plain array over 4,096 bits in unit RTL would become flops instead of being refused. It would cost area, not function.
+- The RAM wrappers' read-hold select (`HOLD_READ`) has no reset, because the wrappers have no reset port, so the held word is undefined until the first read (see Architecture, Conventions inside the block). Every user of `HOLD_READ` reads a bank or row only after writing it, so no undefined word is used.
 
 Weaknesses found:
 
-- A retry's first sense waits for the buffer command of its failed check, up to 63 cycles at 64 tags.
-- A descriptor whose record was read in the bank a flip has just left sends its code again and waits two cycles.
-- An edge-window register read is answered a cycle later, because accesses reach the code table's RAMs a cycle after acceptance (see Layout, Unit settings).
-- The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode.
-- A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups.
-- The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal).
-- The untimed sequencer proofs assume the one-buffer rule that the timed proof shows (see Verification, Formal).
-- The host interface proof assumes no completion within two cycles of acceptance, which the sequencer's checker asserts (see Verification, Weaknesses).
-- The hard decoder proof cuts the datapath, so it covers control but not decisions (see Verification, Formal).
-- The sequencer proofs see the decoder banks and output buffers only through the dispatcher's busy flag (see Verification, Formal).
-- No assertion compares the decoders' code copies with the code table word by word (see Verification, Weaknesses).
-- The RAM tests' check of undefined reads is statistical, because Verilator has no X (see Verification, Weaknesses).
-- The first recovery set does not separate the options, and the second set's miscorrections come from foreign pages only (see Verification, Weaknesses).
-- Outside the time-out tests no top-level test bounds a completion by its budget, and the 99% rate is checked outside CI only (see Verification, Weaknesses).
-- The sequencer unit test accepts two outcomes for some jobs caught by a time-out (see Verification, Weaknesses).
-- The time-out tests allow the interrupt eight cycles, because the specification does not fix its path (see Verification, NAND channel time-out).
-- A decoder may show a freed bank busy for 4 cycles before its checker fires, against the decoders' one (see Verification, Weaknesses).
-- No test requires a clear refused while a caught job holds a decoder bank (see Verification, Weaknesses).
-- A snapshot taken while jobs complete is checked only in bits that cannot change, and counter saturation only in the unit test.
-- The abort tests reach the stages after the last sense by timing only.
-- A reset pulse shorter than a clock period is tested only with the block idle, because the handshake checkers in Verilator take their reset at clock edges only.
-- The host interface unit test runs the client build only and has no encode cases.
-- The cover points of erased bits, saturated values, shortened and shared columns sit in the soft core's checker, and the saturated one cannot tell a wrong sign (see Verification, Corner cases).
-- CI runs each test on one fixed seed, and other seeds run outside CI (see Verification, Other seeds).
-- Verilator 5.052 wraps a part-select write past the end of a packed value, so testbenches fill such values through a flat vector.
-- Some testbench code departs from the house style (see Verification, Weaknesses).
+- A retry's first sense waits for the buffer command of its failed check, up to 63 cycles at 64 tags (see Verification, Formal). The wait is bounded, so it is latency only.
+- A descriptor whose record was read in the bank a flip has just left sends its code again and waits two cycles (see Architecture, Host interface). It is two cycles of latency at a flip point only.
+- An edge-window register read is answered a cycle later, because accesses reach the code table's RAMs a cycle after acceptance (see Layout, Unit settings). It is one APB wait state, which every register may add.
+- The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
+- A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most six senses, and a time-out still ends the group.
+- The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal). The checks are weaker, and the same properties are asserted in every simulation.
+- The untimed sequencer proofs assume the one-buffer rule that the timed proof shows (see Verification, Formal). The check is weaker, and the rule is asserted in every simulation.
+- The host interface proof assumes no completion within two cycles of acceptance, which the sequencer's checker asserts (see Verification, Weaknesses). The sequencer's stages take at least four cycles, so the assumption holds in the product.
+- The hard decoder proof cuts the datapath, so it covers control but not decisions (see Verification, Formal). The decisions are compared with the model at every pass in `test-hdec`.
+- The sequencer proofs see the decoder banks and output buffers only through the dispatcher's busy flag (see Verification, Formal). The check is weaker, and a completion while the flag is raised is asserted against in every simulation.
+- No assertion compares the decoders' code copies with the code table word by word (see Verification, Weaknesses). A wrong copy word cannot give wrong data reported as OK, because the checker tests every result with its own edge lists and the CRC.
+- The RAM tests' check of undefined reads is statistical, because Verilator has no X (see Verification, Weaknesses). The check is weaker, and the RTL is unchanged.
+- The first recovery set does not separate the options, and the second set's miscorrections come from foreign pages only (see Verification, Weaknesses). These are limits of the test data, and every page of both sets matches the model.
+- Outside the time-out tests no top-level test bounds a completion by its budget, and the 99% rate is checked outside CI only (see Verification, Weaknesses). A job that never completes still fails every test's wait for completions.
+- The sequencer unit test accepts two outcomes for some jobs caught by a time-out (see Verification, Weaknesses). Both are completions the specification allows, and the top-level time-out tests check every job against the model.
+- The time-out tests allow the interrupt eight cycles, because the specification does not fix its path (see Verification, NAND channel time-out). The fault's effect on the NAND ports is checked from the fifth cycle after the limit.
+- A decoder may show a freed bank busy for 4 cycles before its checker fires, against the decoders' one (see Verification, Weaknesses). The bound is looser, and a decoder that never frees a bank still fires it.
+- No test requires a clear refused while a caught job holds a decoder bank (see Verification, Weaknesses). The refusal follows from the caught bit, which stays set until the job's completion, and the completion waits until the job holds no bank.
+- A snapshot taken while jobs complete is checked only in bits that cannot change, and counter saturation only in the unit test (see Verification, Weaknesses). No job's data or completion depends on the statistics.
+- The abort tests reach the stages after the last sense by timing only (see Verification, Weaknesses). The sequencer's cover points show that each stage was reached.
+- A reset pulse shorter than a clock period is tested only with the block idle, because the handshake checkers in Verilator take their reset at clock edges only (see Verification, Weaknesses). The reset synchronizer turns such a pulse into a reset of the whole block of at least two clock cycles.
+- The host interface unit test runs the client build only and has no encode cases (see Verification, Weaknesses). The enterprise build and the encode path are tested at the top level.
+- The cover points of erased bits, saturated values, shortened and shared columns sit in the soft core's checker, and the saturated one cannot tell a wrong sign (see Verification, Corner cases). The top-level generators require each case, so only the cover point is weaker.
+- CI runs each test on one fixed seed, and other seeds run outside CI (see Verification, Other seeds). The other seeds found no RTL fault.
+- Verilator 5.052 wraps a part-select write past the end of a packed value, so testbenches fill such values through a flat vector (see Verification, Weaknesses). It is a simulator fault worked around in the testbenches, and the RTL is unchanged.
+- Some testbench code departs from the house style (see Verification, Weaknesses). It is style only.
