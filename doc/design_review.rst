@@ -46,7 +46,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - With R = 8 and a budget under 16, failing retries leave 3 to 6 senses, so the 7-sense read never runs.
      - medium
      - A retry runs only if the budget left after it is at least the soft read's need (7 when the build allows it and the best weight is above the wide threshold, 3 otherwise).
-     - ``test-seq``, ``test-top-retry-client``, ``test-top-retry-enterprise``
+     - ``test-seq``, ``test-top-retry-client``, ``test-top-retry-enterprise``, ``test-top-soft-enterprise`` (budgets of 6, 8 and 12 with three retries allowed, where the retries stop early enough to leave the 7-sense read its room, and the test requires soft reads of both sizes after hard steps)
    * - The early-stop sign test compares phase B's new sign with phase A's old sign about 30 cycles earlier, which nothing stored.
      - medium
      - The message FIFO carries the old posterior sign of every lane.
@@ -54,7 +54,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - A reset in mid-traffic leaves a sense or an AXI read outstanding in the fabric. A new job reusing the tag then takes the old page or old descriptor beats as its own, and reports success.
      - high
      - The interface specification requires the host fabric and the NAND channel interface to be reset with ``rst_n`` and to discard every request outstanding at reset. The testbench models do so.
-     - ``test-top-reset-client``, ``test-top-reset-enterprise``
+     - ``test-top-reset-client``, ``test-top-reset-enterprise``, ``test-top-tags-reset-client``, ``test-top-tags-reset-enterprise`` (reset with 57 jobs in flight, then every tag reused, failing on any write or completion of a job from before the reset)
    * - Firmware flips the bank while descriptors wait in the submission ring for a free slot. They were fetched after the flip and ran with the new code, which depends on fetch timing.
      - high
      - A flip records the submission tail as its flip point and takes effect when admission reaches it, so descriptors submitted before the flip keep the old bank. A second flip is refused while one is pending.
@@ -99,3 +99,5 @@ The time-out of a silent NAND die was reviewed against a die that never accepts,
      - ``test-top-tmo-abort-client``, ``test-top-tmo-abort-enterprise``, ``test-seq``
 
 The remaining cases of the review have their own top-level tests, each in both builds unless named otherwise: a die that accepts and never answers (``test-top-tmo-answer-*``), an early last flag and then silence (``test-top-tmo-early-last-*``), late beats of a cut page, which are taken and discarded (``test-top-tmo-late-*``), a reset during a fault with an access in the first cycle after it (``test-top-tmo-reset-*``), and, in the enterprise build, a fault of one stream while the other runs traffic (``test-top-tmo-other-stream``).
+
+Every test named in the two tables is a target of ``make test``, so it runs in the coverage phase of CI. Each test named by a high-severity row passed in one run of its make target on this release's RTL.
