@@ -248,6 +248,10 @@ module grl_tb_axi_mem
       end
       aw_q.delete();
       w_q.delete();
+      if (reads_open != 0) begin
+        reset_open_reads += reads_open;
+        note($sformatf("reset drops %0d reads", reads_open));
+      end
       reads_open  = 0;
       writes_open = 0;
       awready <= 1'b0;

@@ -402,6 +402,16 @@ task automatic run_script();
           fail($sformatf(
                "job %0d issued %0d senses, expected %0d", a[0], jobs[int'(a[0])].nand_reqs, a[1]));
       end
+      "expect_reset_held": begin
+        if (reset_held_senses < int'(a[0]) || reset_open_reads < int'(a[1]))
+          fail($sformatf(
+               "resets met %0d senses and %0d reads outstanding, expected at least %0d and %0d",
+               reset_held_senses,
+               reset_open_reads,
+               a[0],
+               a[1]
+               ));
+      end
       "expect_fatal": begin
         if (fatal_seen != (a[0] != 0))
           fail($sformatf("fatal interrupt seen %0d, expected %0d", fatal_seen, a[0]));

@@ -159,6 +159,10 @@ module grl_tb_nand
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      if (sense_q.size() != 0) begin
+        reset_held_senses += sense_q.size();
+        note($sformatf("stream %0d reset drops %0d requests", STREAM, sense_q.size()));
+      end
       sense_q.delete();
       group_left = 0;
       pages_done = 0;

@@ -174,6 +174,10 @@ package grl_tb_pkg;
   int die_late_beats[STREAMS_MAX] = '{0, 0};
   int die_held[STREAMS_MAX] = '{0, 0};
 
+  // requests the die models and the host memory held when reset fell
+  int reset_held_senses = 0;
+  int reset_open_reads = 0;
+
   // time-out reference per stream: the stream may be in fault once its stalled cycles reach the
   // limit, and must be in fault four cycles after it
   localparam int unsigned NAND_LIMIT_RESET = 32'h0010_0000;
