@@ -54,7 +54,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - A reset in mid-traffic leaves a sense or an AXI read outstanding in the fabric. A new job reusing the tag then takes the old page or old descriptor beats as its own, and reports success.
      - high
      - The interface specification requires the host fabric and the NAND channel interface to be reset with ``rst_n`` and to discard every request outstanding at reset. The testbench models do so.
-     - ``test-top-reset-client``, ``test-top-reset-enterprise``, ``test-top-tags-reset-client``, ``test-top-tags-reset-enterprise`` (reset with 57 jobs in flight, then every tag reused, failing on any write or completion of a job from before the reset)
+     - ``test-top-reset-client``, ``test-top-reset-enterprise`` (the test requires that its resets met a sense held by a die and an encode's payload read held by the host memory, and reuses the encode's tag after the reset), ``test-top-tags-reset-client``, ``test-top-tags-reset-enterprise`` (reset with 57 jobs in flight, then every tag reused, failing on any write or completion of a job from before the reset)
    * - Firmware flips the bank while descriptors wait in the submission ring for a free slot. They were fetched after the flip and ran with the new code, which depends on fetch timing.
      - high
      - A flip records the submission tail as its flip point and takes effect when admission reaches it, so descriptors submitted before the flip keep the old bank. A second flip is refused while one is pending.

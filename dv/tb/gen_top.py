@@ -1136,7 +1136,8 @@ def sc_fatal(sc):
 
 
 def sc_reset(sc):
-    """Reset in mid-traffic, an access in the first cycle after it, then clean traffic."""
+    """Reset in mid-traffic, an access in the first cycle after it, then clean traffic; a reset
+    with an encode's payload reads held, then its tag reused."""
     sc.setup(standard_codes())
     sc.cmd("cfg_axi", 60, 10, 10)
     for s in range(sc.streams):
@@ -1161,6 +1162,23 @@ def sc_reset(sc):
         sc.read_job("z256", [("ok",)], tag=i)
     sc.submit(32, sc.next_job - 1)
     sc.wait_all()
+
+    # reset with an encode's payload reads held in the host memory, then its tag reused
+    from sc_encode import PROGRESS_AR, encode_job, wait_progress, write_encodes
+    sc.cmd("hold_reads", 1)
+    held = encode_job(sc, "z256", code_index=0, tag=5)
+    sc.submit(held)
+    wait_progress(sc, held, PROGRESS_AR, 1)
+    sc.cmd("wait_cycles", 20)
+    sc.cmd("reset", 4, 1)
+    sc.cmd("hold_reads", 0)
+    sc.setup(standard_codes())
+    again = encode_job(sc, "z256", code_index=0, tag=5)
+    sc.submit(again)
+    sc.wait_all()
+    # the resets must have met a sense held by a die and a read held by the host, both dropped
+    sc.cmd("expect_reset_held", 1, 1)
+    write_encodes(sc)
 
 
 def variant(code, name):
