@@ -274,7 +274,7 @@ Host interface and errors
      - ``test-top-tmo-*`` (21 targets, described above)
      - ``cover_tb_nand_timeout``, ``cover_seq_status_nand_error``
    * - reset in mid-traffic, and an access in the first cycle after it
-     - ``test-top-reset-*``, ``test-top-soft-reset-*``, ``test-top-stats-reset-*``, ``test-top-tmo-reset-*``, ``test-top-fatal``. The block has one clock and one reset, so every reset is the whole block's
+     - ``test-top-reset-*``, ``test-top-soft-reset-*``, ``test-top-stats-reset-*``, ``test-top-tmo-reset-*``, ``test-top-fatal``. The block has one clock and one reset, so every reset is the whole block's. ``test-top-reset-*`` also resets with an encode's payload reads held in the host memory and then reuses its tag, and requires that its resets met a sense held by a die and a read held by the host memory (``expect_reset_held``)
      - none
    * - refused writes and their side effects
      - ``test-top-refusals-*``: partial-strobe writes to ``SQ_TAIL``, ``CQ_HEAD``, ``SQ_SIZE``, ``CQ_SIZE``, ``SQ_BASE_LO``, ``ABORT``, ``CT_CTRL``, ``CT_DATA``, ``INT_STATUS``, ``INT_ENABLE`` and ``NAND_FAULT``, ring writes refused while enabled or out of range, and read-only registers written while nonzero, each followed by reads that show no doorbell, abort, flip, index step, pointer or phase clear, interrupt or fault clear. Reserved bits of the ring bases, ``CT_ADDR`` and the LLR words. ``irq`` held low with every interrupt masked. ``INT_STATUS.NAND_FAULT`` cleared while the fault stays. The ``CT_ADDR`` index wrap
