@@ -21,7 +21,7 @@ CODES = ROOT / "dv" / "tests" / "cases" / "codes"
 # status codes and steps
 OK, UNCORRECTABLE, CHECK_MISMATCH, ABORTED, NAND_ERROR = 0, 1, 2, 3, 4
 HOST_READ_ERROR, HOST_WRITE_ERROR, INVALID_DESC, BAD_CODE, TAG_IN_USE = 5, 6, 7, 8, 9
-STEP_NONE = 15
+STEP_SOFT, STEP_NONE = 9, 15
 
 MODE_EXACT, MODE_ANY = 0, 1
 
@@ -113,7 +113,7 @@ def soft_outcome(code, sense, center, senses, step, table):
     else:
         status = UNCORRECTABLE
     corrected = int(((llr < 0).astype(np.uint8) != x).sum())
-    return dict(status=status, step=9, iterations=result.iterations, final=verdict.weight,
+    return dict(status=status, step=STEP_SOFT, iterations=result.iterations, final=verdict.weight,
                 corrected=corrected if status == OK else 0, payload=x[code.shorten:code.k],
                 offsets=offsets)
 
@@ -124,14 +124,14 @@ def predict(code, sense, offsets, retries, budget, stop_default, enterprise, wid
     """Second reading of the job flow, used to cross-check the sequence model."""
     if start_soft:
         center = signed8(soft_center)
-        g = 0 if budget < 3 else 7 if enterprise and soft_wide and budget >= 7 else 3
-        if g == 0:
+        group = 0 if budget < 3 else 7 if enterprise and soft_wide and budget >= 7 else 3
+        if group == 0:
             return dict(status=UNCORRECTABLE, step=STEP_NONE, iterations=0, senses=0,
                         corrected=0, initial=0, final=0, best=center, payload=None, sensed=0)
-        soft = soft_outcome(code, sense, center, g, soft_step, tables[g])
-        return dict(status=soft["status"], step=9, iterations=soft["iterations"], senses=g,
-                    corrected=soft["corrected"], initial=0, final=soft["final"], best=center,
-                    payload=soft["payload"], sensed=g)
+        soft = soft_outcome(code, sense, center, group, soft_step, tables[group])
+        return dict(status=soft["status"], step=STEP_SOFT, iterations=soft["iterations"],
+                    senses=group, corrected=soft["corrected"], initial=0, final=soft["final"],
+                    best=center, payload=soft["payload"], sensed=group)
     used = 0
     best_weight = None
     best_offset = 0
@@ -163,12 +163,12 @@ def predict(code, sense, offsets, retries, budget, stop_default, enterprise, wid
     status, step, iterations, final = last
     left = budget - used
     if not stop_default and left >= 3:
-        g = 7 if enterprise and best_weight > wide and left >= 7 else 3
-        soft = soft_outcome(code, sense, best_offset, g, soft_step, tables[g])
-        return dict(status=soft["status"], step=9, iterations=soft["iterations"],
-                    senses=used + g, corrected=soft["corrected"], initial=first_weight,
+        group = 7 if enterprise and best_weight > wide and left >= 7 else 3
+        soft = soft_outcome(code, sense, best_offset, group, soft_step, tables[group])
+        return dict(status=soft["status"], step=STEP_SOFT, iterations=soft["iterations"],
+                    senses=used + group, corrected=soft["corrected"], initial=first_weight,
                     final=soft["final"], best=best_offset, payload=soft["payload"],
-                    sensed=used + g)
+                    sensed=used + group)
     return dict(status=status, step=step, iterations=iterations, senses=used, corrected=0,
                 initial=first_weight, final=final, best=best_offset, payload=None, sensed=used)
 
@@ -272,11 +272,11 @@ class Scenario:
         return encoder.random_codeword(code, self.rng)
 
     def corrupt(self, code, word, errors):
-        y = word.copy()
+        received = word.copy()
         if errors:
             where = self.rng.choice(np.arange(code.shorten, code.n), errors, replace=False)
-            y[where] ^= 1
-        return y
+            received[where] ^= 1
+        return received
 
     def page_of(self, code, word, kind):
         """Sensed page (N - S bits) of a kind: ('ok', iterations or None), ('fail',),
@@ -290,43 +290,44 @@ class Scenario:
             other = self.codeword(code)
             wrong = word ^ other
             for _ in range(200):
-                y = self.corrupt(code, wrong, kind[1])
-                r = hdec.decode(code, y[code.shorten:])
-                if r.converged and np.array_equal(r.x, wrong):
-                    verdict = checker.check(code, r.x)
+                received = self.corrupt(code, wrong, kind[1])
+                result = hdec.decode(code, received[code.shorten:])
+                if result.converged and np.array_equal(result.x, wrong):
+                    verdict = checker.check(code, result.x)
                     assert verdict.syn_zero and not verdict.crc_ok
-                    return y[code.shorten:]
+                    return received[code.shorten:]
             raise RuntimeError("no miscorrecting page found")
         if tag == "fail":
             for _ in range(200):
-                y = self.corrupt(code, word, int(self.rng.integers(30, 120)))
-                r = hdec.decode(code, y[code.shorten:])
-                if not r.converged:
-                    return y[code.shorten:]
+                received = self.corrupt(code, word, int(self.rng.integers(30, 120)))
+                result = hdec.decode(code, received[code.shorten:])
+                if not result.converged:
+                    return received[code.shorten:]
             raise RuntimeError("no failing page found")
         if tag == "ok":
             want = kind[1] if len(kind) > 1 else None
             for _ in range(2000):
                 errors = int(self.rng.integers(1, 30)) if want != 0 else 0
-                y = self.corrupt(code, word, errors)
-                r = hdec.decode(code, y[code.shorten:])
-                if r.converged and np.array_equal(r.x, word) and (want is None or r.iterations == want):
-                    return y[code.shorten:]
+                received = self.corrupt(code, word, errors)
+                result = hdec.decode(code, received[code.shorten:])
+                if (result.converged and np.array_equal(result.x, word)
+                        and (want is None or result.iterations == want)):
+                    return received[code.shorten:]
             raise RuntimeError(f"no page decoding in {want} iterations")
         raise ValueError(kind)
 
     # jobs
     def desc_words(self, job):
-        d = [0] * 8
-        d[0] = (job["opcode"] | (job["tag"] << 8) | (job["code"] << 16) | (job["stream"] << 20)
+        words = [0] * 8
+        words[0] = (job["opcode"] | (job["tag"] << 8) | (job["code"] << 16) | (job["stream"] << 20)
                 | (job["page_type"] << 24) | (job["wl_group"] << 26) | (job["stop_default"] << 28)
                 | (job["start_soft"] << 29) | (job["soft_wide"] << 30))
-        d[1] = job["page_addr"]
-        d[2] = job["retries"] | (job["budget"] << 4) | (s8(job["soft_center"]) << 16)
-        d[3] = job["cookie"]
-        d[4] = job["buf"] & 0xFFFF_FFFF
-        d[5] = job["buf"] >> 32
-        return d
+        words[1] = job["page_addr"]
+        words[2] = job["retries"] | (job["budget"] << 4) | (s8(job["soft_center"]) << 16)
+        words[3] = job["cookie"]
+        words[4] = job["buf"] & 0xFFFF_FFFF
+        words[5] = job["buf"] >> 32
+        return words
 
     def new_job(self, **fields):
         idx = self.next_job
@@ -343,13 +344,13 @@ class Scenario:
     def expect(self, idx, status, step=0, iterations=0, senses=0, corrected=0, initial=0, final=0,
                best=0):
         job = self.jobs[idx]
-        c = [0] * 8
-        c[0] = (job["tag"] << 8) | (status << 16) | (step << 24)
-        c[1] = iterations | (senses << 8) | (corrected << 16)
-        c[2] = initial | (final << 16)
-        c[3] = s8(best)
-        c[4] = job["cookie"]
-        job["cpl"] = c
+        words = [0] * 8
+        words[0] = (job["tag"] << 8) | (status << 16) | (step << 24)
+        words[1] = iterations | (senses << 8) | (corrected << 16)
+        words[2] = initial | (final << 16)
+        words[3] = s8(best)
+        words[4] = job["cookie"]
+        job["cpl"] = words
         job["status"] = status
         job["mask"] |= 1 << status
 
@@ -407,7 +408,7 @@ class Scenario:
         fault_at = fault[0] if fault is not None else None
         broken = min((at for at in (err_at, fault_at) if at is not None), default=None)
         # the sense in error ends the job once its group is taken
-        ended, step = len(sensed), 9
+        ended, step = len(sensed), STEP_SOFT
         if broken is not None and outcome["groups"][broken] == 1:
             ended, step = broken + 1, broken
         # the die flags every sense of a page offset, so the flagged offset must not recur
@@ -459,20 +460,21 @@ class Scenario:
         desc = seqmodel.JobDesc(retries=retries, budget=budget, page_type=page_type,
                                 stop_default=bool(stop_default), start_soft=bool(start_soft),
                                 soft_wide=bool(soft_wide), soft_center=signed8(soft_center))
-        cfg = seqmodel.PageConfig(offsets=[signed8(o) for o in self.offsets[page_type]],
-                                  wide_threshold=self.wide[page_type],
-                                  soft_step=self.soft_step[page_type], llr_tables=tables)
-        res = seqmodel.predict_read_job(code, desc, cfg, self.enterprise, sense, hard_decode)
-        group = res.soft.senses if res.soft is not None else 0
-        hard = len(res.offsets_sensed) - group
-        outcome = dict(status=res.status, step=res.step, iterations=res.iterations,
-                       senses=res.senses, corrected=res.corrected, initial=res.initial_weight,
-                       final=res.final_weight, best=res.best_offset, payload=res.payload,
-                       sensed=len(res.offsets_sensed),
-                       offsets=[s8(o) for o in res.offsets_sensed],
+        config = seqmodel.PageConfig(offsets=[signed8(o) for o in self.offsets[page_type]],
+                                     wide_threshold=self.wide[page_type],
+                                     soft_step=self.soft_step[page_type], llr_tables=tables)
+        result = seqmodel.predict_read_job(code, desc, config, self.enterprise, sense, hard_decode)
+        group = result.soft.senses if result.soft is not None else 0
+        hard = len(result.offsets_sensed) - group
+        outcome = dict(status=result.status, step=result.step, iterations=result.iterations,
+                       senses=result.senses, corrected=result.corrected,
+                       initial=result.initial_weight, final=result.final_weight,
+                       best=result.best_offset, payload=result.payload,
+                       sensed=len(result.offsets_sensed),
+                       offsets=[s8(o) for o in result.offsets_sensed],
                        positions=[0] * hard + list(range(group)),
-                       groups=[1] * hard + [group] * group, soft=res.soft, result=res)
-        # the flow is read a second time here; a disagreement stops the generator
+                       groups=[1] * hard + [group] * group, soft=result.soft, result=result)
+        # a second reading of the flow, which stops the generator when it disagrees
         mine = predict(code, sense, self.offsets[page_type], retries, budget, stop_default,
                        self.enterprise, self.wide[page_type], start_soft, soft_wide,
                        soft_center, self.soft_step[page_type], tables, hard_decode)
@@ -570,12 +572,12 @@ class Scenario:
             handle.write("\n".join(self.script + ["end"]) + "\n")
         with open(self.out / "jobs.txt", "w") as handle:
             for idx, job in sorted(self.jobs.items()):
-                d = self.desc_words(job)
-                c = job.get("cpl", [0] * 8)
+                desc = self.desc_words(job)
+                cpl = job.get("cpl", [0] * 8)
                 handle.write(f"{idx} {job['mode']} {job['mask']:04x} "
                              f"{job['pay_start'] & 0xFFFF_FFFF:08x} {job['beats']}\n")
-                handle.write(" ".join(f"{w:08x}" for w in d) + "\n")
-                handle.write(" ".join(f"{w:08x}" for w in c) + "\n")
+                handle.write(" ".join(f"{w:08x}" for w in desc) + "\n")
+                handle.write(" ".join(f"{w:08x}" for w in cpl) + "\n")
                 handle.write(" ".join(f"{w:08x}" for w in job["fields"]) + "\n")
                 senses = job.get("senses", [])
                 sense_list = [str(len(senses))] + [f"{o:02x} {p} {g}" for o, p, g in senses]
@@ -666,10 +668,10 @@ def sc_retry(sc):
 def sc_miscorrect(sc):
     """Hard decodes that converge to a wrong codeword, caught only by the CRC."""
     sc.setup(standard_codes())
-    a = sc.read_job("z256", [("wrong", 2)], stream=0)
-    b = sc.read_job("z256", [("wrong", 3)], stream=0)
-    sc.submit(a)
-    sc.submit(b)
+    first = sc.read_job("z256", [("wrong", 2)], stream=0)
+    second = sc.read_job("z256", [("wrong", 3)], stream=0)
+    sc.submit(first)
+    sc.submit(second)
     sc.wait_all()
     sc.read_job("z256", [("wrong", 2), ("wrong", 4), ("ok",)], stream=0)
     sc.read_job("default", [("wrong", 5), ("ok",)], code_index=2, stream=0)
@@ -807,7 +809,7 @@ def sc_regs(sc):
     sc.apbw(REG_CT_DATA, 0x000F_FFFF)
     sc.apbw(REG_CT_ADDR, 0x0001_1800)
     sc.apbr(REG_CT_DATA, 0x000F_FFFF)
-    # a flip with an empty ring is immediate; the new active bank is then refused
+    # a flip with an empty ring is immediate, and the new active bank is then refused
     sc.apbw(REG_CT_CTRL, 1)
     sc.apbr(REG_CT_CTRL, 0x2, 0x3)
     sc.apbw(REG_CT_ADDR, 0x0001_0000)
@@ -920,7 +922,7 @@ def sc_tags(sc):
     sc.cmd("wait_cycles", 3000)
     sc.apbr(REG_STATUS, 64 << 8, 0x7F00)
     sc.apbr(REG_SQ_HEAD, 64, 0xFFF)
-    # the 65th descriptor waits for a free slot; whether tag 7 is free by then depends on timing
+    # the 65th descriptor waits for a free slot, and whether tag 7 is free by then depends on timing
     extra = sc.read_job("z256", [("ok",)], tag=7)
     sc.allow(extra, TAG_IN_USE)
     sc.submit(extra)
@@ -1089,8 +1091,8 @@ def sc_axi_errors(sc):
     jobs = [sc.read_job("z256", [("ok",)]) for _ in range(10)]
     for j, resp in ((jobs[2], 2), (jobs[5], 3), (jobs[7], 2)):
         job = sc.jobs[j]
-        lo = job["buf"] + 32 * (3 + 9 * (j % 3))
-        sc.cmd("axi_err", lo, lo + 32, resp, 1)
+        low = job["buf"] + 32 * (3 + 9 * (j % 3))
+        sc.cmd("axi_err", low, low + 32, resp, 1)
         sc.override(j, HOST_WRITE_ERROR, HOST_FIELDS)
     sc.submit(0, 9)
     sc.wait_all()
@@ -1120,7 +1122,7 @@ def sc_fatal(sc):
     sc.cmd("reset", 10, 1)
     sc.apbr(REG_STATUS, 0)
     sc.setup(standard_codes(), sq_n=4, cq_n=4)
-    # the first completion entry errors; the payload is still written
+    # the first completion entry errors, and the payload is still written
     sc.cmd("axi_err", CQ_BASE, CQ_BASE + 32, 3, 1)
     victim = sc.read_job("z256", [("ok",)])
     sc.never(victim)
@@ -1172,8 +1174,10 @@ def variant(code, name):
     for row, col, shift in code.edges_col:
         if col < info:
             shifts[(row, col)] = (shift * 7 + 11) % code.z
-    data["edges_col"] = [[r, c, shifts.get((r, c), s)] for r, c, s in code.edges_col]
-    data["edges_layer"] = [[r, c, shifts.get((r, c), s)] for r, c, s in code.edges_layer]
+    data["edges_col"] = [[row, col, shifts.get((row, col), shift)]
+                         for row, col, shift in code.edges_col]
+    data["edges_layer"] = [[row, col, shifts.get((row, col), shift)]
+                           for row, col, shift in code.edges_layer]
     return Code.from_dict(data)
 
 
@@ -1203,7 +1207,7 @@ def sc_flip(sc):
     sc.submit(new[0], new[-1])
     sc.apbw(REG_CTRL, 1)
     sc.cmd("wait_cycles", 1000)
-    # the flip has taken effect; bank 1 is idle but still referenced
+    # the flip has taken effect, and bank 1 is idle but still referenced
     sc.apbr(REG_SQ_HEAD, 10, 0xFFF)
     sc.apbr(REG_CT_CTRL, 0x0, 0x3)
     sc.apbr(REG_CT_COUNT, 3 | (7 << 16))
@@ -1215,7 +1219,7 @@ def sc_flip(sc):
     sc.wait_all()
     sc.apbr(REG_CT_COUNT, 0)
     sc.active = 0
-    # rewrite bank 1 code 0 with the variant; a decoder must not use its old copy
+    # bank 1 code 0 rewritten with the variant, so a decoder must not use its old copy
     sc.load_bank(1, {0: other, 1: load_code("shortened")})
     sc.apbw(REG_CT_CTRL, 1)
     sc.active = 1

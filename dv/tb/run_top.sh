@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # usage: run_top.sh test build scenario python build-dir "sim flags"
-# SEED (default 1) picks another scenario and SIM_SEED another simulator seed, for exploration;
-# GEN_ARGS passes more generator options and SIM_TIMEOUT the wall-clock limit in seconds
+# SEED (default 1) picks another scenario and SIM_SEED another simulator seed, for exploration.
+# GEN_ARGS passes more generator options and SIM_TIMEOUT the wall-clock limit in seconds.
 set -u
 seed=${SEED:-1}
 test=$1

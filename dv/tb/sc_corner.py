@@ -1,5 +1,4 @@
-"""Top-level soft read corner cases on hand-made sense pages: erased bits, saturated channel
-values of the wrong sign, and a code whose columns sit in consecutive layers."""
+"""Top-level soft read corner cases on hand-made sense pages."""
 
 import numpy as np
 

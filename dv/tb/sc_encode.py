@@ -284,7 +284,7 @@ def sc_enc_abort(sc):
         sc.cmd("expect_ignored", j)
         reuse(53)
 
-    # at the last beat the completion may already be queued; the abort is then counted
+    # at the last beat the completion may already be queued, and the abort is then counted
     sc.note("abort at the last write")
     code = load_code("default")
     j = encode_job(sc, "default", code_index=2, tag=53)
@@ -322,8 +322,8 @@ def sc_enc_errors(sc):
                                   (jobs[8], "last", 2, 1)):
         beat = dict(first=0, crc=encodes(sc)[j]["info_beats"] - 1,
                     parity=encodes(sc)[j]["info_beats"] + 1, last=sc.jobs[j]["beats"] - 1)[where]
-        lo = sc.jobs[j]["buf"] + 32 * beat
-        sc.cmd("axi_err", lo, lo + 32, resp, write)
+        low = sc.jobs[j]["buf"] + 32 * beat
+        sc.cmd("axi_err", low, low + 32, resp, write)
         encode_outcome(sc, j, HOST_WRITE_ERROR if write else HOST_READ_ERROR)
         faults.append(j)
     sc.submit(jobs[0], jobs[-1])
@@ -339,8 +339,8 @@ def sc_enc_errors(sc):
     sc.note("abort of a job whose writes fail")
     sc.cmd("cfg_axi", 40, 0, 0)
     j = encode_job(sc, "default", code_index=2, tag=60)
-    lo = sc.jobs[j]["buf"] + 32 * encodes(sc)[j]["info_beats"]
-    sc.cmd("axi_err", lo, lo + 32, 2, 1)
+    low = sc.jobs[j]["buf"] + 32 * encodes(sc)[j]["info_beats"]
+    sc.cmd("axi_err", low, low + 32, 2, 1)
     encode_outcome(sc, j, ABORTED)
     sc.submit(j)
     sc.wait_job(j, "w", 2)
@@ -351,8 +351,8 @@ def sc_enc_errors(sc):
     sc.cmd("cfg_axi", 100, 0, 0)
     sc.cmd("hold_reads", 1)
     j = encode_job(sc, "default", code_index=2, tag=61)
-    lo = sc.jobs[j]["buf"]
-    sc.cmd("axi_err", lo, lo + 32, 3, 0)
+    low = sc.jobs[j]["buf"]
+    sc.cmd("axi_err", low, low + 32, 3, 0)
     encode_outcome(sc, j, ABORTED)
     sc.submit(j)
     wait_progress(sc, j, PROGRESS_AR, 1)
@@ -376,7 +376,7 @@ def sc_enc_mixed(sc):
         sc.cmd("cfg_nand", s, 30, 20, 80)
     kinds = [[("ok",)], [("clean",)], [("fail",), ("ok",)], [("wrong", 3), ("ok",)]]
     names = ["z256", "shortened", "default"]
-    for i in range(48):
+    for _ in range(48):
         index = int(sc.rng.integers(0, 3))
         if sc.rng.random() < 0.5:
             encode_job(sc, names[index], code_index=index)
@@ -423,17 +423,17 @@ def sc_enc_roundtrip(sc):
     pairs = []
     for index, name in enumerate(names):
         for plan in plans:
-            e = encode_job(sc, name, code_index=index)
-            r, starts = read_of_word(sc, name, encodes(sc)[e]["word"], plan, index,
-                                     stream=int(sc.rng.integers(0, sc.streams)))
-            pairs.append((e, r, starts))
-    for e, _, _ in pairs:
-        sc.submit(e)
+            encoded = encode_job(sc, name, code_index=index)
+            readback, starts = read_of_word(sc, name, encodes(sc)[encoded]["word"], plan, index,
+                                            stream=int(sc.rng.integers(0, sc.streams)))
+            pairs.append((encoded, readback, starts))
+    for encoded, _, _ in pairs:
+        sc.submit(encoded)
     sc.wait_all()
-    for e, r, starts in pairs:
+    for encoded, readback, starts in pairs:
         for start in starts:
-            sc.cmd("enc_to_page", e, start)
-        sc.submit(r)
+            sc.cmd("enc_to_page", encoded, start)
+        sc.submit(readback)
     sc.wait_all()
     sc.cmd("enc_order")
 
@@ -448,7 +448,7 @@ def sc_enc_edge(sc):
         region = BUF_BASE + sc.next_job * BUF_STRIDE
         end = region + PAGE_BYTES
         j = encode_job(sc, code.name, code_index=index, buf=end - 32 * beats)
-        # the region ends here; any access past it is refused by the host
+        # the host refuses any access past the end of the region
         sc.cmd("axi_err", end, end + PAGE_BYTES, 3, 0)
         sc.cmd("axi_err", end, end + PAGE_BYTES, 3, 1)
         sc.submit(j)
@@ -487,8 +487,8 @@ def sc_enc_random(sc):
             else:
                 status = None
             if status is not None:
-                lo = sc.jobs[j]["buf"] + 32 * beat
-                sc.cmd("axi_err", lo, lo + 32, int(rng.integers(2, 4)), write)
+                low = sc.jobs[j]["buf"] + 32 * beat
+                sc.cmd("axi_err", low, low + 32, int(rng.integers(2, 4)), write)
         else:
             j = sc.read_job(names[index], kinds[int(rng.integers(0, len(kinds)))],
                             code_index=index)

@@ -1,6 +1,4 @@
-"""Top-level scenarios that mix what the other tests take one at a time: every tag in flight
-under a slow host, aborts in each soft phase beside bank flips and time-outs, and statistics
-snapshots and clears while jobs run. Expected values come from the reference model."""
+"""Top-level scenarios that mix what the other tests take one at a time."""
 
 import copy
 
@@ -79,7 +77,7 @@ def sc_tags_full(sc):
     slow_host(sc, 12, 1500, 150)
     sc.cmd("consumer", 1)
 
-    # second wave: job n reuses the tag of job n - 64 once that one completed
+    # second wave, with job n reusing the tag of job n - 64 once that one completed
     first = sc.next_job
     for n in range(TAGS):
         mixed_job(sc, n + 3)
@@ -145,7 +143,7 @@ def sc_soft_abort_mix(sc):
     # jobs queued behind held streams, a flip written with fetch stopped, and jobs on the new
     # bank behind the flip point
     hold(sc, 1)
-    old_first, old_last = background(sc, 4, far)
+    old_first, _ = background(sc, 4, far)
     waiting = start_soft(sc, "z256", want=OK, senses=senses, stream=0)
     sc.override(waiting, ABORTED, ABORT_FIELDS)
     sc.submit(old_first, waiting)
@@ -228,7 +226,7 @@ def sc_soft_abort_mix(sc):
         recover(sc, far)
         faults += 1
 
-    # a caught soft job and an aborted one still hold bank 0 when the flip back is written;
+    # a caught soft job and an aborted one still hold bank 0 when the flip back is written, and
     # the jobs behind the flip point decode with bank 1's code
     sc.note("flip back with a caught and an aborted job on the old bank")
     if sc.enterprise:
@@ -288,8 +286,8 @@ def sc_stats_clear(sc):
     control(sc, model, SNAPSHOT)
     compare_all(sc, model)
 
-    # hard traffic with aborted hard and soft decodes among it; only the aborted soft read
-    # reaches a record, so the records do not depend on order
+    # hard traffic with aborted hard and soft decodes among it. Only the aborted soft read
+    # reaches a record, so the records do not depend on order.
     control(sc, model, CLEAR)
     first, last = round_jobs(sc, hard=16, soft=False, extras=False)
     sc.submit(first, last)

@@ -1,8 +1,5 @@
 """Top-level scenarios of the register, reset, abort, time-out and bank-flip rules where requests
-meet: refused writes and their side effects, resets against pending state, inside the quiet window
-and against the tables they must keep, the count of ignored aborts, flips against live fetches,
-stalls the block causes itself, and a time-out meeting an error flag. Expected values come from the
-interface specification and the reference model."""
+meet."""
 
 from gen_top import (ABORTED, NAND_TIMEOUT_RESET, REG_ABORT, REG_ABORT_IGNORED, REG_CQ_BASE_HI,
                      REG_CQ_BASE_LO, REG_CQ_HEAD, REG_CQ_SIZE, REG_CQ_TAIL, REG_CT_ADDR,
@@ -223,8 +220,8 @@ def sc_refusals(sc):
     sc.wait_all()
     sc.apbr(REG_ABORT_IGNORED, 2)
 
-    # ring writes refused while disabled with nothing in flight: partial strobes, sizes out of
-    # range; none of them clears a pointer or the phase
+    # ring writes with partial strobes or sizes out of range are refused while disabled with
+    # nothing in flight, and none of them clears a pointer or the phase
     sc.apbw(REG_CTRL, 0)
     sc.cmd("wait_cycles", 50)
     sc.cmd("apbw_strb", REG_SQ_SIZE, 4, 0x1, 1)
@@ -282,7 +279,8 @@ def sc_refusals(sc):
     sc.apbr(REG_CQ_TAIL, 0x1_0003, 0x1_0FFF)
 
     # INT_STATUS.NAND_FAULT marks the entry into fault, so a W1C clears it while the stream stays
-    # in fault; a NAND_FAULT clear with partial strobes is refused and the stream still refuses jobs
+    # in fault. A NAND_FAULT clear with partial strobes is refused, and the stream still refuses
+    # jobs.
     sc.apbw(REG_NAND_TIMEOUT, LIMIT)
     sc.limit = LIMIT
     die(sc, 0, DIE_NO_ANSWER)
@@ -577,7 +575,7 @@ def sc_flip_live(sc):
     sc.load_bank(1, {0: z256})
     sc.cmd("cfg_axi", 50, 40, 20)
     sc.cmd("cfg_nand", 0, 30, 10, 90)
-    for rnd in range(3):
+    for _ in range(3):
         bank_old = sc.active
         bank_new = 1 - bank_old
         old = [sc.read_job("z256", [("ok",)], stream=0, bank=bank_old) for _ in range(6)]

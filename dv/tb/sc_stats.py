@@ -66,10 +66,10 @@ def feed(model, sc, idx):
         if not in_error and not stopped:
             model.decode(True, False, 0, soft.decode.iterations)
             model.check(soft.check.passed)
-    c = job["cpl"]
-    status = (c[0] >> 16) & 0xFF
-    senses = len(listed) if stopped else (c[1] >> 8) & 0xFF
-    model.completion(status, senses, c[1] >> 16 if status == OK else 0)
+    cpl = job["cpl"]
+    status = (cpl[0] >> 16) & 0xFF
+    senses = len(listed) if stopped else (cpl[1] >> 8) & 0xFF
+    model.completion(status, senses, cpl[1] >> 16 if status == OK else 0)
 
 
 def feed_range(model, sc, first, last):
@@ -127,8 +127,8 @@ def round_jobs(sc, hard=8, soft=True, extras=True):
         start_soft(sc, "default", want=OK, err=(1, 0))
         # a payload write error after a passed check
         job = read(sc, "z256", [("ok",)])
-        lo = sc.jobs[job]["buf"] + 32 * 2
-        sc.cmd("axi_err", lo, lo + 32, 2, 1)
+        low = sc.jobs[job]["buf"] + 32 * 2
+        sc.cmd("axi_err", low, low + 32, 2, 1)
         sc.override(job, HOST_WRITE_ERROR, HOST_FIELDS)
         for n in range(2):
             encode_job(sc, NAMES[n], code_index=n)

@@ -141,7 +141,7 @@ uc3-stress-model:
 
 
 
-# lint of the testbench's own files; the design has its own lint
+# lint of the testbench's own files, apart from the design's lint
 tb-lint:
 	@mkdir -p $(TB_BUILD)
 	@for e in 0 1; do \

@@ -80,8 +80,8 @@ def hard_reads(code, cells):
 
 def run_page(code, spec, cell, cache, enterprise):
     desc = seqmodel.JobDesc(retries=RETRIES, budget=BUDGET, page_type=spec["page_type"])
-    cfg = seqmodel.PageConfig(offsets=OFFSETS[spec["page_type"]], wide_threshold=WIDE,
-                              soft_step=SOFT_STEP, llr_tables=mapper.DEFAULT_TABLES)
+    config = seqmodel.PageConfig(offsets=OFFSETS[spec["page_type"]], wide_threshold=WIDE,
+                                 soft_step=SOFT_STEP, llr_tables=mapper.DEFAULT_TABLES)
     sensed = {}
 
     def sense(offset):
@@ -96,7 +96,7 @@ def run_page(code, spec, cell, cache, enterprise):
             cache[key] = hdec.decode(code, received)
         return cache[key]
 
-    return seqmodel.predict_read_job(code, desc, cfg, enterprise, sense, hard_decode)
+    return seqmodel.predict_read_job(code, desc, config, enterprise, sense, hard_decode)
 
 
 def outcome_line(spec, status, senses, final, offsets=None):

@@ -25,8 +25,8 @@ PAGES = 1000
 SET_SEED = 17
 
 # every page has its own wear (fresh raw bit error rate) and a retention that sets its default
-# read between 1.5 and 2.5%; worn pages keep a high rate at every offset, little-worn pages
-# drift far and are recovered by a retry near their best offset
+# read between 1.5 and 2.5%. Worn pages keep a high rate at every offset, and little-worn pages
+# drift far and are recovered by a retry near their best offset.
 DEFAULT_RBER = (0.015, 0.025)
 WEAR = (1e-5, 2e-2)
 WEAR_MARGIN = 0.9
@@ -47,9 +47,9 @@ WIDE = [700, 900, 800, 1000]
 SOFT_STEPS = [6, 5, 4, 7]
 
 # raw bit error rate that the LLR table of each page type (row) and wordline group (column) is
-# made for; the client build reads group 0 only. The rates are picked so that no two tables of
-# one sense count share a page type or a group, which the quantizer scale of 2 does not give
-# from evenly spaced rates.
+# made for, of which the client build reads group 0 only. The rates are picked so that no two
+# tables of one sense count share a page type or a group, which the quantizer scale of 2 does not
+# give from evenly spaced rates.
 TABLE_RBER = [[0.0061, 0.0088, 0.013, 0.018],
               [0.0084, 0.012, 0.017, 0.025],
               [0.011, 0.017, 0.024, 0.035],
