@@ -320,59 +320,61 @@ def sequencer_rules():
     light = cw.copy()
     light[[5, 900, 4000]] ^= 1
     offsets = [0, -3, 3, -6, 6, -9, 9, -12, 12]
-    cfg = seqmodel.PageConfig(offsets=offsets, wide_threshold=100)
+    config = seqmodel.PageConfig(offsets=offsets, wide_threshold=100)
 
     # default read succeeds
     page = ListPage(code, {o: light for o in offsets})
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "page_type": 0, "flags": 0}, cfg, False, page)
-    expect(res.status == seqmodel.ST_OK and res.step == 0 and res.senses == 1, "default read passes")
-    expect(np.array_equal(res.payload, cw[code.shorten:code.k]) and res.corrected == 3, "payload and corrected")
+    result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "page_type": 0, "flags": 0}, config, False,
+                                       page)
+    expect(result.status == seqmodel.ST_OK and result.step == 0 and result.senses == 1, "default read passes")
+    expect(np.array_equal(result.payload, cw[code.shorten:code.k]) and result.corrected == 3, "payload and corrected")
 
     # retry 2 succeeds, best offset follows the lowest initial weight
     words = {o: bad for o in offsets}
     words[3] = light
     page = ListPage(code, words)
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 0}, cfg, False, page)
-    expect(res.status == seqmodel.ST_OK and res.step == 2 and res.senses == 3, "retry 2 passes")
-    expect(res.best_offset == 3 and page.calls == [0, -3, 3], "best offset and senses")
+    result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 0}, config, False, page)
+    expect(result.status == seqmodel.ST_OK and result.step == 2 and result.senses == 3, "retry 2 passes")
+    expect(result.best_offset == 3 and page.calls == [0, -3, 3], "best offset and senses")
 
     # budget of 6: retries stop while 3 senses must stay for the soft read, centred on the first read
     page = ListPage(code, {o: bad for o in offsets}, bad)
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 6, "flags": 0}, cfg, False, page)
-    expect(res.senses == 6 and res.status == seqmodel.ST_UNCORRECTABLE and res.step == seqmodel.STEP_SOFT,
+    result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 6, "flags": 0}, config, False, page)
+    expect(result.senses == 6 and result.status == seqmodel.ST_UNCORRECTABLE and result.step == seqmodel.STEP_SOFT,
            "narrow budget rule")
     expect(page.calls == [0, -3, 3, 0, 1, -1], "soft group after two retries")
-    expect(res.payload is not None, "a soft read writes its decisions")
+    expect(result.payload is not None, "a soft read writes its decisions")
 
     # enterprise and a weight above the wide threshold keep 7 senses
     page = ListPage(code, {o: bad for o in offsets}, bad)
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 10, "flags": 0}, cfg, True, page)
-    expect(res.senses == 10 and page.calls[3:] == [0, 1, -1, 2, -2, 3, -3], "wide budget rule")
+    result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 10, "flags": 0}, config, True, page)
+    expect(result.senses == 10 and page.calls[3:] == [0, 1, -1, 2, -2, 3, -3], "wide budget rule")
 
     # stop after default, start at soft
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 28}, cfg, False,
-                                    ListPage(code, {o: bad for o in offsets}, bad))
-    expect(res.senses == 1 and res.step == 0 and res.status == seqmodel.ST_UNCORRECTABLE, "stop after default")
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 29}, cfg, False,
-                                    ListPage(code, {}, light))
-    expect(res.senses == 3 and res.step == seqmodel.STEP_SOFT and res.status == seqmodel.ST_OK, "start at soft")
-    res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 2, "flags": 1 << 29}, cfg, False,
-                                    ListPage(code, {}, light))
-    expect(res.senses == 0 and res.status == seqmodel.ST_UNCORRECTABLE, "start at soft without the budget")
+    result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 28}, config, False,
+                                       ListPage(code, {o: bad for o in offsets}, bad))
+    expect(result.senses == 1 and result.step == 0 and result.status == seqmodel.ST_UNCORRECTABLE, "stop after default")
+    result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 31, "flags": 1 << 29}, config, False,
+                                       ListPage(code, {}, light))
+    expect(result.senses == 3 and result.step == seqmodel.STEP_SOFT and result.status == seqmodel.ST_OK,
+           "start at soft")
+    result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 2, "flags": 1 << 29}, config, False,
+                                       ListPage(code, {}, light))
+    expect(result.senses == 0 and result.status == seqmodel.ST_UNCORRECTABLE, "start at soft without the budget")
 
     # a wrong codeword that only the CRC refuses
     wrong = cw ^ random_codeword(code, rng)
     words = {o: bad for o in offsets}
     words[0] = wrong
-    res = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, cfg, False,
-                                    ListPage(code, words, bad))
+    result = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, config, False,
+                                       ListPage(code, words, bad))
     expected_crc = crc_field(code, wrong) == bits_to_int(wrong[code.k - 32:code.k])
     if not expected_crc:
-        expect(res.step == seqmodel.STEP_SOFT and res.senses == 5, "miscorrection moves on to the soft read")
-    res = seqmodel.predict_read_job(code, {"retries": 0, "budget": 31, "flags": 0}, cfg, False,
-                                    ListPage(code, {}, wrong))
+        expect(result.step == seqmodel.STEP_SOFT and result.senses == 5, "miscorrection moves on to the soft read")
+    result = seqmodel.predict_read_job(code, {"retries": 0, "budget": 31, "flags": 0}, config, False,
+                                       ListPage(code, {}, wrong))
     if not expected_crc:
-        expect(res.status == seqmodel.ST_CHECK_MISMATCH and res.final_weight == 0 and res.senses == 4,
+        expect(result.status == seqmodel.ST_CHECK_MISMATCH and result.final_weight == 0 and result.senses == 4,
                "check mismatch after the soft read")
 
 
@@ -382,26 +384,26 @@ def timeout_rules():
     rng = case_rng(17)
     cw = random_codeword(code, rng)
     bad = cw ^ (rng.random(code.n) < 0.05).astype(np.uint8)
-    cfg = seqmodel.PageConfig(offsets=[0, -3, 3, -6, 6, -9, 9, -12, 12], wide_threshold=100)
-    res = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, cfg, False,
-                                    ListPage(code, {}, bad))
-    expect(seqmodel.sense_steps(res) == [0, 1, 9, 9, 9], "two hard steps, then a group of 3")
-    got = seqmodel.caught_at(res, 1)
+    config = seqmodel.PageConfig(offsets=[0, -3, 3, -6, 6, -9, 9, -12, 12], wide_threshold=100)
+    result = seqmodel.predict_read_job(code, {"retries": 1, "budget": 31, "flags": 0}, config, False,
+                                       ListPage(code, {}, bad))
+    expect(seqmodel.sense_steps(result) == [0, 1, 9, 9, 9], "two hard steps, then a group of 3")
+    got = seqmodel.caught_at(result, 1)
     expect((got.status, got.step, got.senses_min, got.senses_max) == (seqmodel.ST_NAND_ERROR, 1, 2, 2),
            "a hard sense caught counts up to itself")
-    got = seqmodel.caught_at(res, 3, aborted=True)
+    got = seqmodel.caught_at(result, 3, aborted=True)
     expect((got.status, got.step, got.senses_min, got.senses_max) == (seqmodel.ST_ABORTED, 9, 4, 5),
            "a group caught counts up to its end at most")
-    got = seqmodel.refused_at(res, 2)
+    got = seqmodel.refused_at(result, 2)
     expect((got.step, got.senses_min, got.senses_max) == (1, 2, 2), "a group refused before its first sense")
-    got = seqmodel.refused_at(res, 0)
+    got = seqmodel.refused_at(result, 0)
     expect((got.step, got.senses_min) == (seqmodel.STEP_NONE, 0), "a job refused before its first sense")
     try:
-        seqmodel.refused_at(res, 3)
+        seqmodel.refused_at(result, 3)
         expect(False, "a refusal inside a group")
     except ValueError:
         pass
-    outcomes = seqmodel.timeout_range(res, 2, 3)
+    outcomes = seqmodel.timeout_range(result, 2, 3)
     expect(sorted((o.senses_min, o.senses_max) for o in outcomes) == [(2, 2), (3, 5), (4, 5)],
            "every outcome between two senses")
 
@@ -429,42 +431,43 @@ def sequencer_on_plant():
     code = CODES["z256"]
     rng = case_rng(18)
     offsets = [0, -2, -4, -6, -8, 2, 4, -10, -12]
-    cfg = seqmodel.PageConfig(offsets=offsets, wide_threshold=60)
+    config = seqmodel.PageConfig(offsets=offsets, wide_threshold=60)
     outcomes = set()
     for index in range(12):
         cw = random_codeword(code, rng)
         page = make_page(code, cw, index % 4, 3e-4, 1.0, 100 + index)
-        res = seqmodel.predict_read_job(code, {"retries": 8, "budget": 12, "flags": 0}, cfg, True, page.sense)
-        outcomes.add(res.status)
+        result = seqmodel.predict_read_job(code, {"retries": 8, "budget": 12, "flags": 0}, config, True, page.sense)
+        outcomes.add(result.status)
 
         # a soft read ran last when the step is 9, its group the last 3 or 7 senses around the best hard read
-        hard = res.senses
-        if res.step == 9:
+        hard = result.senses
+        if result.step == 9:
             for group in (3, 7):
-                head = res.senses - group
-                if head < 1 or res.offsets_sensed[:head] != offsets[:head]:
+                head = result.senses - group
+                if head < 1 or result.offsets_sensed[:head] != offsets[:head]:
                     continue
                 weights = [int(syndrome(code, page.sense(o)).sum()) for o in offsets[:head]]
                 center = offsets[int(np.argmin(weights))]
-                pairs = [center + sign * k * cfg.soft_step for k in range(1, group // 2 + 1) for sign in (1, -1)]
-                if res.offsets_sensed[head:] == [(o + 128) % 256 - 128 for o in [center] + pairs]:
+                pairs = [center + sign * k * config.soft_step for k in range(1, group // 2 + 1) for sign in (1, -1)]
+                if result.offsets_sensed[head:] == [(o + 128) % 256 - 128 for o in [center] + pairs]:
                     hard = head
-            expect(hard < res.senses, "soft senses around the best offset")
+            expect(hard < result.senses, "soft senses around the best offset")
 
-        expect(res.offsets_sensed[:hard] == offsets[:hard], "senses follow the retry table")
-        first_weights = [int(syndrome(code, page.sense(o)).sum()) for o in res.offsets_sensed[:hard]]
-        expect(res.initial_weight == first_weights[0], "initial weight of the default read")
-        expect(res.best_offset == res.offsets_sensed[int(np.argmin(first_weights))], "best offset, ties to the earlier")
-        need = 7 if min(first_weights) > cfg.wide_threshold else 3
-        if hard < res.senses:
-            expect(res.senses - hard == (7 if need == 7 and 12 - hard >= 7 else 3), "soft group size")
-            expect(res.payload is not None, "a soft read writes its decisions")
-        if res.status == seqmodel.ST_OK:
-            expect(np.array_equal(res.payload, cw[code.shorten:code.k]), "payload of a passing job")
-            expect(res.step == (9 if hard < res.senses else res.senses - 1), "step of a passing job")
-        elif hard == res.senses:
-            expect(res.payload is None, "no payload")
-        if res.status != seqmodel.ST_OK or hard < res.senses:
+        expect(result.offsets_sensed[:hard] == offsets[:hard], "senses follow the retry table")
+        first_weights = [int(syndrome(code, page.sense(o)).sum()) for o in result.offsets_sensed[:hard]]
+        expect(result.initial_weight == first_weights[0], "initial weight of the default read")
+        expect(result.best_offset == result.offsets_sensed[int(np.argmin(first_weights))],
+               "best offset, ties to the earlier")
+        need = 7 if min(first_weights) > config.wide_threshold else 3
+        if hard < result.senses:
+            expect(result.senses - hard == (7 if need == 7 and 12 - hard >= 7 else 3), "soft group size")
+            expect(result.payload is not None, "a soft read writes its decisions")
+        if result.status == seqmodel.ST_OK:
+            expect(np.array_equal(result.payload, cw[code.shorten:code.k]), "payload of a passing job")
+            expect(result.step == (9 if hard < result.senses else result.senses - 1), "step of a passing job")
+        elif hard == result.senses:
+            expect(result.payload is None, "no payload")
+        if result.status != seqmodel.ST_OK or hard < result.senses:
             expect(hard == 9 or 12 - hard - 1 < need, "retries end by count or budget")
     expect(seqmodel.ST_OK in outcomes, "some aged pages recovered")
 

@@ -30,7 +30,7 @@ def scalar_decode(code, llr, limit, offsets, clipped=None):
     rows = [[(c, sh) for r, c, sh in code.edges_layer if r == row] for row in range(code.m)]
     # bit of every row, check j and edge k, and the message on it
     bits = [[[c * z + (j + sh) % z for c, sh in rows[r]] for j in range(z)] for r in range(code.m)]
-    msg = [[[0] * len(rows[r]) for _ in range(z)] for r in range(code.m)]
+    messages = [[[0] * len(rows[r]) for _ in range(z)] for r in range(code.m)]
 
     summaries = []
     converged = False
@@ -41,7 +41,7 @@ def scalar_decode(code, llr, limit, offsets, clipped=None):
         for r in range(code.m):
             for j in range(z):
                 edge_bits = bits[r][j]
-                old = msg[r][j]
+                old = messages[r][j]
                 q = []
                 h = []
                 least = second = 99

@@ -35,7 +35,7 @@ class _Schedule:
         self.last = code.col_last()
         self.slots = [list(range(t, min(t + EDGES_PER_SLOT, len(self.edges))))
                       for t in range(0, len(self.edges), EDGES_PER_SLOT)]
-        # read: rot(s_r, Z - a); write: rot(f_c, a)
+        # reads at rot(s_r, Z - a), writes at rot(f_c, a)
         self.read_index = [(lanes - shift) % z for _, _, shift in self.edges]
         self.write_index = [(lanes + shift) % z for _, _, shift in self.edges]
         weights = np.bincount([col for _, col, _ in self.edges], minlength=code.nb)
@@ -50,42 +50,43 @@ def _weight_band(code, weight):
     return sum(1 for bound in code.bounds if weight >= bound)
 
 
-def _iterate(code, sched, s, x, y):
+def _iterate(code, schedule, s, x, y):
     """One iteration on a batch: s (B, M, Z), x and y (B, N_b, Z)."""
     batch = s.shape[0]
     table = np.array(code.thresholds, dtype=np.int16)
     bands = [_weight_band(code, int(w)) for w in s.reshape(batch, -1).sum(axis=1)]
-    threshold = table[bands][:, sched.weight_class]
+    threshold = table[bands][:, schedule.weight_class]
     u = np.zeros((batch, code.z), dtype=np.int16)
     flips = np.zeros_like(x)
-    slot_count = len(sched.slots)
+    slot_count = len(schedule.slots)
     for step in range(slot_count + WRITE_DELAY):
         if step < slot_count:
-            for e in sched.slots[step]:
-                row, col, _ = sched.edges[e]
-                u += s[:, row, sched.read_index[e]]
-                if sched.last[e]:
+            for e in schedule.slots[step]:
+                row, col, _ = schedule.edges[e]
+                u += s[:, row, schedule.read_index[e]]
+                if schedule.last[e]:
                     energy = u + code.chan_weight * (x[:, col] ^ y[:, col])
-                    flip = ((energy >= threshold[:, col, None]) & sched.free[col]).astype(np.uint8)
+                    flip = (energy >= threshold[:, col, None]) & schedule.free[col]
+                    flip = flip.astype(np.uint8)
                     x[:, col] ^= flip
                     flips[:, col] = flip
                     u[:] = 0
         if step >= WRITE_DELAY:
-            for e in sched.slots[step - WRITE_DELAY]:
-                row, col, _ = sched.edges[e]
-                s[:, row] ^= flips[:, col][:, sched.write_index[e]]
+            for e in schedule.slots[step - WRITE_DELAY]:
+                row, col, _ = schedule.edges[e]
+                s[:, row] ^= flips[:, col][:, schedule.write_index[e]]
 
 
 def decode_batch(code, received) -> list:
     """Decode a batch of received words (each N or N - S bits)."""
-    sched = _Schedule(code)
+    schedule = _Schedule(code)
     y = np.stack([to_columns(code, r) for r in received]).astype(np.uint8)
-    y &= sched.free
+    y &= schedule.free
     batch = y.shape[0]
 
     s = np.zeros((batch, code.m, code.z), dtype=np.uint8)
-    for e, (row, col, _) in enumerate(sched.edges):
-        s[:, row] ^= y[:, col][:, sched.write_index[e]]
+    for e, (row, col, _) in enumerate(schedule.edges):
+        s[:, row] ^= y[:, col][:, schedule.write_index[e]]
     x = y.copy()
 
     weights = [[int(w)] for w in s.reshape(batch, -1).sum(axis=1)]
@@ -95,7 +96,7 @@ def decode_batch(code, received) -> list:
         if not active:
             break
         sub_s, sub_x = s[active], x[active]
-        _iterate(code, sched, sub_s, sub_x, y[active])
+        _iterate(code, schedule, sub_s, sub_x, y[active])
         s[active], x[active] = sub_s, sub_x
         still = []
         for b, w in zip(active, sub_s.reshape(len(active), -1).sum(axis=1)):

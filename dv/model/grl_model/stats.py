@@ -1,4 +1,4 @@
-"""Statistics registers, from the interface specification's statistics section."""
+"""Statistics registers and the job events that update them."""
 
 COUNTER_MAX = (1 << 32) - 1
 STATUS_NUM = 10
