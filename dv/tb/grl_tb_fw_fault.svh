@@ -74,6 +74,7 @@ task automatic fault_clear(input logic [31:0] streams, input int limit);
     end
   end
   apb_read(REG_NAND_FAULT, rd, err);
+  if (err) fail("NAND_FAULT read after the clear got pslverr");
   for (int s = 0; s < STREAMS; s++)
     if (streams[s] && (rd[s] || rd[8+s]))
       fail($sformatf("NAND_FAULT %h after the clear of stream %0d", rd, s));
