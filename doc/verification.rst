@@ -1072,4 +1072,4 @@ The top-level abort tests reach the stages after the last sense (decoding, drain
 
 Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so the testbenches fill a multi-dimensional packed value through a flat vector.
 
-Testbench statements of the form ``if (...) statement;`` stay on one line, because Verible joins them again unless they get ``begin`` and ``end``. Some testbench names keep their abbreviations (``cyc``, ``rnd``, ``wr``, ``rd``). Testbench modules are named ``grl_<unit>_tb``, and a testbench's other modules and included parts ``grl_<unit>_tb_<part>``. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.
+Testbench statements of the form ``if (...) statement;`` stay on one line, because Verible joins them again unless they get ``begin`` and ``end``. The top-level testbench's SystemVerilog keeps short local names (``rd``, ``r``, ``w``, ``b``) and some bare bit positions of the descriptor and completion words. The unit testbenches and formal harnesses keep the design's own abbreviations (``col``, ``cmd``, ``rec``, ``cpl``, ``wr``) where a name follows a port, field or type of the RTL. Testbench modules are named ``grl_<unit>_tb``, and a testbench's other modules and included parts ``grl_<unit>_tb_<part>``. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.
