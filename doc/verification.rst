@@ -1072,4 +1072,6 @@ The top-level abort tests reach the stages after the last sense (decoding, drain
 
 Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so the testbenches fill a multi-dimensional packed value through a flat vector.
 
+The firmware model's strict completion rule (no corrected count unless the status is OK, no step other than 15 without a sense, no step beyond the job's retries and no senses beyond its budget) is switched on by the host-side scenarios only. The older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie, and a HOST_WRITE_ERROR completion without its corrected count, while ``test-top-early-fields-*`` and ``test-top-write-errors-*`` compare every field of such completions with the model. The specification does not define the best offset of a job that ended before any decode, so those tests leave it out. No test keeps eight AXI reads or eight writes outstanding, and none fills the encode path's done queue, whose room ``grl_hif_bus_sva`` asserts. An encode payload read on the fetch's ID would pass the host memory model, which checks read IDs only against their region.
+
 Testbench statements of the form ``if (...) statement;`` stay on one line, because Verible joins them again unless they get ``begin`` and ``end``. The top-level testbench's SystemVerilog keeps short local names (``rd``, ``r``, ``w``, ``b``) and some bare bit positions of the descriptor and completion words. The unit testbenches and formal harnesses keep the design's own abbreviations (``col``, ``cmd``, ``rec``, ``cpl``, ``wr``) where a name follows a port, field or type of the RTL. Testbench modules are named ``grl_<unit>_tb``, and a testbench's other modules and included parts ``grl_<unit>_tb_<part>``. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.

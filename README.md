@@ -142,10 +142,11 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs). It is a layout figure, not a logic fault.
-- The sequencer, the hard decoder and the soft core's drain have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
+- The sequencer, the hard decoder, the encoder and five of the soft core's module runs (drain, issue, result counts, code copies, posterior array) have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
 - The layouts of the dispatcher, the statistics unit and the combiner were stopped before they finished, mostly to free memory (see Layout, Layout runs). Only their figures are missing, and their netlists pass the top-level test.
-- The host interface and nine of the soft core's ten module runs have not been laid out (see Layout, Layout runs). Only their figures are missing.
-- The encoder's and the code table's routers were killed by the machine's memory, the code table's at 12.2 GB, so their layouts have figures after global routing only (see Layout, Layout runs). Only their final figures are missing.
+- The host interface and the soft core's kernel slice, auxiliary unit, layer slots and shifter runs have not finished layout (see Layout, Layout runs). Only their figures are missing.
+- The code table's router was killed by the machine's memory at 12.2 GB in its fourth run, so its layout has figures after global routing only (see Layout, Layout runs). Only its final figures are missing.
+- The hard decoder's layout and its gate-level runs, and the soft core's first bank control run, used the bank table from before its done-order fix (see Layout, Layout runs). The fix changes the next value of one flop, and the bank control is laid out again with it.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +8.8 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
 - The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
@@ -178,6 +179,8 @@ Weaknesses found:
 - The host interface proof assumes no completion within two cycles of acceptance, which the sequencer's checker asserts (see Verification, Weaknesses). The sequencer's stages take at least four cycles, so the assumption holds in the product.
 - The hard decoder proof cuts the datapath, so it covers control but not decisions (see Verification, Formal). The decisions are compared with the model at every pass in `test-hdec`.
 - The sequencer proofs see the decoder banks and output buffers only through the dispatcher's busy flag (see Verification, Formal). The check is weaker, and a completion while the flag is raised is asserted against in every simulation.
+- The completion check that no corrected count is given unless the status is OK, and that no step or sense count passes the job's limits, runs only in the host-side scenarios, and the older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie only (see Verification, Weaknesses). The checks are weaker in those tests, and `test-top-early-fields-*` compares every field of such completions with the model.
+- No test keeps eight AXI reads or writes outstanding, and no test fills the encode path's done queue (see Verification, Weaknesses). The limits are asserted in the host interface's bound checkers in every simulation.
 - No assertion compares the decoders' code copies with the code table word by word (see Verification, Weaknesses). A wrong copy word cannot give wrong data reported as OK, because the checker tests every result with its own edge lists and the CRC.
 - The RAM tests' check of undefined reads is statistical, because Verilator has no X (see Verification, Weaknesses). The check is weaker, and the RTL is unchanged.
 - The first recovery set does not separate the options, and the second set's miscorrections come from foreign pages only (see Verification, Weaknesses). These are limits of the test data, and every page of both sets matches the model.
