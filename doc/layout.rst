@@ -197,7 +197,7 @@ The code table's record lookup is registered (``ct_hif_rec`` answers the ``hif_c
 Layout runs
 ~~~~~~~~~~~
 
-The figures of the finished runs are in the unit layout table of the README, written by ``make pnr-report``. Every layout run so far is listed below, each at the unit's setting above. A run stopped before detailed routing finished gives its figures after global routing, which come from the routing estimate and the flow's last hold repair. The host interface has not been laid out, and of the soft decoder core's runs only the drain has finished. The hard decoder's run is the first to have used the hold margin of 20 ps.
+The figures of the finished runs are in the unit layout table of the README, written by ``make pnr-report``. Every layout run so far is listed below, each at the unit's setting above. A run stopped before detailed routing finished gives its figures after global routing, which come from the routing estimate and the flow's last hold repair. The host interface has not been laid out. The hard decoder's run and the first run of the soft core's bank control used the bank table from before its done-order fix, which changes the next value of one flop. The hard decoder's run is the first to have used the hold margin of 20 ps.
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +334,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - placed at 20% utilization
      - finished, in 45 minutes, 5.4 GB at its peak, with about 6,800 hold buffers
      - in the README's table
+     - clean
+   * - ``grl_sdec_banks``
+     - 1
+     - bank table from before its done-order fix
+     - finished, in 8 minutes, 1.6 GB at its peak
+     - 1,023 cells, setup +237.6 ps WC, hold +23.7 ps WC, +36.3 ps BC
      - clean
 
 Gate-level runs
