@@ -341,6 +341,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 8 minutes, 1.6 GB at its peak
      - 1,023 cells, setup +237.6 ps WC, hold +23.7 ps WC, +36.3 ps BC
      - clean
+   * - ``grl_comb``
+     - 2
+     - hold repair run again while it gains
+     - detailed routing, killed at 8.8 GB when the machine ran out of memory beside a CI run
+     - after global routing setup +499.1 ps WC, 22 hold buffers added for the 17 endpoints left
+     - stopped
 
 Gate-level runs
 ---------------
