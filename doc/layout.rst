@@ -347,6 +347,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - detailed routing, killed at 8.8 GB when the machine ran out of memory beside a CI run
      - after global routing setup +499.1 ps WC, 22 hold buffers added for the 17 endpoints left
      - stopped
+   * - ``grl_cshift``
+     - 1
+     -
+     - finished, in 1 hour 23 minutes, 4.6 GB at its peak
+     - in the README's table
+     - clean
 
 Gate-level runs
 ---------------
