@@ -507,7 +507,7 @@ The scenarios of the test plan that can be seen at a unit's ports are ``cover pr
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 155 tests of the list. Every one of the 55 cover points was hit.
+The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 179 tests of the list. Every one of the 55 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -529,9 +529,9 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 106
      - 100 %
    * - ``rtl/common``
-     - 159
+     - 161
      - 11
-     - 158
+     - 160
      - 99.4 %
    * - ``rtl/ct``
      - 93
@@ -544,9 +544,9 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 242
      - 100 %
    * - ``rtl/enc``
-     - 184
+     - 188
      - 0
-     - 182
+     - 186
      - 98.9 %
    * - ``rtl/hdec``
      - 280
@@ -554,14 +554,14 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 279
      - 99.6 %
    * - ``rtl/hif``
-     - 484
+     - 505
      - 0
-     - 483
+     - 504
      - 99.8 %
    * - ``rtl/sdec``
-     - 423
+     - 427
      - 1
-     - 414
+     - 418
      - 97.9 %
    * - ``rtl/seq``
      - 190
@@ -579,12 +579,12 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 1
      - 100 %
    * - whole design
-     - 2,392
+     - 2,423
      - 30
-     - 2,376
+     - 2,407
      - 99.3 %
 
-The coverage phase took 48.4 minutes with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases and two layout runs.
+The coverage phase took 61.6 minutes with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases and two layout runs.
 
 Mutants
 -------
@@ -1008,7 +1008,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of ``.ci/run`` on a clean clone of this release (commit 2c445fb), with an empty HOME, took 48.8 minutes, of which ``make ci`` took 2,903 s. It ran beside two layout runs in detailed routing and other builds, with a load of 11 to 22 on the 8 cores, so it is not a figure of an idle machine. The commits after it change documents and the layout flow only. The previous release's run took 32.4 minutes on an idle machine, with 15 fewer tests. The phases of this run took:
+One run of ``.ci/run`` on a clean clone of this release (commit fd9391f), with an empty HOME, took 61.6 minutes (``make ci`` reported 3,697 s). It ran beside two layout runs, one of them in detailed routing, and the machine ran out of memory in its first minutes, when the out-of-memory killer stopped one of the layout runs. It is not a figure of an idle machine. The commits after it change documents only. The previous release's runs took 48.8 minutes beside two layout runs and 29.7 minutes on an idle machine when it landed, with 24 fewer tests. The phases of this run took:
 
 .. list-table::
    :header-rows: 1
@@ -1021,23 +1021,23 @@ One run of ``.ci/run`` on a clean clone of this release (commit 2c445fb), with a
    * - lint, both builds with either RAM body, and Verible's format
      - ``make lint``
      - 4
-     - 11.0
+     - 12.7
    * - formal, 49 tasks
      - ``make formal``
      - 4
-     - 19.1
+     - 20.5
    * - elaboration, the three cores alone and both builds around them
      - ``make elab``
      - 3
-     - 31.6
-   * - tests with coverage, 155 tests
+     - 33.2
+   * - tests with coverage, 179 tests
      - ``make coverage``
      - 1
-     - 48.4
+     - 61.6
    * - mutants, 60 rows
      - ``make mutants``
      - 2
-     - 41.8
+     - 44.6
 
 The coverage lane was the longest, and within it the recovery slices are the longest tests.
 

@@ -109,9 +109,9 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests of mixed interactions (`dv/tb/sc_mix.py`) | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass, no RTL fault found | `make test-top-tags-full-client` and the others, `make regress SEEDS="1 2 3"` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs, enterprise 390 of 390 runs, no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | lint 0 findings, 155 of 155 tests, 49 of 49 formal tasks and the elaboration of both builds pass | `make ci` |
+| lint, tests, formal, elaboration | pass | lint 0 findings, 179 of 179 tests, 49 of 49 formal tasks and the elaboration of both builds pass | `make ci` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | 99.3% (2,376 of 2,392 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 55 of 55 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.3% (2,407 of 2,423 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 55 of 55 cover points hit | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 60 rows: 52 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns, setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
@@ -158,7 +158,7 @@ Targets missed or not yet measured:
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
 - `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules (see Layout, Unit settings). Only their figures are missing.
-- CI took 48.8 minutes beside two layout runs and 32.4 minutes on an idle machine before this release's 15 new tests, against an aim of 30 (the limit is 120), mostly in the coverage lane (see Verification, CI time). It is a run time within the limit, not a logic fault.
+- CI took 61.6 minutes beside two layout runs on a machine that ran out of memory, and 29.7 minutes on an idle machine when the previous release landed, with 24 fewer tests, against an aim of 30 (the limit is 120), mostly in the coverage lane (see Verification, CI time). It is a run time within the limit, not a logic fault.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
 - M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants). The mutant behaves as the design does, so no fault hides behind it.
 - M07 and M27 are waived, because their faults change only values that are overwritten before they are read (see Verification, Mutants). The mutant target allows two waived rows.
