@@ -300,6 +300,8 @@ Host interface and errors
 
 The register, reset, abort, flip and time-out rows above were added after an audit of the interface specification's sections Reset, Abort, NAND channel time-out, Registers and Where requests meet against the existing checks, written without reading the RTL. ``test-top-reset-keep-*`` failed at first: reset cleared the retry and soft tables and the LLR tables, which the specification keeps. The host interface now keeps them, and its unit test checks them after a reset. The audit also found that the specification did not say whether the time-out counter restarts in a cycle of the block's own stall with a request offered. It restarts, as the testbench's reference had taken it, and the specification says so now. Each new check was shown to fail once on a copy with a fault planted in the scenario's input or expectation.
 
+A second audit, again without reading the RTL, went through the sections Descriptor, Completion entry, Status codes, Job flow, Encode jobs, Host memory rings, Tags, AXI4 manager, NAND channel streams, Code table, Hard decoder, Soft decoder, Soft read and Statistics, and added the rows above for record fields, band bounds, rewrites, mixed flips, soft configuration edges, time-out statistics, write errors, fatal errors, reserved descriptor bits, tag reuse, completions that end early and stopped fetches. ``test-top-ct-rewrite-enterprise`` and ``test-top-flip-mixed-enterprise`` failed at first in the hard decoder's done handshake checker. The shared bank table let a report of the other bank that completed behind the report on show take its place while ready was low. The report on show now keeps first place until it is taken, the hard decoder's unit test holds results back to reach the case, and the bank control's proof asserts the payload stable (``done_stable``, with F17).
+
 Read flow and decoders
 ~~~~~~~~~~~~~~~~~~~~~~
 
