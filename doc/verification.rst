@@ -294,6 +294,18 @@ Host interface and errors
    * - write errors on every kind of payload
      - ``test-top-write-errors-*``: SLVERR and DECERR on the first, a middle or the last beat of hard payloads (default read, retry) and of soft decisions whose read passed, did not converge or converged to another codeword. Each job ends HOST_WRITE_ERROR with every field from the model and a corrected count of zero, and the statistics are compared
      - none
+   * - reserved descriptor bits, opcodes and the order of the admission checks
+     - ``test-top-desc-fields-*``: every reserved bit set on reads, start-at-soft reads and encodes, each job compared with the model, 16 bad opcodes, tag in use, invalid and bad code combined, a refused descriptor followed in the same burst by a job with its tag, and 12 refused descriptors beside 63 jobs in flight that leave ``STATUS`` at 64 after a 64th job
+     - none
+   * - a tag free exactly at its completion's write response
+     - ``test-top-tag-reuse-*``: the next descriptor of a tag held until 0 to 8 cycles after the previous job's response, for jobs ending OK, UNCORRECTABLE, NAND_ERROR, ABORTED, encodes, refusals and soft reads, which must be admitted, and with the response held instead, a descriptor that must end TAG_IN_USE while ``CQ_TAIL`` does not count the held entry
+     - none
+   * - completions of jobs that end early
+     - ``test-top-early-fields-*``: NAND errors at the default read, at each retry and inside the soft group, with the iterations, weights and best offset of the earlier decodes from the model, host write errors on hard and soft successes with every field exact and a corrected count of 0, and aborts before any sense and after one decode, every completion under the strict completion rule
+     - none
+   * - no fetch while ``CTRL.ENABLE`` is clear or after a fatal error
+     - ``test-top-fetch-stop-*``: address bursts counted per ID with ``ENABLE`` clear (with and without jobs in flight), after a fetch error (beats from the erroring one on dropped, the job in flight still writing its payload) and after a completion write error (exactly one completion write, the other jobs writing their payloads)
+     - none
    * - fatal errors with jobs in flight
      - ``test-top-fatal-edge-*``: a fetch error on the third beat of a burst, after which the two descriptors before it write their payloads and the others neither sense nor write, with ``SQ_HEAD`` and ``CQ_TAIL`` exact and no later fetch or completion write. A completion write error while three jobs are still sensing, after which they write their payloads, exactly one completion write is seen, and ``CQ_TAIL`` stays on the failed entry
      - none
