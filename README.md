@@ -147,7 +147,7 @@ Targets missed or not yet measured:
 - The layouts of the dispatcher, the statistics unit and the combiner were stopped before they finished, mostly to free memory (see Layout, Layout runs). Only their figures are missing, and their netlists pass the top-level test.
 - The host interface and the soft core's kernel slice, auxiliary unit and layer slots runs have not finished layout (see Layout, Layout runs). Only their figures are missing.
 - The code table's router was killed by the machine's memory at 12.2 GB in its fourth run, so its layout has figures after global routing only (see Layout, Layout runs). Only its final figures are missing.
-- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix (see Layout, Layout runs). The fix changes the next value of one flop, and the soft core's bank control, which shares the table, routed clean with it.
+- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +8.8 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
 - The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
