@@ -350,7 +350,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
    * - ``grl_comb``
      - 2
      - hold repair run again while it gains
-     - detailed routing, killed at 8.8 GB when the machine ran out of memory beside a CI run
+     - detailed routing, killed at 8.8 GB when the machine ran out of memory beside a CI run, resumed from global routing with ``PNR_RESUME=1`` and still in detailed routing when this release was made
      - after global routing setup +499.1 ps WC, 22 hold buffers added for the 17 endpoints left
      - stopped
    * - ``grl_cshift``
@@ -359,6 +359,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 1 hour 23 minutes, 4.6 GB at its peak
      - in the README's table
      - clean
+   * - ``grl_sdec_kernel``
+     - 1
+     - placed at 25% utilization
+     - started at this release, not finished
+     -
+     - stopped
 
 Gate-level runs
 ---------------
