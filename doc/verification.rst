@@ -1088,4 +1088,6 @@ Verilator 5.052 does not ignore a write to a part-select that starts past the en
 
 The firmware model's strict completion rule (no corrected count unless the status is OK, no step other than 15 without a sense, no step beyond the job's retries and no senses beyond its budget) is switched on by the host-side scenarios only. The older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie, and a HOST_WRITE_ERROR completion without its corrected count, while ``test-top-early-fields-*`` and ``test-top-write-errors-*`` compare every field of such completions with the model. The specification does not define the best offset of a job that ended before any decode, so those tests leave it out. No test keeps eight AXI reads or eight writes outstanding, and none fills the encode path's done queue, whose room ``grl_hif_bus_sva`` asserts. An encode payload read on the fetch's ID would pass the host memory model, which checks read IDs only against their region.
 
+``grl_pkg`` reads the code record words through packed structs (``rec_word0_t`` to ``rec_word7_t``), proved equivalent with Yosys to the bit slices they replaced at the product's sizes. Their reserved fields have fixed widths, so a smaller ``COL_W``, ``M_ROWS_W``, ``ROW_W`` or ``SHORTEN_W`` would move the fields above it, and the record would no longer follow the interface specification's layout. No setting changes those widths. The layout runs' ``SHIFT_W`` of 6 narrows ``parity_shift``, the top field of word 1, which keeps its low bits in place as the slices did.
+
 Testbench statements of the form ``if (...) statement;`` stay on one line, because Verible joins them again unless they get ``begin`` and ``end``. The top-level testbench's SystemVerilog keeps short local names (``rd``, ``r``, ``w``, ``b``) and some bare bit positions of the descriptor and completion words. The unit testbenches and formal harnesses keep the design's own abbreviations (``col``, ``cmd``, ``rec``, ``cpl``, ``wr``) where a name follows a port, field or type of the RTL. Testbench modules are named ``grl_<unit>_tb``, and a testbench's other modules and included parts ``grl_<unit>_tb_<part>``. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.

@@ -197,4 +197,5 @@ Weaknesses found:
 - The cover points of erased bits, saturated values, shortened and shared columns sit in the soft core's checker, and the saturated one cannot tell a wrong sign (see Verification, Corner cases). The top-level generators require each case, so only the cover point is weaker.
 - CI runs each test on one fixed seed, and other seeds run outside CI (see Verification, Other seeds). The other seeds found no RTL fault.
 - Verilator 5.052 wraps a part-select write past the end of a packed value, so testbenches fill such values through a flat vector (see Verification, Weaknesses). It is a simulator fault worked around in the testbenches, and the RTL is unchanged.
+- The code record words are read through packed structs whose fields take the package widths, so a reduced column, row or shortening width would move the fields above it away from the specified bit positions (see Verification, Weaknesses). No build or layout setting reduces those widths, and the reduced shift width of the layout runs narrows only the top field of its word, as the bit slices before did.
 - Some testbench code departs from the house style (see Verification, Weaknesses). It is style only.
