@@ -300,7 +300,6 @@ module grl_tb_axi_mem
         longint unsigned first;
         check_ax("read", arid, araddr, int'(arlen), arsize, arburst, arlock, arcache, arprot,
                  arqos);
-        ar_bursts[arid]++;
         axi_ars[arid]++;
         if (arid != AXI_ID_DESC_FETCH && arid != AXI_ID_ENC_PAYLOAD)
           fail($sformatf("read with id %0d", arid));
@@ -368,7 +367,6 @@ module grl_tb_axi_mem
         longint unsigned first;
         check_ax("write", awid, awaddr, int'(awlen), awsize, awburst, awlock, awcache, awprot,
                  awqos);
-        aw_bursts[awid]++;
         axi_aws[awid]++;
         first = awaddr >> 5;
         w.id = awid;

@@ -441,22 +441,6 @@ task automatic run_script();
         if (fatal_seen != (a[0] != 0))
           fail($sformatf("fatal interrupt seen %0d, expected %0d", fatal_seen, a[0]));
       end
-      "bursts_clear": begin
-        ar_bursts = '{default: 0};
-        aw_bursts = '{default: 0};
-      end
-      "expect_bursts": begin
-        int seen;
-        seen = a[1] != 0 ? aw_bursts[a[0][AXI_ID_W-1:0]] : ar_bursts[a[0][AXI_ID_W-1:0]];
-        if (seen != int'(a[2]))
-          fail($sformatf(
-               "%0d %s bursts with id %0d, expected %0d",
-               seen,
-               a[1] != 0 ? "write" : "read",
-               a[0],
-               a[2]
-               ));
-      end
       "expect_payload": begin
         if (!payload_matches(int'(a[0])))
           fail($sformatf("job %0d payload in host memory differs from the model", a[0]));

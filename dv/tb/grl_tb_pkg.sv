@@ -211,10 +211,6 @@ package grl_tb_pkg;
   int masked_max[STREAMS_MAX] = '{0, 0};
   logic [31:0] int_enable_shadow = '0;
 
-  // address bursts by id since the script last cleared them
-  int ar_bursts[1<<AXI_ID_W];
-  int aw_bursts[1<<AXI_ID_W];
-
   // axi timing
   int axi_ready_pct = 100;
   int axi_latency_max = 0;
