@@ -350,9 +350,9 @@ The figures of the finished runs are in the unit layout table of the README, wri
    * - ``grl_comb``
      - 2
      - hold repair run again while it gains
-     - detailed routing, killed at 8.8 GB when the machine ran out of memory beside a CI run, resumed from global routing with ``PNR_RESUME=1`` and still in detailed routing when this release was made
-     - after global routing setup +499.1 ps WC, 22 hold buffers added for the 17 endpoints left
-     - stopped
+     - finished. Detailed routing was killed at 8.8 GB when the machine ran out of memory beside a CI run, and resumed from global routing with ``PNR_RESUME=1``. The resumed routing took 65 minutes and 8.5 GB at its peak.
+     - in the README's table
+     - clean
    * - ``grl_cshift``
      - 1
      -
@@ -362,9 +362,9 @@ The figures of the finished runs are in the unit layout table of the README, wri
    * - ``grl_sdec_kernel``
      - 1
      - placed at 25% utilization
-     - started at this release, not finished
-     -
-     - stopped
+     - finished, in 45 minutes, 8.3 GB at its peak
+     - in the README's table
+     - clean
 
 Gate-level runs
 ---------------
