@@ -197,7 +197,7 @@ The code table's record lookup is registered (``ct_hif_rec`` answers the ``hif_c
 Layout runs
 ~~~~~~~~~~~
 
-The figures of the finished runs are in the unit layout table of the README, written by ``make pnr-report``. Every layout run so far is listed below, each at the unit's setting above. A run stopped before detailed routing finished gives its figures after global routing, which come from the routing estimate and the flow's last hold repair. The host interface has not been laid out. The hard decoder's run and the first run of the soft core's bank control used the bank table from before its done-order fix, which changes the next value of one flop. The bank control's second run has the fix. The encoder's second run came before its parity set and drop flops were given a reset. The hard decoder's run is the first to have used the hold margin of 20 ps.
+The figures of the finished runs are in the unit layout table of the README, written by ``make pnr-report``. Every layout run so far is listed below, each at the unit's setting above. A run stopped before detailed routing finished gives its figures after global routing, which come from the routing estimate and the flow's last hold repair. The hard decoder's run and the first run of the soft core's bank control used the bank table from before its done-order fix, which changes the next value of one flop. The bank control's second run has the fix. The encoder's second run came before its parity set and drop flops were given a reset. The hard decoder's run is the first to have used the hold margin of 20 ps.
 
 .. list-table::
    :header-rows: 1
@@ -365,6 +365,24 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 45 minutes, 8.3 GB at its peak
      - in the README's table
      - clean
+   * - ``grl_stats``
+     - 2
+     -
+     - global placement, stopped when its session ended
+     - none kept
+     - stopped
+   * - ``grl_sdec_slots``
+     - 1
+     -
+     - detailed routing, stopped when the machine was shut down, its reports lost
+     - none kept
+     - stopped
+   * - ``grl_hif``
+     - 1
+     -
+     - detailed routing, stopped when the machine was shut down, its reports lost
+     - after clock tree synthesis hold +20.0 ps after 886 hold buffers, no setup violation, 47% utilization
+     - stopped
 
 Gate-level runs
 ---------------
