@@ -383,6 +383,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - detailed routing, stopped when the machine was shut down, its reports lost
      - after clock tree synthesis hold +20.0 ps after 886 hold buffers, no setup violation, 47% utilization
      - stopped
+   * - ``grl_sdec_slots``
+     - 2
+     - run from nothing
+     - finished, in 54 minutes, 7.1 GB at its peak in detailed routing
+     - in the README's table
+     - clean
 
 Gate-level runs
 ---------------

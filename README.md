@@ -138,6 +138,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_sdec_kernel` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 22,510 | 0 | 2,632 | +813.4 ps | +64.8 ps | +1,179.5 ps | +49.6 ps | 0 | 0 |
 | `grl_sdec_ram` | WIDTH=512 DEPTH=80 SLICE_W=64 HOLD_READ=1 | 10,962 | 8 | 3,399 | +783.8 ps | +56.4 ps | +1,036.5 ps | +11.3 ps | 0 | 0 |
 | `grl_sdec_result` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,280 | 0 | 291 | +976.9 ps | +31.5 ps | +1,264.7 ps | +25.0 ps | 0 | 0 |
+| `grl_sdec_slots` | MSG_SLICES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 19,457 | 0 | 2,787 | +34.0 ps | +68.0 ps | +264.5 ps | +34.4 ps | 0 | 0 |
 | `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 32,190 | 0 | 3,946 | +297.6 ps | +41.7 ps | +969.4 ps | +36.7 ps | 0 | 0 |
 
 ## Known issues
