@@ -26,7 +26,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - A soft decode converges in iteration 3 while layer 0 of iteration 4 is already reading. Its writes change the posteriors after the model stopped, or, if suppressed, its scoreboard bits never clear and the next codeword stalls.
      - high
      - A decode end squashes the speculative layer: no writes to posteriors, edge signs, row state or rotation files, and the scoreboard and FIFO are cleared.
-     - ``test-sdec`` (convergence in mid-limit with the speculative layer squashed, then a clean codeword; the old sign carried through the message FIFO)
+     - ``test-sdec`` (the alternating group, in which a decode that converges early is followed at once by a new decode on the other bank, with every iteration and every drained decision compared)
    * - A Z = 256 code with shift 10 on a 512-lane shifter pulls lanes 0 to 9 from the unused upper half, so every Z = 256 encode and read fails.
      - high
      - The shifter takes Z. At Z = 256 each half is its own ring, and all rotation arithmetic is mod Z.
@@ -50,7 +50,7 @@ The architecture was reviewed before design work by reviewers who had no part in
    * - The early-stop sign test compares phase B's new sign with phase A's old sign about 30 cycles earlier, which nothing stored.
      - medium
      - The message FIFO carries the old posterior sign of every lane.
-     - ``test-sdec`` (convergence in mid-limit with the speculative layer squashed, then a clean codeword; the old sign carried through the message FIFO)
+     - ``test-sdec`` (the old-sign group, in which a posterior changes sign in one layer and changes back in a later layer of the same iteration, with every iteration's sign-change count compared)
    * - A reset in mid-traffic leaves a sense or an AXI read outstanding in the fabric. A new job reusing the tag then takes the old page or old descriptor beats as its own, and reports success.
      - high
      - The interface specification requires the host fabric and the NAND channel interface to be reset with ``rst_n`` and to discard every request outstanding at reset. The testbench models do so.

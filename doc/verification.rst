@@ -195,7 +195,10 @@ Correctness
      - every top-level test. The firmware model fails a second completion of a job, a completion of a job submitted before a reset and a completion with an unknown cookie, and a wait for completions fails when a submitted job has not completed within its limit
      - none, a check of every test
    * - every job completes within the bound set by its budgets
-     - ``test-top-tmo-*`` check every job against (senses + 1) (L + 4,000) + 40,000 cycles from its submission. The other tests bound only each wait for completions (``wait_all``, 400,000 cycles by default)
+     - every ``test-top-tmo-*`` target except ``test-top-tmo-masked-*`` and ``test-top-tmo-meet-*``, and ``test-top-soft-abort-mix-*`` and ``test-top-stats-tmo-*``, check every job against (senses + 1) (L + 4,000) + 40,000 cycles from its submission. ``test-top-tmo-meet-*`` checks only its two caught jobs against it. The other tests bound only each wait for completions (``wait_all``, 400,000 cycles by default)
+     - none
+   * - bound checkers on every handshake, FIFO, AXI and APB port and on the decoders' register and code copies
+     - every test runs with every bound checker on, so a failed assertion fails it. ``test-bus-sva`` shows that the AXI and APB checkers stop the run on each of ten injected faults, each on the named assertion, and stay quiet on legal traffic
      - none
 
 Corner cases
@@ -241,7 +244,7 @@ Host interface and errors
      - ``test-top-regs-*``: reset values, unmapped, read-only and partial-strobe accesses, every refusal, table and window access
      - none
    * - submission and completion ring wrap
-     - ``test-top-rings`` (rings of 4 entries, 29 jobs, the tail's index and phase after each wrap and after a size write), ``test-top-traffic-*`` (rings of 128 entries, 96 jobs)
+     - ``test-top-rings`` (rings of 4 entries, 29 jobs, the tail's index and phase after each wrap and after a size write), ``test-top-traffic-*`` (rings of 128 entries, 96 jobs), ``test-top-rings-edge-*`` (rings of 64, 2 and 4,096 entries, with ``SQ_HEAD`` and ``CQ_TAIL`` checked)
      - ``cover_hif_sq_wrap``, ``cover_hif_cq_wrap``
    * - completion queue full
      - ``test-top-rings`` (consumer stopped with 8 jobs), ``test-top-tmo-clear-*``, ``test-top-tags-full-*``, ``test-top-cq-full-abort-*``, ``test-top-tmo-crowd-*``
@@ -264,6 +267,9 @@ Host interface and errors
    * - abort by tag
      - ``test-top-abort-*`` (idle tag, waiting, sensing, filling, decoding, checked with writes held, writing, after completion), ``test-top-enc-abort-*``
      - ``cover_hif_abort``, ``cover_seq_abort_sense``, ``cover_seq_abort_decode``, ``cover_seq_abort_check``, ``cover_seq_abort_drain``, ``cover_seq_status_aborted``
+   * - AXI bursts of up to 16 beats within 4 KiB, 64-bit addresses, 8 reads and 8 writes outstanding
+     - every top-level test. The host memory model fails a burst that is not INCR of 32-byte beats, is longer than 16 beats or crosses 4 KiB, and a ninth read or write outstanding. The submission ring starts at 4 GiB and the payload buffers at 8 GiB. ``test-top-rings-edge-*`` places the ring bases just below a 4 KiB boundary, and ``test-top-enc-edge-*`` starts encode buffers on a 4 KiB boundary with their end past the next one. ``test-bus-sva`` shows that the AXI checker, which is bound to the host port in every top-level test, fires on a write burst across 4 KiB and on a ninth read outstanding
+     - none
    * - AXI errors
      - ``test-top-axi-errors`` (SLVERR and DECERR on payload writes, under backpressure), ``test-top-enc-errors-*`` (errors on an encode's payload reads and on its CRC and parity writes), ``test-top-fatal`` (a submission fetch error and a completion write error, each fatal, then reset)
      - ``cover_seq_status_host_write_error``, ``cover_tb_cpl_host_read_error``
@@ -271,7 +277,7 @@ Host interface and errors
      - ``test-top-nand-error-*``, ``test-top-soft-nand-error-*``, ``test-top-nand-fault-*``
      - ``cover_comb_nand_error``, ``cover_comb_sense_error``, ``cover_seq_status_nand_error``, ``cover_disp_hdec_stop``
    * - NAND channel time-out
-     - ``test-top-tmo-*`` (21 targets, described above)
+     - ``test-top-tmo-*`` (25 targets: the 19 described under NAND channel time-out, ``test-top-tmo-crowd-*``, and ``test-top-tmo-masked-*`` and ``test-top-tmo-meet-*`` below)
      - ``cover_tb_nand_timeout``, ``cover_seq_status_nand_error``
    * - reset in mid-traffic, and an access in the first cycle after it
      - ``test-top-reset-*``, ``test-top-soft-reset-*``, ``test-top-stats-reset-*``, ``test-top-tmo-reset-*``, ``test-top-fatal``. The block has one clock and one reset, so every reset is the whole block's. ``test-top-reset-*`` also resets with an encode's payload reads held in the host memory and then reuses its tag, and requires that its resets met a sense held by a die and a read held by the host memory (``expect_reset_held``)
@@ -333,6 +339,12 @@ Read flow and decoders
    * - LLR tables by page type, sense count and (enterprise) wordline group, written during a group
      - ``test-top-soft-tables-*``. Each page is chosen so that the tables a wrong choice would use decode it otherwise
      - none
+   * - soft merge of up to 7 senses into region indices and ones counts
+     - every soft read test, whose decodes and payloads follow the model's merge and mapping of every sense. ``test-top-soft-erasure-*`` and ``test-top-soft-saturated-*`` place hand-made bits in the weakest and the strongest regions. ``test-comb`` checks every lane's LLR, the region counts and the ones counts at the combiner port, cut senses included
+     - none
+   * - bank grants for the hard decoder and every soft core, round robin between streams and cores, two output buffers
+     - ``test-top-soft-mixed`` (both streams into both soft cores, with hard decodes between), ``test-top-traffic-*``, ``test-top-miscorrect`` (two failed checks in one job, which would hold both output buffers). ``test-disp`` fails when a waiting stream sees more than two groups of the other stream start first, or when the soft groups of the two cores differ by more than a factor of 3, and requires every decoder to be drained
+     - ``cover_disp_free_wait``, ``cover_disp_write_stall``
    * - hard decoder, model-exact, and its 600 cycles per default codeword at three iterations
      - every hard read test. ``hdec-top-cycles`` fails above 600 cycles per codeword, and measured 504
      - ``cover_hdec_converged``, ``cover_hdec_iteration_limit``, ``cover_hdec_stopped``
@@ -343,16 +355,16 @@ Read flow and decoders
      - model only, ``make sdec-sweep`` outside CI
      - none
    * - recovery of retention-aged pages, at least 99% at 1.0%
-     - ``test-top-uc3-client``, ``-enterprise`` run the first 100 pages of the set and compare every page with the model. The rate is checked over all 1,000 pages by ``make uc3-enterprise`` and ``make uc3-model`` outside CI, in the enterprise build only, because the 3-bit soft input needs the 7-sense read
+     - ``test-top-uc3-client``, ``-enterprise`` run the first 100 pages of the set and compare every page with the model. Each page is one read job with its retries and budget, so the block alone chooses every retry and soft read. The rate is checked over all 1,000 pages by ``make uc3-enterprise`` and ``make uc3-model`` outside CI, in the enterprise build only, because the 3-bit soft input needs the 7-sense read
      - ``cover_seq_soft_ok``
    * - bank flips between jobs, queued jobs keeping their code
-     - ``test-top-flip-*`` (flip with jobs running and queued behind a disabled fetch, refused writes, a rewritten code with no stale copy), ``test-top-soft-flip-*``, ``test-top-enc-flip-*``
+     - ``test-top-flip-*`` (jobs held at the NAND while the flip takes effect and three more queued behind a disabled fetch, all before the flip point, refused writes, a rewritten code with no stale copy), ``test-top-soft-flip-*``, ``test-top-enc-flip-*``. The two banks hold codes that differ in their shifts, so a job that decodes or encodes with the other bank's code fails its comparison with the model, and the soft scenario requires that each group decodes otherwise under the other code. ``test-top-flip-mixed-*`` flips three times while jobs of the old bank are in flight on every stream, with codes of other sizes at the same indices. ``test-ct`` checks the flip point and the job counts at the unit
      - ``cover_ct_flip``, ``cover_ct_write_refused``, ``cover_ct_invalidate``
    * - encode on write, H c = 0 and parity equal to the model, line rate
-     - ``test-top-enc-*`` (every code, H c = 0 checked in NumPy by ``sc_encode.py``), ``enc-top-cycles``, ``rank-check`` (galois)
+     - ``test-top-enc-*`` (every code, each buffer compared with the model's codeword and H c = 0 checked in NumPy by ``sc_encode.py``), ``enc-top-cycles``, ``test-enc`` (parity and CRC against the model, H c = 0 in NumPy), ``rank-check`` (full rank of every parity part with galois)
      - ``cover_enc_output_stall``, ``cover_enc_input_gap``, ``cover_disp_write_stall``
    * - statistics
-     - ``test-top-stats-*``, ``test-top-stats-live-*``, ``test-top-stats-reset-*``
+     - ``test-top-stats-*``, ``test-top-stats-live-*``, ``test-top-stats-reset-*``. Every counter, histogram and soft-read record is compared with the statistics model, which is fed the model's region histogram of each soft read, so the records and suggested offsets also check the combiner's histograms
      - ``cover_stats_snapshot_only``, ``cover_stats_clear``
    * - code record fields
      - ``test-top-ct-fields-*``: copies of the family's codes with hard limits of 3, 12, 20 and 255, soft limits of 0 and 1, channel weights 1 to 3, other band bounds (one of 0, one above 4,095) and flip thresholds, and min-sum offsets that differ by iteration up to 23 iterations. The generator requires that each copy decodes some page otherwise than its original code and that a hard decode reaches 15 iterations. Every completion and statistics register is compared with the model
