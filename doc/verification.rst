@@ -195,7 +195,7 @@ Correctness
      - every top-level test. The firmware model fails a second completion of a job, a completion of a job submitted before a reset and a completion with an unknown cookie, and a wait for completions fails when a submitted job has not completed within its limit
      - none, a check of every test
    * - every job completes within the bound set by its budgets
-     - every ``test-top-tmo-*`` target except ``test-top-tmo-masked-*`` and ``test-top-tmo-meet-*``, and ``test-top-soft-abort-mix-*`` and ``test-top-stats-tmo-*``, check every job against (senses + 1) (L + 4,000) + 40,000 cycles from its submission. ``test-top-tmo-meet-*`` checks only its two caught jobs against it. The other tests bound only each wait for completions (``wait_all``, 400,000 cycles by default)
+     - every ``test-top-tmo-*`` target except ``test-top-tmo-masked-*`` and ``test-top-tmo-meet-*``, and ``test-top-soft-abort-mix-*`` and ``test-top-stats-tmo-*``, check every read job against (senses + 1) (L + 4,000) + 40,000 cycles from its submission. ``test-top-tmo-meet-*`` checks only its two caught jobs against it. The other tests bound only each wait for completions (``wait_all``, 400,000 cycles by default)
      - none
    * - bound checkers on every handshake, FIFO, AXI and APB port and on the decoders' register and code copies
      - every test runs with every bound checker on, so a failed assertion fails it. ``test-bus-sva`` shows that the AXI and APB checkers stop the run on each of ten injected faults, each on the named assertion, and stay quiet on legal traffic
