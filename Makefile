@@ -44,7 +44,7 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/tb/top.mk)
 COVERAGE_DEFER :=
 
-.PHONY: all lint test elab model-check clean $(TESTS)
+.PHONY: all lint test elab clean $(TESTS)
 
 all: lint test elab
 
