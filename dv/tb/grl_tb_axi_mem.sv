@@ -159,7 +159,7 @@ module grl_tb_axi_mem
       enc_jobs[j].set_free_cycle = taken;
   endfunction
 
-  // apply one write beat to the burst at the head of aw_q
+  // apply one write beat to the burst at the head of the address queue
   function automatic void write_beat(input wbeat_t w);
     burst_t aw;
     longint unsigned beat;

@@ -1,5 +1,3 @@
-// firmware model
-
 string test_dir;
 int timeout_cycles;
 

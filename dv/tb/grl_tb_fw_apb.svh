@@ -1,4 +1,3 @@
-// apb
 task automatic apb_lock();
   while (apb_busy) @(posedge clk);
   apb_busy = 1'b1;

@@ -1,4 +1,3 @@
-// completion checks
 function automatic bit buffer_untouched(input int j);
   longint unsigned first;
   first = job_buf_beat(j);

@@ -1,7 +1,7 @@
-// encode jobs: information beats and the start of the initial image, which follows the
-// expected buffer in the payload file
 int enc_dump_fd = 0;
 
+// each encode job gives its information beats and the start of its initial image, which follows
+// the expected buffer in the payload file
 task automatic load_enc();
   int fd;
   int n;

@@ -1,4 +1,3 @@
-// time-out handling: wait for the stream's fault, reset the channel, clear the fault
 task automatic wait_fault(input int s, input int limit);
   logic [31:0] rd;
   logic err;

@@ -19,8 +19,8 @@ task automatic abort_idle(input int tag);
   aborts_idle++;
 endtask
 
-// each abort ended its job ABORTED or was counted, never both and never neither. A repeated abort
-// of a job that ended ABORTED may have come after that completion was queued, so it may count.
+// every abort either ends its job ABORTED or is counted as ignored, but a repeated abort of a job
+// that ended ABORTED may be counted too, because it can arrive after that completion was queued
 task automatic expect_ignored_all();
   logic [31:0] rd;
   logic err;
@@ -85,7 +85,7 @@ task automatic expect_irq(input bit level, input int limit);
 endtask
 
 // reset released and asserted again gap cycles later, inside the window in which the block must
-// stay quiet, with a read of ID offered from the release; the read is dropped at the second reset
+// stay quiet, with a read of ID offered from the release and dropped at the second reset
 task automatic reset_twice(input int gap, input int first_access);
   apb_lock();
   @(negedge clk);

@@ -171,7 +171,7 @@ module grl_tb_nand
       data_valid <= 1'b0;
       data       <= '0;
     end else if (die_reset[STREAM]) begin
-      // channel reset: every request held is dropped and the die works again
+      // channel reset, which drops every request held and lets the die work again
       die_reset[STREAM] = 1'b0;
       die_mode[STREAM]  = DIE_OK;
       note($sformatf("stream %0d channel reset drops %0d requests", STREAM, sense_q.size()));

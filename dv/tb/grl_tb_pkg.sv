@@ -193,8 +193,8 @@ package grl_tb_pkg;
   int reset_held_senses = 0;
   int reset_open_reads = 0;
 
-  // time-out reference per stream: the stream may be in fault once its stalled cycles reach the
-  // limit, and must be in fault four cycles after it
+  // time-out reference per stream, which may be in fault once its stalled cycles reach the limit
+  // and must be in fault four cycles after it
   localparam int unsigned NAND_LIMIT_RESET = 32'h0010_0000;
   int unsigned nand_limit = NAND_LIMIT_RESET;
   int tmo_stall[STREAMS_MAX] = '{0, 0};
