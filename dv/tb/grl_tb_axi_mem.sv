@@ -63,12 +63,12 @@ module grl_tb_axi_mem
     logic [AXI_STRB_W-1:0] strb;
     logic last;
     longint unsigned taken;
-  } wbeat_t;
+  } write_beat_t;
 
-  burst_t read_q[IDS][$];
-  burst_t aw_q[$];
-  wbeat_t w_q[$];
-  burst_t b_q[IDS][$];
+  burst_t read_queue[IDS][$];
+  burst_t aw_queue[$];
+  write_beat_t w_queue[$];
+  burst_t b_queue[IDS][$];
   int reads_open;
   int writes_open;
 
@@ -98,7 +98,7 @@ module grl_tb_axi_mem
   function automatic bit fetch_held(input int id);
     int j;
     if (id != int'(AXI_ID_DESC_FETCH) || fetch_hold_job < 0) return 1'b0;
-    j = fetch_beat_job(read_q[id][0]);
+    j = fetch_beat_job(read_queue[id][0]);
     if (j != fetch_hold_job) return 1'b0;
     return jobs[fetch_hold_after].release_cycle == 0 ||
         cycle < jobs[fetch_hold_after].release_cycle + longint'(fetch_hold_cycles);
@@ -106,18 +106,19 @@ module grl_tb_axi_mem
 
   function automatic bit release_held(input int id);
     if (id != int'(AXI_ID_COMPLETION) || release_hold_job < 0) return 1'b0;
-    if (b_q[id][0].cpl_job != release_hold_job) return 1'b0;
+    if (b_queue[id][0].cpl_job != release_hold_job) return 1'b0;
     return jobs[release_hold_after].fetch_cycle == 0 ||
         cycle < jobs[release_hold_after].fetch_cycle + longint'(release_hold_cycles);
   endfunction
 
-  function automatic int pick_ready(input bit is_b);
+  function automatic int pick_ready(input bit is_response);
     int ids[$];
     for (int i = 0; i < IDS; i++) begin
-      if (is_b) begin
-        if (b_q[i].size() != 0 && b_q[i][0].ready_at <= cycle && !release_held(i)) ids.push_back(i);
+      if (is_response) begin
+        if (b_queue[i].size() != 0 && b_queue[i][0].ready_at <= cycle && !release_held(i))
+          ids.push_back(i);
       end else begin
-        if (read_q[i].size() != 0 && read_q[i][0].ready_at <= cycle &&
+        if (read_queue[i].size() != 0 && read_queue[i][0].ready_at <= cycle &&
             !(axi_hold_read && i == int'(AXI_ID_ENC_PAYLOAD)) && !fetch_held(
                 i
             ))
@@ -155,15 +156,15 @@ module grl_tb_axi_mem
     if (enc_jobs[j].first_w_cycle == 0) enc_jobs[j].first_w_cycle = taken;
     if (offset < enc_jobs[j].info_beats) return;
     enc_jobs[j].parity_ws++;
-    if (enc_jobs[j].parity_ws == jobs[j].pay_beats - enc_jobs[j].info_beats)
+    if (enc_jobs[j].parity_ws == jobs[j].payload_beats - enc_jobs[j].info_beats)
       enc_jobs[j].set_free_cycle = taken;
   endfunction
 
   // apply one write beat to the burst at the head of the address queue
-  function automatic void write_beat(input wbeat_t w);
+  function automatic void write_beat(input write_beat_t w);
     burst_t aw;
     longint unsigned beat;
-    aw   = aw_q[0];
+    aw   = aw_queue[0];
     beat = (aw.addr >> 5) + longint'(aw.beat);
     if (w.strb != write_strobes(aw, beat))
       fail($sformatf("write id %0d beat %h strobes %h", aw.id, beat, w.strb));
@@ -171,7 +172,7 @@ module grl_tb_axi_mem
       fail($sformatf("write id %0d beat %0d of len %0d wlast %0d", aw.id, aw.beat, aw.len, w.last));
     if (!host_writable.exists(beat))
       fail($sformatf("write id %0d to address %h, not a writable region", aw.id, beat << 5));
-    if (aw.owner >= 0) jobs[aw.owner].pay_ws++;
+    if (aw.owner >= 0) jobs[aw.owner].payload_ws++;
 
     // completion entries are checked against their job's payload responses
     if (aw.id == AXI_ID_COMPLETION) begin
@@ -182,18 +183,18 @@ module grl_tb_axi_mem
         j = cookie_job[cookie];
         jobs[j].cpl_cycle = cycle;
         aw.cpl_job = j;
-        aw_q[0].cpl_job = j;
-        if (jobs[j].pay_bs_pending != 0)
+        aw_queue[0].cpl_job = j;
+        if (jobs[j].payload_bs_pending != 0)
           fail($sformatf(
                "completion of job %0d written with %0d payload responses open",
                j,
-               jobs[j].pay_bs_pending
+               jobs[j].payload_bs_pending
                ));
-        if (jobs[j].pay_aws != 0 && jobs[j].pay_ws != job_write_beats(j))
+        if (jobs[j].payload_aws != 0 && jobs[j].payload_ws != job_write_beats(j))
           fail($sformatf(
                "completion of job %0d after %0d of %0d payload beats",
                j,
-               jobs[j].pay_ws,
+               jobs[j].payload_ws,
                job_write_beats(
                    j
                )
@@ -208,13 +209,13 @@ module grl_tb_axi_mem
     if (aw.id == AXI_ID_ENC_CODEWORD && aw.owner >= 0 && is_encode(aw.owner))
       parity_taken(aw.owner, int'(beat - job_buf_beat(aw.owner)), w.taken);
     host_pending[beat] = merge_strobes(beat, w.data, w.strb);
-    aw_q[0].beat++;
+    aw_queue[0].beat++;
     if (aw.beat == aw.len) begin
       burst_t b;
       b = aw;
       b.ready_at = cycle + latency();
-      b_q[aw.id].push_back(b);
-      void'(aw_q.pop_front());
+      b_queue[aw.id].push_back(b);
+      void'(aw_queue.pop_front());
     end
   endfunction
 
@@ -263,19 +264,19 @@ module grl_tb_axi_mem
     int j;
     j = encode_owner("write", addr, len);
     if (j < 0) return -1;
-    jobs[j].pay_aws++;
-    jobs[j].pay_bs_pending++;
+    jobs[j].payload_aws++;
+    jobs[j].payload_bs_pending++;
     return j;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < IDS; i++) begin
-        read_q[i].delete();
-        b_q[i].delete();
+        read_queue[i].delete();
+        b_queue[i].delete();
       end
-      aw_q.delete();
-      w_q.delete();
+      aw_queue.delete();
+      w_queue.delete();
       if (reads_open != 0) begin
         reset_open_reads += reads_open;
         note($sformatf("reset drops %0d reads", reads_open));
@@ -317,7 +318,7 @@ module grl_tb_axi_mem
         r.owner = -1;
         r.cpl_job = -1;
         if (arid == AXI_ID_ENC_PAYLOAD) r.owner = encode_read(araddr, int'(arlen));
-        read_q[arid].push_back(r);
+        read_queue[arid].push_back(r);
         reads_open++;
         if (reads_open > int'(AXI_OUTSTANDING))
           fail($sformatf("%0d reads outstanding", reads_open));
@@ -327,19 +328,19 @@ module grl_tb_axi_mem
       if (rvalid && rready) begin
         if (rid == AXI_ID_DESC_FETCH) begin
           int j;
-          j = fetch_beat_job(read_q[rid][0]);
+          j = fetch_beat_job(read_queue[rid][0]);
           if (j >= 0) jobs[j].fetch_cycle = cycle;
           if (j >= 0 && j == fetch_hold_job) fetch_hold_job = -1;
         end
-        if (read_q[rid][0].owner >= 0) begin
-          if (rresp != AXI_RESP_OKAY && enc_jobs[read_q[rid][0].owner].error_cycle == 0)
-            enc_jobs[read_q[rid][0].owner].error_cycle = cycle;
-          enc_jobs[read_q[rid][0].owner].r_beats++;
-          if (rlast) enc_jobs[read_q[rid][0].owner].reads_open--;
+        if (read_queue[rid][0].owner >= 0) begin
+          if (rresp != AXI_RESP_OKAY && enc_jobs[read_queue[rid][0].owner].error_cycle == 0)
+            enc_jobs[read_queue[rid][0].owner].error_cycle = cycle;
+          enc_jobs[read_queue[rid][0].owner].r_beats++;
+          if (rlast) enc_jobs[read_queue[rid][0].owner].reads_open--;
         end
-        read_q[rid][0].beat++;
+        read_queue[rid][0].beat++;
         if (rlast) begin
-          void'(read_q[rid].pop_front());
+          void'(read_queue[rid].pop_front());
           reads_open--;
         end
       end
@@ -348,7 +349,7 @@ module grl_tb_axi_mem
         id = pick_ready(1'b0);
         if (id >= 0 && !chance(axi_valid_gap_pct)) begin
           burst_t r;
-          r = read_q[id][0];
+          r = read_queue[id][0];
           rvalid <= 1'b1;
           rid <= AXI_ID_W'(id);
           rdata <= host_read((r.addr >> 5) + longint'(r.beat));
@@ -386,8 +387,8 @@ module grl_tb_axi_mem
               fail($sformatf("payload burst at %h len %0d spans buffers", awaddr, awlen));
           end
           if (w.owner >= 0) begin
-            jobs[w.owner].pay_aws++;
-            jobs[w.owner].pay_bs_pending++;
+            jobs[w.owner].payload_aws++;
+            jobs[w.owner].payload_bs_pending++;
           end
         end else if (awid == AXI_ID_ENC_CODEWORD) begin
           w.owner = encode_write(awaddr, int'(awlen));
@@ -398,7 +399,7 @@ module grl_tb_axi_mem
         end else begin
           fail($sformatf("write with id %0d", awid));
         end
-        aw_q.push_back(w);
+        aw_queue.push_back(w);
         writes_open++;
         if (writes_open > int'(AXI_OUTSTANDING))
           fail($sformatf("%0d writes outstanding", writes_open));
@@ -406,20 +407,20 @@ module grl_tb_axi_mem
 
       // write data, held until its address arrives
       if (wvalid && wready) begin
-        wbeat_t w;
+        write_beat_t w;
         w.data  = wdata;
         w.strb  = wstrb;
         w.last  = wlast;
         w.taken = cycle;
-        w_q.push_back(w);
+        w_queue.push_back(w);
       end
-      while (aw_q.size() != 0 && w_q.size() != 0) write_beat(w_q.pop_front());
+      while (aw_queue.size() != 0 && w_queue.size() != 0) write_beat(w_queue.pop_front());
 
       // write response
       if (bvalid && bready) begin
         burst_t b;
-        b = b_q[bid].pop_front();
-        if (b.owner >= 0) jobs[b.owner].pay_bs_pending--;
+        b = b_queue[bid].pop_front();
+        if (b.owner >= 0) jobs[b.owner].payload_bs_pending--;
         if (b.cpl_job >= 0) jobs[b.cpl_job].release_cycle = cycle;
         if (b.cpl_job >= 0 && b.cpl_job == release_hold_job) release_hold_job = -1;
         if (b.owner >= 0 && is_encode(b.owner) && b.resp != AXI_RESP_OKAY)
@@ -439,7 +440,7 @@ module grl_tb_axi_mem
         if (id >= 0 && !chance(axi_valid_gap_pct)) begin
           bvalid <= 1'b1;
           bid <= AXI_ID_W'(id);
-          bresp <= b_q[id][0].resp;
+          bresp <= b_queue[id][0].resp;
         end else begin
           bvalid <= 1'b0;
         end

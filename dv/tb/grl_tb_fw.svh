@@ -33,14 +33,14 @@ int fault_refusals = 0;
 
 task automatic drain_cq(input int generation);
   int taken;
-  logic [31:0] rd;
+  logic [31:0] read_data;
   bit done;
   taken = 0;
   forever begin
-    logic [255:0] e;
-    e = host_read(at(cq_base >> 5, cq_head));
-    if (e[0] != cq_phase) break;
-    consume(e);
+    logic [255:0] entry;
+    entry = host_read(at(cq_base >> 5, cq_head));
+    if (entry[0] != cq_phase) break;
+    consume(entry);
     taken++;
     cq_head++;
     if (cq_head == cq_entries) begin
@@ -48,12 +48,12 @@ task automatic drain_cq(input int generation);
       cq_phase = !cq_phase;
     end
   end
-  if (taken != 0) apb_guarded(1'b1, REG_CQ_HEAD, 32'(cq_head), generation, rd, done);
+  if (taken != 0) apb_guarded(1'b1, REG_CQ_HEAD, 32'(cq_head), generation, read_data, done);
 endtask
 
 task automatic consumer();
-  logic [31:0] st;
-  logic [31:0] rd;
+  logic [31:0] int_status;
+  logic [31:0] read_data;
   bit done;
   int generation;
   forever begin
@@ -62,13 +62,14 @@ task automatic consumer();
     generation = resets;
     if (irq_mode) begin
       if (!irq) continue;
-      apb_guarded(1'b0, REG_INT_STATUS, '0, generation, st, done);
+      apb_guarded(1'b0, REG_INT_STATUS, '0, generation, int_status, done);
       if (!done) continue;
-      if (st[1]) fatal_seen = 1'b1;
-      if (st[2:0] != 0) apb_guarded(1'b1, REG_INT_STATUS, st & 32'h7, generation, rd, done);
-      if (st[0]) cpl_irqs++;
-      if (st[2]) fault_irqs++;
-      if (st[2:0] == 0) fail($sformatf("irq with INT_STATUS %h", st));
+      if (int_status[1]) fatal_seen = 1'b1;
+      if (int_status[2:0] != 0)
+        apb_guarded(1'b1, REG_INT_STATUS, int_status & 32'h7, generation, read_data, done);
+      if (int_status[0]) cpl_irqs++;
+      if (int_status[2]) fault_irqs++;
+      if (int_status[2:0] == 0) fail($sformatf("irq with INT_STATUS %h", int_status));
     end else begin
       repeat (15) @(posedge clk);
     end
@@ -82,8 +83,8 @@ function automatic int job_progress(input int j, input int what);
     0: return jobs[j].nand_reqs;
     1: return jobs[j].nand_beats;
     2: return jobs[j].nand_lasts;
-    3: return jobs[j].pay_aws;
-    4: return jobs[j].pay_ws;
+    3: return jobs[j].payload_aws;
+    4: return jobs[j].payload_ws;
     6: return is_encode(j) ? enc_jobs[j].ars : 0;
     7: return is_encode(j) ? enc_jobs[j].r_beats : 0;
     8: return jobs[j].cpl_cycle != 0 ? 1 : 0;
@@ -133,7 +134,7 @@ task automatic wait_all(input int limit);
              ),
              jobs[j].nand_reqs,
              jobs[j].nand_beats,
-             jobs[j].pay_ws
+             jobs[j].payload_ws
              ));
       return;
     end
@@ -147,11 +148,11 @@ function automatic void reset_fall();
   resets++;
   nand_limit = NAND_LIMIT_RESET;
   int_enable_shadow = '0;
-  tmo_since_w1c = 1'b0;
+  timeout_since_w1c = 1'b0;
   for (int j = 0; j < JOBS_MAX; j++) begin
     if (jobs[j].submitted && jobs[j].consumed == 0 && !jobs[j].lost) begin
       jobs[j].lost = 1'b1;
-      for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
+      for (int b = 0; b < jobs[j].payload_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
     end
   end
 endfunction
@@ -167,7 +168,7 @@ endtask
 
 // release with an optional read of ID or write of INT_ENABLE set up in the same cycle
 task automatic reset_rise(input int first_access);
-  logic [31:0] rd;
+  logic [31:0] read_data;
   logic err;
   apb_psel = 1'b0;
   apb_penable = 1'b0;
@@ -182,10 +183,10 @@ task automatic reset_rise(input int first_access);
     apb_pstrb = first_access == 2 ? 4'hF : 4'h0;
     apb_pprot = '0;
     t0 = cycle;
-    apb_xfer(first_access == 2, apb_paddr, apb_pwdata, apb_pstrb, 1'b1, rd, err);
+    apb_transfer(first_access == 2, apb_paddr, apb_pwdata, apb_pstrb, 1'b1, read_data, err);
     if (err) fail("first access after reset got pslverr");
-    if (first_access == 1 && (rd[31:16] != ID_MAGIC || rd[0] != ENTERPRISE))
-      fail($sformatf("first access after reset read ID %h", rd));
+    if (first_access == 1 && (read_data[31:16] != ID_MAGIC || read_data[0] != ENTERPRISE))
+      fail($sformatf("first access after reset read ID %h", read_data));
     note($sformatf("first apb access after reset done in %0d cycles", cycle - t0));
   end else begin
     rst_n = 1'b1;
@@ -257,7 +258,7 @@ task automatic run_script();
   int fd;
   string line;
   string cmd;
-  string arg_s;
+  string argument_text;
   logic [63:0] a[6];
   int n;
   fd = $fopen({test_dir, "/script.txt"}, "r");
@@ -301,8 +302,8 @@ task automatic run_script();
       "apbw_strb": apb_write_strb(a[0][11:0], a[1][31:0], a[2][3:0], a[3] != 0);
       "apbr": apb_expect(a[0][11:0], a[1][31:0], a[2][31:0], a[3] != 0);
       "ctload": begin
-        n = $sscanf(line, "%s %h %s", cmd, a[0], arg_s);
-        ct_load(int'(a[0]), arg_s);
+        n = $sscanf(line, "%s %h %s", cmd, a[0], argument_text);
+        ct_load(int'(a[0]), argument_text);
       end
       "rings": rings_setup(a[0], int'(a[1]), a[2], int'(a[3]));
       "irq_mode": begin
@@ -344,11 +345,11 @@ task automatic run_script();
         note($sformatf("stream %0d: %0d beats taken in fault", a[0], die_late_beats[a[0][0]]));
       end
       "expect_faults": begin
-        if (tmo_faults[a[0][0]] != int'(a[1]))
+        if (timeout_faults[a[0][0]] != int'(a[1]))
           fail($sformatf(
                "stream %0d reached its limit %0d times, expected %0d",
                a[0],
-               tmo_faults[a[0][0]],
+               timeout_faults[a[0][0]],
                a[1]
                ));
       end
@@ -485,7 +486,7 @@ initial begin
   load_enc();
   load_pages();
   load_bounds();
-  $readmemh({test_dir, "/payload.hex"}, pay_mem);
+  $readmemh({test_dir, "/payload.hex"}, payload_mem);
   #1 rst_n = 1'b0;
   repeat (5) @(negedge clk);
   rst_n = 1'b1;

@@ -8,9 +8,9 @@ task automatic apb_unlock();
 endtask
 
 // one transfer, with the setup phase already driven when setup_done is set
-task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [31:0] wr_data,
-                        input logic [3:0] strb, input bit setup_done, output logic [31:0] rdata_o,
-                        output logic err_o);
+task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] wr_data,
+                            input logic [3:0] strb, input bit setup_done,
+                            output logic [31:0] rdata_o, output logic err_o);
   int waited;
   if (!setup_done) begin
     @(posedge clk);
@@ -41,14 +41,16 @@ task automatic apb_xfer(input bit write, input logic [11:0] addr, input logic [3
   apb_penable <= 1'b0;
 endtask
 
-task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input bit exp_err);
-  logic [31:0] rd;
+task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                         input bit expected_error);
+  logic [31:0] read_data;
   logic err;
   apb_lock();
-  apb_xfer(1'b1, addr, data, 4'hF, 1'b0, rd, err);
+  apb_transfer(1'b1, addr, data, 4'hF, 1'b0, read_data, err);
   apb_unlock();
-  if (err !== exp_err)
-    fail($sformatf("apb write %h <- %h: pslverr %0d, expected %0d", addr, data, err, exp_err));
+  if (err !== expected_error)
+    fail($sformatf("apb write %h <- %h: pslverr %0d, expected %0d", addr, data, err, expected_error
+         ));
   if (err === 1'b0) apb_written(addr, data);
 endtask
 
@@ -59,8 +61,8 @@ function automatic void apb_written(input logic [11:0] addr, input logic [31:0] 
   if (addr == REG_INT_STATUS && data[2]) begin
     bit faulted;
     faulted = 1'b0;
-    for (int s = 0; s < STREAMS; s++) faulted |= tmo_may[s];
-    tmo_since_w1c = faulted;
+    for (int s = 0; s < STREAMS; s++) faulted |= timeout_may[s];
+    timeout_since_w1c = faulted;
   end
 endfunction
 
@@ -69,7 +71,7 @@ endfunction
 function automatic void apb_read_check(input logic [11:0] addr, input logic [31:0] data,
                                        input logic err);
   if (err !== 1'b0) return;
-  if (addr == REG_INT_STATUS && data[2] && !tmo_since_w1c)
+  if (addr == REG_INT_STATUS && data[2] && !timeout_since_w1c)
     fail($sformatf("INT_STATUS %h has NAND_FAULT set with no stream at its time-out", data));
   if (addr != REG_NAND_FAULT) return;
   for (int s = 0; s < STREAMS_MAX; s++) begin
@@ -78,20 +80,20 @@ function automatic void apb_read_check(input logic [11:0] addr, input logic [31:
         fail($sformatf("NAND_FAULT %h shows stream %0d, which the build lacks", data, s));
       continue;
     end
-    if (data[s] && !tmo_may[s])
+    if (data[s] && !timeout_may[s])
       fail($sformatf(
            "NAND_FAULT %h: stream %0d in fault after %0d stalled cycles, limit %0d",
            data,
            s,
-           tmo_stall[s],
+           timeout_stall[s],
            nand_limit
            ));
-    if (!data[s] && tmo_must[s] && !tmo_clearing[s] && cycle > tmo_must_cycle[s] + 8)
+    if (!data[s] && timeout_must[s] && !timeout_clearing[s] && cycle > timeout_must_cycle[s] + 8)
       fail($sformatf(
            "NAND_FAULT %h: stream %0d not in fault %0d cycles after its time-out",
            data,
            s,
-           cycle - tmo_must_cycle[s]
+           cycle - timeout_must_cycle[s]
            ));
     if (data[8+s] && !data[s])
       fail($sformatf("NAND_FAULT %h: stream %0d has caught jobs but no fault", data, s));
@@ -99,48 +101,54 @@ function automatic void apb_read_check(input logic [11:0] addr, input logic [31:
 endfunction
 
 task automatic apb_write_strb(input logic [11:0] addr, input logic [31:0] data,
-                              input logic [3:0] strb, input bit exp_err);
-  logic [31:0] rd;
+                              input logic [3:0] strb, input bit expected_error);
+  logic [31:0] read_data;
   logic err;
   apb_lock();
-  apb_xfer(1'b1, addr, data, strb, 1'b0, rd, err);
+  apb_transfer(1'b1, addr, data, strb, 1'b0, read_data, err);
   apb_unlock();
-  if (err !== exp_err)
+  if (err !== expected_error)
     fail($sformatf(
-         "apb write %h <- %h strobes %h: pslverr %0d, expected %0d", addr, data, strb, err, exp_err
+         "apb write %h <- %h strobes %h: pslverr %0d, expected %0d",
+         addr,
+         data,
+         strb,
+         err,
+         expected_error
          ));
 endtask
 
 // an access by the completion consumer, dropped when a reset came in between
 task automatic apb_guarded(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                           input int generation, output logic [31:0] rd, output bit done);
+                           input int generation, output logic [31:0] read_data, output bit done);
   logic err;
   apb_lock();
   done = generation == resets && rings_ok;
-  if (done) apb_xfer(write, addr, data, write ? 4'hF : 4'h0, 1'b0, rd, err);
+  if (done) apb_transfer(write, addr, data, write ? 4'hF : 4'h0, 1'b0, read_data, err);
   apb_unlock();
   if (done && err) fail($sformatf("consumer access to %h got pslverr", addr));
-  if (done && !write) apb_read_check(addr, rd, err);
+  if (done && !write) apb_read_check(addr, read_data, err);
   if (done && write && !err) apb_written(addr, data);
 endtask
 
 task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, output logic err);
   apb_lock();
-  apb_xfer(1'b0, addr, '0, '0, 1'b0, data, err);
+  apb_transfer(1'b0, addr, '0, '0, 1'b0, data, err);
   apb_unlock();
   apb_read_check(addr, data, err);
 endtask
 
 task automatic apb_expect(input logic [11:0] addr, input logic [31:0] value,
-                          input logic [31:0] mask, input bit exp_err);
-  logic [31:0] rd;
+                          input logic [31:0] mask, input bit expected_error);
+  logic [31:0] read_data;
   logic err;
-  apb_read(addr, rd, err);
-  if (err !== exp_err)
-    fail($sformatf("apb read %h: pslverr %0d, expected %0d", addr, err, exp_err));
-  else if (!exp_err && ((rd ^ value) & mask) != 0)
-    fail($sformatf("apb read %h = %h, expected %h under mask %h", addr, rd, value, mask));
-  else if (err && rd !== '0) fail($sformatf("apb read %h with pslverr = %h, expected 0", addr, rd));
+  apb_read(addr, read_data, err);
+  if (err !== expected_error)
+    fail($sformatf("apb read %h: pslverr %0d, expected %0d", addr, err, expected_error));
+  else if (!expected_error && ((read_data ^ value) & mask) != 0)
+    fail($sformatf("apb read %h = %h, expected %h under mask %h", addr, read_data, value, mask));
+  else if (err && read_data !== '0)
+    fail($sformatf("apb read %h with pslverr = %h, expected 0", addr, read_data));
 endtask
 
 // code table image from a file of index and word pairs

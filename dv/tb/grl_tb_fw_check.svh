@@ -1,7 +1,7 @@
 function automatic bit buffer_untouched(input int j);
   longint unsigned first;
   first = job_buf_beat(j);
-  for (int b = 0; b <= jobs[j].pay_beats; b++)
+  for (int b = 0; b <= jobs[j].payload_beats; b++)
   if (host_read(at(first, b)) != sentinel(at(first, b))) return 1'b0;
   return 1'b1;
 endfunction
@@ -9,22 +9,22 @@ endfunction
 function automatic bit payload_matches(input int j);
   longint unsigned first;
   first = job_buf_beat(j);
-  if (jobs[j].pay_start < 0) return 1'b0;
-  for (int b = 0; b < jobs[j].pay_beats; b++)
-  if (host_read(at(first, b)) != pay_mem[jobs[j].pay_start+b]) return 1'b0;
-  return host_read(at(first, jobs[j].pay_beats)) == sentinel(at(first, jobs[j].pay_beats));
+  if (jobs[j].payload_start < 0) return 1'b0;
+  for (int b = 0; b < jobs[j].payload_beats; b++)
+  if (host_read(at(first, b)) != payload_mem[jobs[j].payload_start+b]) return 1'b0;
+  return host_read(at(first, jobs[j].payload_beats)) == sentinel(at(first, jobs[j].payload_beats));
 endfunction
 
-function automatic void consume(input logic [255:0] e);
+function automatic void consume(input logic [255:0] entry);
   logic [7:0][31:0] w;
   int unsigned cookie;
   int j;
   logic [7:0] status;
-  w = e;
+  w = entry;
   cookie = w[4];
   status = w[0][23:16];
   if (!cookie_job.exists(cookie)) begin
-    fail($sformatf("completion with unknown cookie %h: %h", cookie, e));
+    fail($sformatf("completion with unknown cookie %h: %h", cookie, entry));
     return;
   end
   j = cookie_job[cookie];
@@ -37,7 +37,7 @@ function automatic void consume(input logic [255:0] e);
     fail($sformatf("job %0d completion tag %0d, expected %0d", j, w[0][13:8], job_tag(j)));
   if (w[0][7:1] != 0 || w[0][15:14] != 0 || w[0][31:28] != 0 || w[3][31:8] != 0 || w[5] != 0 ||
       w[6] != 0 || w[7] != 0)
-    fail($sformatf("job %0d completion has reserved bits set: %h", j, e));
+    fail($sformatf("job %0d completion has reserved bits set: %h", j, entry));
   if (status > 15 || !jobs[j].status_mask[status[3:0]]) begin
     fail($sformatf(
          "job %0d tag %0d status %h, allowed mask %h (entry %h)",
@@ -47,7 +47,7 @@ function automatic void consume(input logic [255:0] e);
          ),
          status,
          jobs[j].status_mask,
-         e
+         entry
          ));
   end else if (jobs[j].mode == MODE_EXACT || status == jobs[j].cpl[0][23:16]) begin
     if (((w ^ jobs[j].cpl) & jobs[j].fields) != 0)
@@ -77,7 +77,7 @@ function automatic void consume(input logic [255:0] e);
       fail($sformatf("job %0d aborted with a partial or wrong payload", j));
     ST_HOST_WRITE_ERR: ;
     ST_UNCORRECTABLE, ST_CHECK_MISMATCH:
-    if (jobs[j].pay_start >= 0 && status == jobs[j].cpl[0][23:16]) begin
+    if (jobs[j].payload_start >= 0 && status == jobs[j].cpl[0][23:16]) begin
       if (!payload_matches(j))
         fail($sformatf("job %0d tag %0d soft decisions differ from the model", j, job_tag(j)));
     end else if (!buffer_untouched(j))
@@ -99,7 +99,7 @@ function automatic void consume(input logic [255:0] e);
         w[1][15:8],
         w[2][31:16]
     );
-  for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
+  for (int b = 0; b < jobs[j].payload_beats; b++) host_writable.delete(at(job_buf_beat(j), b));
   consumed_total++;
 endfunction
 

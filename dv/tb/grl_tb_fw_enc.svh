@@ -11,13 +11,13 @@ task automatic load_enc();
   fd = $fopen({test_dir, "/enc.txt"}, "r");
   if (fd == 0) return;
   forever begin
-    tb_enc_job_t e;
+    tb_enc_job_t entry;
     n = $fscanf(fd, "%d %d %d", idx, info_beats, init_start);
     if (n != 3) break;
-    e = '{default: 0};
-    e.info_beats = info_beats;
-    e.init_start = init_start;
-    enc_jobs[idx] = e;
+    entry = '{default: 0};
+    entry.info_beats = info_beats;
+    entry.init_start = init_start;
+    enc_jobs[idx] = entry;
   end
   $fclose(fd);
   enc_dump_fd = $fopen({test_dir, "/enc_dump.txt"}, "w");
@@ -29,8 +29,8 @@ endtask
 function automatic void enc_prepare(input int j);
   longint unsigned first;
   first = job_buf_beat(j);
-  for (int b = 0; b < jobs[j].pay_beats; b++) begin
-    host_mem[at(first, b)] = pay_mem[enc_jobs[j].init_start+b];
+  for (int b = 0; b < jobs[j].payload_beats; b++) begin
+    host_mem[at(first, b)] = payload_mem[enc_jobs[j].init_start+b];
     if (b < enc_jobs[j].info_beats) host_readable[at(first, b)] = 1'b1;
     if (b < enc_jobs[j].info_beats - 1) host_writable.delete(at(first, b));
   end
@@ -51,9 +51,9 @@ endfunction
 function automatic bit enc_buffer_is(input int j, input int start);
   longint unsigned first;
   first = job_buf_beat(j);
-  for (int b = 0; b < jobs[j].pay_beats; b++)
-  if (host_read(at(first, b)) != pay_mem[start+b]) return 1'b0;
-  return host_read(at(first, jobs[j].pay_beats)) == sentinel(at(first, jobs[j].pay_beats));
+  for (int b = 0; b < jobs[j].payload_beats; b++)
+  if (host_read(at(first, b)) != payload_mem[start+b]) return 1'b0;
+  return host_read(at(first, jobs[j].payload_beats)) == sentinel(at(first, jobs[j].payload_beats));
 endfunction
 
 // after a failed write each beat holds its old or its new value
@@ -61,12 +61,12 @@ function automatic bit enc_buffer_beatwise(input int j);
   longint unsigned first;
   beat_t value;
   first = job_buf_beat(j);
-  for (int b = 0; b < jobs[j].pay_beats; b++) begin
+  for (int b = 0; b < jobs[j].payload_beats; b++) begin
     value = host_read(at(first, b));
-    if (value != pay_mem[enc_jobs[j].init_start+b] && value != pay_mem[jobs[j].pay_start+b])
+    if (value != payload_mem[enc_jobs[j].init_start+b] && value != payload_mem[jobs[j].payload_start+b])
       return 1'b0;
   end
-  return host_read(at(first, jobs[j].pay_beats)) == sentinel(at(first, jobs[j].pay_beats));
+  return host_read(at(first, jobs[j].payload_beats)) == sentinel(at(first, jobs[j].payload_beats));
 endfunction
 
 function automatic void enc_consume(input int j, input logic [7:0] status);
@@ -74,7 +74,7 @@ function automatic void enc_consume(input int j, input logic [7:0] status);
   bit done;
   bit untouched;
   first = job_buf_beat(j);
-  done = jobs[j].pay_start >= 0 && enc_buffer_is(j, jobs[j].pay_start);
+  done = jobs[j].payload_start >= 0 && enc_buffer_is(j, jobs[j].payload_start);
   untouched = enc_buffer_is(j, enc_jobs[j].init_start);
   case (status)
     ST_OK: begin
@@ -88,8 +88,8 @@ function automatic void enc_consume(input int j, input logic [7:0] status);
              enc_jobs[j].info_beats
              ));
       if (enc_dump_fd != 0) begin
-        $fwrite(enc_dump_fd, "%0d %0d\n", j, jobs[j].pay_beats);
-        for (int b = 0; b < jobs[j].pay_beats; b++)
+        $fwrite(enc_dump_fd, "%0d %0d\n", j, jobs[j].payload_beats);
+        for (int b = 0; b < jobs[j].payload_beats; b++)
         $fwrite(enc_dump_fd, "%064h\n", host_read(at(first, b)));
         $fflush(enc_dump_fd);
       end
@@ -105,7 +105,7 @@ function automatic void enc_consume(input int j, input logic [7:0] status);
       fail($sformatf("encode job %0d status %h but its buffer was written", j, status));
   endcase
   for (int b = 0; b < enc_jobs[j].info_beats; b++) host_readable.delete(at(first, b));
-  for (int b = 0; b < jobs[j].pay_beats; b++) host_writable.delete(at(first, b));
+  for (int b = 0; b < jobs[j].payload_beats; b++) host_writable.delete(at(first, b));
   consumed_total++;
 endfunction
 
@@ -113,7 +113,7 @@ endfunction
 task automatic enc_to_page(input int j, input int start);
   longint unsigned first;
   first = job_buf_beat(j);
-  for (int b = 0; b < jobs[j].pay_beats; b++)
+  for (int b = 0; b < jobs[j].payload_beats; b++)
     page_mem[start+b] = page_mem[start+b] ^ host_read(at(first, b));
 endtask
 

@@ -1,16 +1,16 @@
 // rings
-task automatic rings_setup(input longint unsigned sq, input int sq_n, input longint unsigned cq,
-                           input int cq_n);
+task automatic rings_setup(input longint unsigned sq, input int sq_size, input longint unsigned cq,
+                           input int cq_size);
   apb_write(REG_SQ_BASE_LO, sq[31:0], 1'b0);
   apb_write(REG_SQ_BASE_HI, sq[63:32], 1'b0);
-  apb_write(REG_SQ_SIZE, 32'(sq_n), 1'b0);
+  apb_write(REG_SQ_SIZE, 32'(sq_size), 1'b0);
   apb_write(REG_CQ_BASE_LO, cq[31:0], 1'b0);
   apb_write(REG_CQ_BASE_HI, cq[63:32], 1'b0);
-  apb_write(REG_CQ_SIZE, 32'(cq_n), 1'b0);
+  apb_write(REG_CQ_SIZE, 32'(cq_size), 1'b0);
   sq_base = sq;
   cq_base = cq;
-  sq_entries = 1 << sq_n;
-  cq_entries = 1 << cq_n;
+  sq_entries = 1 << sq_size;
+  cq_entries = 1 << cq_size;
   sq_tail = 0;
   cq_head = 0;
   cq_phase = 1'b1;
@@ -35,8 +35,8 @@ task automatic load_jobs();
   int idx;
   int mode;
   logic [31:0] mask;
-  logic [31:0] pstart;
-  int pbeats;
+  logic [31:0] payload_start;
+  int payload_beats;
   logic [7:0][31:0] d;
   logic [7:0][31:0] c;
   logic [7:0][31:0] f;
@@ -50,7 +50,7 @@ task automatic load_jobs();
     return;
   end
   forever begin
-    n = $fscanf(fd, "%d %d %h %h %d", idx, mode, mask, pstart, pbeats);
+    n = $fscanf(fd, "%d %d %h %h %d", idx, mode, mask, payload_start, payload_beats);
     if (n != 5) break;
     for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", d[w]);
     for (int w = 0; w < 8; w++) n = $fscanf(fd, "%h", c[w]);
@@ -75,8 +75,8 @@ task automatic load_jobs();
     jobs[idx].defined = 1'b1;
     jobs[idx].mode = mode;
     jobs[idx].status_mask = mask[15:0];
-    jobs[idx].pay_start = int'(pstart);
-    jobs[idx].pay_beats = pbeats;
+    jobs[idx].payload_start = int'(payload_start);
+    jobs[idx].payload_beats = payload_beats;
     jobs[idx].desc = d;
     jobs[idx].cpl = c;
     jobs[idx].fields = f;
@@ -98,7 +98,7 @@ task automatic load_pages();
   int wl_group;
   int fault_kind;
   int fault_beat;
-  page_entry_t e;
+  page_entry_t entry;
   fd = $fopen({test_dir, "/pages.txt"}, "r");
   if (fd == 0) return;
   forever begin
@@ -120,14 +120,14 @@ task automatic load_pages();
       if (n > 0) fail("pages.txt: a line is cut short");
       break;
     end
-    e.start = start;
-    e.beats = beats;
-    e.err_beat = int'(err_beat);
-    e.page_type = page_type;
-    e.wl_group = wl_group;
-    e.fault_kind = fault_kind;
-    e.fault_beat = fault_beat;
-    pages[page_key(stream, addr, offset[7:0])] = e;
+    entry.start = start;
+    entry.beats = beats;
+    entry.err_beat = int'(err_beat);
+    entry.page_type = page_type;
+    entry.wl_group = wl_group;
+    entry.fault_kind = fault_kind;
+    entry.fault_beat = fault_beat;
+    pages[page_key(stream, addr, offset[7:0])] = entry;
   end
   $fclose(fd);
   $readmemh({test_dir, "/pages.hex"}, page_mem);
@@ -157,26 +157,26 @@ task automatic submit(input int j);
   end
   d = jobs[j].desc;
   first = job_buf_beat(j);
-  for (int b = 0; b < jobs[j].pay_beats; b++) begin
+  for (int b = 0; b < jobs[j].payload_beats; b++) begin
     host_owner[at(first, b)] = j;
     host_mem[at(first, b)]   = sentinel(at(first, b));
     // a job that never completes (lost to a fatal error) may still write its payload, and a
     // soft read writes its decisions whatever its outcome
     if ((jobs[j].status_mask & WRITE_STATUSES) != 0 || jobs[j].status_mask == 0 ||
-        jobs[j].pay_start >= 0)
+        jobs[j].payload_start >= 0)
       host_writable[at(first, b)] = 1'b1;
   end
-  host_owner[at(first, jobs[j].pay_beats)] = -3;
-  host_mem[at(first, jobs[j].pay_beats)]   = sentinel(at(first, jobs[j].pay_beats));
+  host_owner[at(first, jobs[j].payload_beats)] = -3;
+  host_mem[at(first, jobs[j].payload_beats)]   = sentinel(at(first, jobs[j].payload_beats));
   if (is_encode(j)) enc_prepare(j);
   cookie_job[job_cookie(j)] = j;
   if (jobs[j].desc[0][7:0] == OP_READ && jobs[j].desc[1] != 0) page_job[jobs[j].desc[1]] = j;
   jobs[j].nand_reqs = 0;
   jobs[j].nand_beats = 0;
   jobs[j].nand_lasts = 0;
-  jobs[j].pay_aws = 0;
-  jobs[j].pay_ws = 0;
-  jobs[j].pay_bs_pending = 0;
+  jobs[j].payload_aws = 0;
+  jobs[j].payload_ws = 0;
+  jobs[j].payload_bs_pending = 0;
   jobs[j].consumed = 0;
   jobs[j].submit_cycle = cycle;
   jobs[j].submitted = 1'b1;

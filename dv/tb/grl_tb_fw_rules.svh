@@ -22,7 +22,7 @@ endtask
 // every abort either ends its job ABORTED or is counted as ignored, but a repeated abort of a job
 // that ended ABORTED may be counted too, because it can arrive after that completion was queued
 task automatic expect_ignored_all();
-  logic [31:0] rd;
+  logic [31:0] read_data;
   logic err;
   int low;
   int high;
@@ -44,8 +44,8 @@ task automatic expect_ignored_all();
       high += aborts_of_job[j];
     end
   end
-  apb_read(12'h064, rd, err);
-  seen = int'(rd - ignored_mark);
+  apb_read(12'h064, read_data, err);
+  seen = int'(read_data - ignored_mark);
   if (err || seen < low || seen > high)
     fail($sformatf("ABORT_IGNORED rose by %0d, expected %0d to %0d", seen, low, high));
   note($sformatf(
@@ -121,7 +121,7 @@ endtask
 
 // reset, then a write set up in the first cycle after the release
 task automatic reset_write(input int cycles, input logic [11:0] addr, input logic [31:0] data);
-  logic [31:0] rd;
+  logic [31:0] read_data;
   logic err;
   apb_lock();
   @(negedge clk);
@@ -135,7 +135,7 @@ task automatic reset_write(input int cycles, input logic [11:0] addr, input logi
   apb_pwdata = data;
   apb_pstrb = 4'hF;
   apb_pprot = '0;
-  apb_xfer(1'b1, addr, data, 4'hF, 1'b1, rd, err);
+  apb_transfer(1'b1, addr, data, 4'hF, 1'b1, read_data, err);
   apb_unlock();
   if (err)
     fail($sformatf("write of %h to %h in the first cycle after reset got pslverr", data, addr));

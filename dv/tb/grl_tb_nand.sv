@@ -28,7 +28,7 @@ module grl_tb_nand
     longint unsigned ready_at;
   } sense_t;
 
-  sense_t sense_q[$];
+  sense_t sense_queue[$];
 
   // senses of a soft group follow one another on the stream
   int group_left = 0;
@@ -46,7 +46,8 @@ module grl_tb_nand
     s.job = j;
     s.beat = 0;
     s.ready_at = cycle + longint'(nand_latency[STREAM]);
-    if (sense_q.size() != 0 && sense_q[$].ready_at > s.ready_at) s.ready_at = sense_q[$].ready_at;
+    if (sense_queue.size() != 0 && sense_queue[$].ready_at > s.ready_at)
+      s.ready_at = sense_queue[$].ready_at;
     if (pages.exists(key)) begin
       s.start = pages[key].start;
       s.beats = pages[key].beats;
@@ -140,7 +141,7 @@ module grl_tb_nand
       group_next = 1;
       group_size = r.group_size;
     end
-    sense_q.push_back(s);
+    sense_queue.push_back(s);
   endfunction
 
   // fault state of the die: pages ended since the fault was set, and when the broken page stopped
@@ -159,11 +160,11 @@ module grl_tb_nand
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      if (sense_q.size() != 0) begin
-        reset_held_senses += sense_q.size();
-        note($sformatf("stream %0d reset drops %0d requests", STREAM, sense_q.size()));
+      if (sense_queue.size() != 0) begin
+        reset_held_senses += sense_queue.size();
+        note($sformatf("stream %0d reset drops %0d requests", STREAM, sense_queue.size()));
       end
-      sense_q.delete();
+      sense_queue.delete();
       group_left = 0;
       pages_done = 0;
       stop_cycle = 0;
@@ -174,8 +175,8 @@ module grl_tb_nand
       // channel reset, which drops every request held and lets the die work again
       die_reset[STREAM] = 1'b0;
       die_mode[STREAM]  = DIE_OK;
-      note($sformatf("stream %0d channel reset drops %0d requests", STREAM, sense_q.size()));
-      sense_q.delete();
+      note($sformatf("stream %0d channel reset drops %0d requests", STREAM, sense_queue.size()));
+      sense_queue.delete();
       group_left = 0;
       pages_done = 0;
       stop_cycle = 0;
@@ -191,29 +192,29 @@ module grl_tb_nand
       // the page ends on its beat count, whatever the last flag says
       if (data_valid && data_ready) begin
         bit page_end;
-        page_end = sense_q[0].beat == sense_q[0].beats - 1;
-        if (sense_q[0].job >= 0) begin
-          jobs[sense_q[0].job].nand_beats++;
-          if (page_end) jobs[sense_q[0].job].nand_lasts++;
+        page_end = sense_queue[0].beat == sense_queue[0].beats - 1;
+        if (sense_queue[0].job >= 0) begin
+          jobs[sense_queue[0].job].nand_beats++;
+          if (page_end) jobs[sense_queue[0].job].nand_lasts++;
         end
-        if (tmo_must[STREAM]) die_late_beats[STREAM]++;
-        sense_q[0].beat++;
+        if (timeout_must[STREAM]) die_late_beats[STREAM]++;
+        sense_queue[0].beat++;
         if (page_end) begin
-          void'(sense_q.pop_front());
+          void'(sense_queue.pop_front());
           if (die_mode[STREAM] != DIE_OK) pages_done++;
         end
       end
 
       if (!data_valid || data_ready) begin
-        if (sense_q.size() != 0 && sense_q[0].ready_at <= cycle && !die_silent(
-                sense_q[0]
+        if (sense_queue.size() != 0 && sense_queue[0].ready_at <= cycle && !die_silent(
+                sense_queue[0]
             ) && !chance(
                 nand_gap_pct[STREAM]
             )) begin
           sense_t s;
           bit at_fault;
           bit early;
-          s = sense_q[0];
+          s = sense_queue[0];
           at_fault = s.fault_kind != FAULT_NONE && s.beat == s.fault_beat;
           early = die_mode[STREAM] == DIE_EARLY_LAST && pages_done == die_skip[STREAM] &&
               s.beat == die_beat[STREAM];
@@ -235,7 +236,7 @@ module grl_tb_nand
           nand_req_ready_pct[STREAM]
       );
     end
-    die_held[STREAM] = sense_q.size();
+    die_held[STREAM] = sense_queue.size();
   end
 
   // time-out reference: the block's outstanding requests and its stalled cycles
@@ -248,23 +249,23 @@ module grl_tb_nand
     if (!rst_n) begin
       outstanding.delete();
       offered = 1'b0;
-      tmo_stall[STREAM] = 0;
-      tmo_may[STREAM] = 1'b0;
-      tmo_must[STREAM] = 1'b0;
-      tmo_clear[STREAM] = 1'b0;
-      tmo_clearing[STREAM] = 1'b0;
+      timeout_stall[STREAM] = 0;
+      timeout_may[STREAM] = 1'b0;
+      timeout_must[STREAM] = 1'b0;
+      timeout_clear[STREAM] = 1'b0;
+      timeout_clearing[STREAM] = 1'b0;
     end else begin
       bit moved;
       bit req_stall;
       bit data_stall;
 
       // a request leaves the port only by a transfer, or withdrawn once the stream may be in fault
-      if (offered && !req_valid && !tmo_may[STREAM])
+      if (offered && !req_valid && !timeout_may[STREAM])
         fail($sformatf(
              "stream %0d request of tag %0d withdrawn after %0d stalled cycles, limit %0d",
              STREAM,
              offered_req.tag,
-             tmo_stall[STREAM],
+             timeout_stall[STREAM],
              nand_limit
              ));
       if (offered && req_valid && req !== offered_req)
@@ -273,44 +274,44 @@ module grl_tb_nand
       offered = req_valid && !req_ready;
       offered_req = req;
 
-      if (tmo_clear[STREAM]) begin
-        tmo_clear[STREAM] = 1'b0;
-        tmo_may[STREAM]   = 1'b0;
-        tmo_must[STREAM]  = 1'b0;
+      if (timeout_clear[STREAM]) begin
+        timeout_clear[STREAM] = 1'b0;
+        timeout_may[STREAM]   = 1'b0;
+        timeout_must[STREAM]  = 1'b0;
         outstanding.delete();
-        tmo_stall[STREAM] = 0;
-      end else if (!tmo_must[STREAM]) begin
+        timeout_stall[STREAM] = 0;
+      end else if (!timeout_must[STREAM]) begin
         moved = (req_valid && req_ready) || (data_valid && data_ready);
         req_stall = req_valid && !req_ready;
         data_stall = outstanding.size() != 0 && !data_valid && data_ready;
         // a cycle with data ready low never counts, not even with a request on offer
-        tmo_stall[STREAM] = moved || !((req_stall || data_stall) && data_ready) ? 0 :
-            tmo_stall[STREAM] + 1;
+        timeout_stall[STREAM] = moved || !((req_stall || data_stall) && data_ready) ? 0 :
+            timeout_stall[STREAM] + 1;
         masked_run = !moved && !data_ready && (req_stall || outstanding.size() != 0) ?
             masked_run + 1 : 0;
         if (masked_run > masked_max[STREAM]) masked_max[STREAM] = masked_run;
-        if (!tmo_may[STREAM] && tmo_stall[STREAM] >= int'(nand_limit)) begin
-          tmo_may[STREAM] = 1'b1;
-          tmo_may_cycle[STREAM] = cycle;
-          tmo_since_w1c = 1'b1;
-          tmo_irq_seen[STREAM] = 1'b0;
-          tmo_faults[STREAM]++;
+        if (!timeout_may[STREAM] && timeout_stall[STREAM] >= int'(nand_limit)) begin
+          timeout_may[STREAM] = 1'b1;
+          timeout_may_cycle[STREAM] = cycle;
+          timeout_since_w1c = 1'b1;
+          timeout_irq_seen[STREAM] = 1'b0;
+          timeout_faults[STREAM]++;
           note($sformatf(
                "stream %0d reaches the time-out limit of %0d cycles (%0d requests held by the die)",
                STREAM,
                nand_limit,
-               sense_q.size()
+               sense_queue.size()
                ));
         end
-        if (tmo_stall[STREAM] >= int'(nand_limit)) begin
-          tmo_must[STREAM] = 1'b1;
-          tmo_must_cycle[STREAM] = cycle;
+        if (timeout_stall[STREAM] >= int'(nand_limit)) begin
+          timeout_must[STREAM] = 1'b1;
+          timeout_must_cycle[STREAM] = cycle;
           outstanding.delete();
         end
       end
 
       // the block's view of its requests, dropped at the fault
-      if (!tmo_must[STREAM]) begin
+      if (!timeout_must[STREAM]) begin
         if (req_valid && req_ready) outstanding.push_back(int'(req.beats));
         if (data_valid && data_ready && outstanding.size() != 0) begin
           outstanding[0]--;
@@ -319,11 +320,11 @@ module grl_tb_nand
       end
 
       // in fault every beat is taken and no request is offered
-      if (tmo_may[STREAM] && irq) tmo_irq_seen[STREAM] = 1'b1;
-      if (tmo_must[STREAM] && cycle == tmo_must_cycle[STREAM] + 8 && int_enable_shadow[2] &&
-          !tmo_irq_seen[STREAM])
+      if (timeout_may[STREAM] && irq) timeout_irq_seen[STREAM] = 1'b1;
+      if (timeout_must[STREAM] && cycle == timeout_must_cycle[STREAM] + 8 && int_enable_shadow[2] &&
+          !timeout_irq_seen[STREAM])
         fail($sformatf("stream %0d: no interrupt 8 cycles after the time-out limit", STREAM));
-      if (tmo_must[STREAM] && !tmo_clearing[STREAM] && cycle >= tmo_must_cycle[STREAM] + 5) begin
+      if (timeout_must[STREAM] && !timeout_clearing[STREAM] && cycle >= timeout_must_cycle[STREAM] + 5) begin
         if (req_valid) fail($sformatf("stream %0d offers a request while in fault", STREAM));
         if (!data_ready) fail($sformatf("stream %0d holds data ready low while in fault", STREAM));
       end

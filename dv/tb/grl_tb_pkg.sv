@@ -5,7 +5,7 @@ package grl_tb_pkg;
   localparam int unsigned JOBS_MAX = 4096;
   localparam int unsigned PAGE_MEM_BEATS = 1 << 19;
   localparam int unsigned JOB_SENSES_MAX = 16;
-  localparam int unsigned PAY_MEM_BEATS = 1 << 16;
+  localparam int unsigned PAYLOAD_MEM_BEATS = 1 << 16;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
@@ -104,7 +104,7 @@ package grl_tb_pkg;
   endfunction
 
   // expected payloads
-  beat_t pay_mem[PAY_MEM_BEATS];
+  beat_t payload_mem[PAYLOAD_MEM_BEATS];
 
   // jobs
   typedef struct {
@@ -114,8 +114,8 @@ package grl_tb_pkg;
     logic [15:0] status_mask;
     logic [7:0][31:0] cpl;
     logic [7:0][31:0] fields;
-    int pay_start;
-    int pay_beats;
+    int payload_start;
+    int payload_beats;
     int senses;
     logic [JOB_SENSES_MAX-1:0][7:0] sense_offsets;
     logic [JOB_SENSES_MAX-1:0][2:0] sense_positions;
@@ -127,9 +127,9 @@ package grl_tb_pkg;
     int nand_reqs;
     int nand_beats;
     int nand_lasts;
-    int pay_aws;
-    int pay_ws;
-    int pay_bs_pending;
+    int payload_aws;
+    int payload_ws;
+    int payload_bs_pending;
     longint unsigned cpl_cycle;
     logic [7:0] status_seen;
     // completion bounds of jobs a fault may catch: senses reported and cycles from submission
@@ -197,16 +197,16 @@ package grl_tb_pkg;
   // and must be in fault four cycles after it
   localparam int unsigned NAND_LIMIT_RESET = 32'h0010_0000;
   int unsigned nand_limit = NAND_LIMIT_RESET;
-  int tmo_stall[STREAMS_MAX] = '{0, 0};
-  bit tmo_may[STREAMS_MAX] = '{0, 0};
-  bit tmo_must[STREAMS_MAX] = '{0, 0};
-  longint unsigned tmo_may_cycle[STREAMS_MAX] = '{0, 0};
-  longint unsigned tmo_must_cycle[STREAMS_MAX] = '{0, 0};
-  bit tmo_clearing[STREAMS_MAX] = '{0, 0};
-  bit tmo_clear[STREAMS_MAX] = '{0, 0};
-  int tmo_faults[STREAMS_MAX] = '{0, 0};
-  bit tmo_irq_seen[STREAMS_MAX] = '{0, 0};
-  bit tmo_since_w1c = 1'b0;
+  int timeout_stall[STREAMS_MAX] = '{0, 0};
+  bit timeout_may[STREAMS_MAX] = '{0, 0};
+  bit timeout_must[STREAMS_MAX] = '{0, 0};
+  longint unsigned timeout_may_cycle[STREAMS_MAX] = '{0, 0};
+  longint unsigned timeout_must_cycle[STREAMS_MAX] = '{0, 0};
+  bit timeout_clearing[STREAMS_MAX] = '{0, 0};
+  bit timeout_clear[STREAMS_MAX] = '{0, 0};
+  int timeout_faults[STREAMS_MAX] = '{0, 0};
+  bit timeout_irq_seen[STREAMS_MAX] = '{0, 0};
+  bit timeout_since_w1c = 1'b0;
   // longest run of cycles a stream had a request offered or outstanding with data ready low
   int masked_max[STREAMS_MAX] = '{0, 0};
   logic [31:0] int_enable_shadow = '0;
@@ -277,8 +277,8 @@ package grl_tb_pkg;
 
   // beats a job writes: the payload of a read, or the crc beat and the parity of an encode
   function automatic int job_write_beats(input int idx);
-    if (is_encode(idx)) return jobs[idx].pay_beats - enc_jobs[idx].info_beats + 1;
-    return jobs[idx].pay_beats;
+    if (is_encode(idx)) return jobs[idx].payload_beats - enc_jobs[idx].info_beats + 1;
+    return jobs[idx].payload_beats;
   endfunction
 
 endpackage

@@ -286,7 +286,7 @@ module grl_tb_top
   bit [255:0] cpl_status_seen = '0;
 
   cover_tb_nand_timeout :
-  cover property (@(posedge clk) tmo_must[0] || tmo_must[1]);
+  cover property (@(posedge clk) timeout_must[0] || timeout_must[1]);
 
   cover_tb_cpl_invalid_desc :
   cover property (@(posedge clk) cpl_status_seen[ST_INVALID_DESC]);
