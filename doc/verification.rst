@@ -1090,4 +1090,4 @@ The firmware model's strict completion rule (no corrected count unless the statu
 
 ``grl_pkg`` reads the code record words through packed structs (``rec_word0_t`` to ``rec_word7_t``), proved equivalent with Yosys to the bit slices they replaced at the product's sizes. Their reserved fields have fixed widths, so a smaller ``COL_W``, ``M_ROWS_W``, ``ROW_W`` or ``SHORTEN_W`` would move the fields above it, and the record would no longer follow the interface specification's layout. No setting changes those widths. The layout runs' ``SHIFT_W`` of 6 narrows ``parity_shift``, the top field of word 1, which keeps its low bits in place as the slices did.
 
-Testbench statements of the form ``if (...) statement;`` stay on one line, because Verible joins them again unless they get ``begin`` and ``end``. The top-level testbench's SystemVerilog keeps short local names (``rd``, ``r``, ``w``, ``b``) and some bare bit positions of the descriptor and completion words. The unit testbenches and formal harnesses keep the design's own abbreviations (``col``, ``cmd``, ``rec``, ``cpl``, ``wr``) where a name follows a port, field or type of the RTL. Testbench modules are named ``grl_<unit>_tb``, and a testbench's other modules and included parts ``grl_<unit>_tb_<part>``. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.
+Testbench statements of the form ``if (...) statement;`` stay on one line, because Verible joins them again unless they get ``begin`` and ``end``. The top-level testbench's SystemVerilog keeps short local names (``a``, ``r``, ``w``, ``b``) and some bare bit positions of the descriptor and completion words. The unit testbenches and formal harnesses keep the design's own abbreviations (``col``, ``cmd``, ``rec``, ``cpl``, ``wr``) where a name follows a port, field or type of the RTL. Testbench modules are named ``grl_<unit>_tb``, and a testbench's other modules and included parts ``grl_<unit>_tb_<part>``. The six unit testbenches that were past 900 lines and the top-level firmware model keep their tasks in included parts by job, so each is still one module when elaborated.
