@@ -607,7 +607,7 @@ Mutants
 
 M07 and M27 are waived, with their reasons in ``dv/mutants/waived.tsv``. M07 adds a clear of the hard decoder's corrected-bit total in idle cycles, and the total is read only during a drain, which clears it first. M27 changes the reset value of the checker's load code, which every load start overwrites before it is used.
 
-M13 runs a loop over the job table's tags one past the end. It is proved equivalent, because the extra pass writes nothing. Earlier releases killed it only because the simulator wrapped a write past the end of an array.
+M13 runs a loop over the job table's tags one past the end. It is proved equivalent, because the extra pass writes nothing.
 
 M46 changes the reset value of the combiner's LLR table, and its sequential proof (``dv/mutants/comb_table.sby``) shows that the value is never read. The proof takes the sequencer's sense order as given, and also the time-out registers' write rules. In that order a group's senses come back to back in position order from its center, and none comes after a fault ends the group. The register rules are a non-zero limit and a clear refused while a caught job remains. The sequencer's bound checker asserts the order in every simulation (``group_contiguous``), and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
 

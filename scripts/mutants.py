@@ -181,6 +181,18 @@ def draw(args):
     print(f"drew {len(chosen)} rows for {args.unit}")
 
 
+def misplaced(rows):
+    """Rows whose named line does not hold their old text."""
+    found = []
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = path.read_text().splitlines() if path.exists() else []
+        number = int(row["line"])
+        if number > len(lines) or row["old"] not in lines[number - 1]:
+            found.append(f"{row['id']}: {row['file']}:{number} does not hold {row['old']!r}")
+    return found
+
+
 def apply_in_copy(row, workdir):
     if workdir.exists():
         shutil.rmtree(workdir)
@@ -189,15 +201,8 @@ def apply_in_copy(row, workdir):
     target = workdir / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        # the line may have moved; take the nearest line holding the same text
-        matches = [number for number, text in enumerate(lines) if row["old"] in text]
-        if not matches:
-            return False
-        index = min(matches, key=lambda number: abs(number - index))
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
-    return True
 
 
 def run_test(row, test, limit):
@@ -291,9 +296,7 @@ def prove_equivalent(row, module):
 def run_row(row, test, limit, entry):
     """Outcome and wall time of one row; a row with a proof runs its test only if the proof fails."""
     start = time.monotonic()
-    workdir = ROOT / "build" / "mutants" / row["id"]
-    if not apply_in_copy(row, workdir):
-        return row["id"], "line gone", time.monotonic() - start
+    apply_in_copy(row, ROOT / "build" / "mutants" / row["id"])
     # a mutant proved equivalent can't fail any test, so its test is left out
     if entry is not None:
         if entry["proof"] == "equiv":
@@ -316,6 +319,10 @@ def run(args):
             if row["unit"] in args.units and (not args.ids or row["id"] in args.ids)]
     if not rows:
         sys.exit("no mutant rows for the requested units")
+    # a row is planted only on its own line; a line that moved is renumbered in the table
+    stale = misplaced(rows)
+    if stale:
+        sys.exit("mutants: FAIL (line moved)\n" + "\n".join(stale))
     # rows listed as equivalent count only when their proof succeeds on this run; a row run
     # against another test to check a kill runs that test alone
     equivalent = {}
