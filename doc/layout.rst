@@ -389,6 +389,24 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 54 minutes, 7.1 GB at its peak in detailed routing
      - in the README's table
      - clean
+   * - ``grl_hif``
+     - 2
+     - run from nothing
+     - detailed routing, first pass, killed at 14.3 GB when the machine ran out of memory, with 80% of the pass done and 3,899 violations
+     - none kept beyond run 1's figures after clock tree synthesis
+     - stopped
+   * - ``grl_sdec_aux``
+     - 1
+     -
+     - global routing, killed when the machine ran out of memory beside a CI run
+     - none kept
+     - stopped
+   * - ``grl_sdec_aux``
+     - 2
+     - run from nothing
+     - finished, in 53 minutes, 10.9 GB at its peak in detailed routing
+     - in the README's table
+     - clean
 
 Gate-level runs
 ---------------

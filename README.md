@@ -131,6 +131,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_cshift` | LANE_W=8 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 11,212 | 0 | 1,375 | +668.1 ps | +47.9 ps | +1,050.1 ps | +51.4 ps | 0 | 0 |
 | `grl_enc` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 28,508 | 2 | 4,156 | +71.4 ps | +88.6 ps | +301.0 ps | +1.4 ps | 0 | 0 |
 | `grl_hdec` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 35,191 | 6 | 6,298 | +620.2 ps | +78.1 ps | +1,065.7 ps | +33.4 ps | 0 | 0 |
+| `grl_sdec_aux` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 37,858 | 0 | 4,729 | +39.9 ps | +85.7 ps | +250.6 ps | +50.1 ps | 0 | 0 |
 | `grl_sdec_banks` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 1,052 | 0 | 120 | +227.2 ps | +31.8 ps | +376.1 ps | +36.3 ps | 0 | 0 |
 | `grl_sdec_copies` | CORE=1 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,747 | 4 | 1,460 | +926.6 ps | +18.9 ps | +1,134.6 ps | +36.6 ps | 0 | 0 |
 | `grl_sdec_drain` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 5,338 | 0 | 664 | +298.0 ps | +33.7 ps | +408.5 ps | +40.6 ps | 0 | 0 |
@@ -146,9 +147,9 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs). It is a layout figure, not a logic fault.
-- The sequencer, the hard decoder, the encoder, the combiner and eight of the soft core's module runs (drain, issue, result counts, code copies, posterior array, shifter, bank control, kernel slice) have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
+- The sequencer, the hard decoder, the encoder, the combiner and all ten of the soft core's module runs have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps after two runs (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
 - The layouts of the dispatcher and the statistics unit were stopped before they finished, mostly to free memory (see Layout, Layout runs). Only their figures are missing, and their netlists pass the top-level test.
-- The host interface and the soft core's auxiliary unit and layer slots runs have not finished layout (see Layout, Layout runs). Only their figures are missing.
+- The host interface has no finished layout after two runs. The second router was killed by the machine's memory at 14.3 GB, and the best figures are those after clock tree synthesis, hold +20.0 ps with no setup violation (see Layout, Layout runs). Only its final figures are missing.
 - The code table's router was killed by the machine's memory at 12.2 GB in its fourth run, so its layout has figures after global routing only (see Layout, Layout runs). Only its final figures are missing.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +8.8 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
