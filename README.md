@@ -93,7 +93,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 |---|---|---|---|
 | soft decoder matches the fixed-point model at every iteration | 2,000 codewords, model-exact | 2,039 of 2,039 compared codewords (the others are stopped or cut by reset), 12,216 iterations | `make test-sdec test-sdec-b` |
 | soft decode, default code, five iterations, back to back, at the core's ports | 1,700 cycles | 1,147 cycles | `make sdec-cycles` |
-| soft decode, start-at-soft default-code jobs, five iterations, at the top level | 1,700 cycles per core | 1,147 cycles (client), 1,110 cycles per core with both cores busy (enterprise) | `make sdec-top-cycles sdec-top-cycles-enterprise` |
+| soft decode, start-at-soft default-code jobs, five iterations, at the top level | 1,700 cycles per core | 1,147 cycles (client), 1,109.8 cycles per core with both cores busy (enterprise) | `make sdec-top-cycles sdec-top-cycles-enterprise` |
 | fixed point against floating-point layered sum-product, Eb/N0 at frame error rate 1e-2, binary-input AWGN, default code, 20 iterations, 5,000 codewords a point | within 0.3 dB | 3.710 dB against 3.643 dB, gap 0.067 dB, and 3.822 dB on the 7-sense (3-bit) path | `make sdec-sweep` |
 | recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%), the RTL equal to the model on every page, 100 of 100 in CI | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client` |
 | recovery of a harder set, most pages aged to a default read of 1.5 to 2.5% | none stated | enterprise 958 of 1,000 (95.8%), client 877 of 1,000 (87.7%), the RTL equal to the model on every page, 38 of 38 model-exact in CI in each build (see Verification, Recovery sets) | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
