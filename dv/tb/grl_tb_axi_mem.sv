@@ -129,8 +129,8 @@ module grl_tb_axi_mem
   endfunction
 
   function automatic longint unsigned latency();
-    if (axi_latency_max <= 0) return 0;
-    return longint'($urandom_range(axi_latency_max, 0));
+    if (axi_latency_max <= 0) return longint'(axi_latency_min);
+    return longint'(axi_latency_min) + longint'($urandom_range(axi_latency_max, 0));
   endfunction
 
   // an encode job writes its crc field by strobes, bits 224 to 255 of the last information beat

@@ -246,6 +246,8 @@ endtask
 
 `include "grl_tb_fw_enc.svh"
 
+`include "grl_tb_fw_ring.svh"
+
 task automatic final_checks();
   for (int j = 0; j < JOBS_MAX; j++) begin
     if (jobs[j].submitted && !jobs[j].lost &&
@@ -465,7 +467,7 @@ task automatic run_script();
         if (jobs[int'(a[0])].fetch_cycle == 0) fail($sformatf("job %0d was never fetched", a[0]));
       end
       "end": break;
-      default: fail($sformatf("unknown script command '%s'", cmd));
+      default: if (!ring_command(cmd, a)) fail($sformatf("unknown script command '%s'", cmd));
     endcase
   end
   $fclose(fd);

@@ -214,6 +214,7 @@ package grl_tb_pkg;
   // axi timing
   int axi_ready_pct = 100;
   int axi_latency_max = 0;
+  int axi_latency_min = 0;
   int axi_valid_gap_pct = 0;
   bit axi_hold_write = 1'b0;
 

@@ -299,3 +299,14 @@ $(eval $(call TOP_TEST,test-top-early-fields-client,client,early_fields))
 $(eval $(call TOP_TEST,test-top-early-fields-enterprise,enterprise,early_fields))
 $(eval $(call TOP_TEST,test-top-fetch-stop-client,client,fetch_stop))
 $(eval $(call TOP_TEST,test-top-fetch-stop-enterprise,enterprise,fetch_stop))
+# host side at its limits: 8 reads and 8 writes outstanding under a slow host memory, small rings
+# wrapped under out-of-order completions, and a completion ring left full with read and encode
+# jobs in flight
+$(eval $(call ENC_TEST,test-top-axi-limits-client,client,axi_limits))
+$(eval $(call ENC_TEST,test-top-axi-limits-enterprise,enterprise,axi_limits))
+$(eval $(call ENC_TEST,test-top-sq-wrap-client,client,sq_wrap))
+$(eval $(call ENC_TEST,test-top-sq-wrap-enterprise,enterprise,sq_wrap))
+$(eval $(call ENC_TEST,test-top-cq-full-client,client,cq_full))
+$(eval $(call ENC_TEST,test-top-cq-full-enterprise,enterprise,cq_full))
+$(eval $(call ENC_TEST,test-top-cq-full-encode-client,client,cq_full_encode))
+$(eval $(call ENC_TEST,test-top-cq-full-encode-enterprise,enterprise,cq_full_encode))
