@@ -108,10 +108,10 @@ always @(posedge clk or negedge rst_n) begin
     if (bvalid && bready) begin
       ring_writes_open--;
       if (bid == AXI_ID_COMPLETION) begin
-        ring_entry_t e;
-        e.slot   = ring_cq_entries == 0 ? 0 : int'(ring_cq_bs % ring_cq_entries);
-        e.number = ring_cq_bs;
-        if (bresp == AXI_RESP_OKAY) ring_cq_pending.push_back(e);
+        ring_entry_t pending;
+        pending.slot   = ring_cq_entries == 0 ? 0 : int'(ring_cq_bs % ring_cq_entries);
+        pending.number = ring_cq_bs;
+        if (bresp == AXI_RESP_OKAY) ring_cq_pending.push_back(pending);
         ring_cq_bs++;
       end
     end
@@ -123,20 +123,20 @@ end
 // the host memory takes an entry at its response edge, so the entry is read half a cycle later
 always @(negedge clk) begin
   while (ring_cq_pending.size() != 0) begin
-    ring_entry_t e;
+    ring_entry_t pending;
     logic [255:0] entry;
     int unsigned cookie;
     bit phase;
-    e = ring_cq_pending.pop_front();
+    pending = ring_cq_pending.pop_front();
     if (ring_cq_entries == 0) continue;
-    entry  = host_read(at(ring_cq_base >> 5, e.slot));
-    phase  = 1'b1 ^ 1'(e.number / ring_cq_entries);
+    entry  = host_read(at(ring_cq_base >> 5, pending.slot));
+    phase  = 1'b1 ^ 1'(pending.number / ring_cq_entries);
     cookie = entry[159:128];
     if (ring_watch && entry[0] != phase)
       fail($sformatf(
            "completion entry %0d in slot %0d has phase %0d, expected %0d (cookie %h)",
-           e.number,
-           e.slot,
+           pending.number,
+           pending.slot,
            entry[0],
            phase,
            cookie
