@@ -1294,6 +1294,7 @@ from sc_rules import RULES_SCENARIOS  # noqa: E402
 from sc_gate import GATE_SCENARIOS  # noqa: E402
 from sc_edge import EDGE_SCENARIOS  # noqa: E402
 from sc_host import HOST_SCENARIOS  # noqa: E402
+from sc_walk import WALK_SCENARIOS  # noqa: E402
 
 
 def main():
@@ -1303,7 +1304,8 @@ def main():
                         + sorted(STRESS_SCENARIOS) + sorted(TMO_SCENARIOS)
                         + sorted(CORNER_SCENARIOS) + sorted(MIX_SCENARIOS)
                         + sorted(RULES_SCENARIOS) + sorted(GATE_SCENARIOS)
-                        + sorted(EDGE_SCENARIOS) + sorted(HOST_SCENARIOS))
+                        + sorted(EDGE_SCENARIOS) + sorted(HOST_SCENARIOS)
+                        + sorted(WALK_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1332,6 +1334,8 @@ def main():
         seed = args.seed * 1000 + 400 + sorted(EDGE_SCENARIOS).index(args.scenario)
     elif args.scenario in HOST_SCENARIOS:
         seed = args.seed * 1000 + 350 + sorted(HOST_SCENARIOS).index(args.scenario)
+    elif args.scenario in WALK_SCENARIOS:
+        seed = args.seed * 1000 + 250 + sorted(WALK_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
@@ -1339,7 +1343,8 @@ def main():
     sc.args = args
     {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
      **STRESS_SCENARIOS, **TMO_SCENARIOS, **CORNER_SCENARIOS, **MIX_SCENARIOS,
-     **RULES_SCENARIOS, **GATE_SCENARIOS, **EDGE_SCENARIOS, **HOST_SCENARIOS}[args.scenario](sc)
+     **RULES_SCENARIOS, **GATE_SCENARIOS, **EDGE_SCENARIOS, **HOST_SCENARIOS,
+     **WALK_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 

@@ -33,6 +33,8 @@ int fault_refusals = 0;
 
 `include "grl_tb_fw_rules.svh"
 
+`include "grl_tb_fw_walk.svh"
+
 task automatic drain_cq(input int generation);
   int taken;
   logic [31:0] rd;
@@ -360,6 +362,8 @@ task automatic run_script();
       end
       "abort_near": abort_near(int'(a[0]), int'(a[1]), a[2] != 0, int'(a[3]), int'(a[4]));
       "abort_order": abort_order(int'(a[0]), int'(a[1]));
+      "walk_abort":
+      walk_abort(int'(a[0]), int'(a[1]), int'(a[2]), int'(a[3]), int'(a[4]), int'(a[5]));
       "consumer": consumer_on = a[0] != 0;
       "submit": for (int j = int'(a[0]); j <= int'(a[1]); j++) submit(j);
       "doorbell": apb_write(REG_SQ_TAIL, 32'(sq_tail), 1'b0);

@@ -299,3 +299,10 @@ $(eval $(call TOP_TEST,test-top-early-fields-client,client,early_fields))
 $(eval $(call TOP_TEST,test-top-early-fields-enterprise,enterprise,early_fields))
 $(eval $(call TOP_TEST,test-top-fetch-stop-client,client,fetch_stop))
 $(eval $(call TOP_TEST,test-top-fetch-stop-enterprise,enterprise,fetch_stop))
+# the recovery walk at the edges of the job flow: aborts against a sense on the port, the soft
+# read's center, the wide threshold and the budgets of 7, 6 and 3, the soft wide flag, stop after
+# default, and eight retries cut by the budget at every point
+$(eval $(call TOP_TEST,test-top-walk-client,client,walk))
+$(eval $(call TOP_TEST,test-top-walk-enterprise,enterprise,walk))
+# the enterprise run takes three minutes on a loaded machine, so the wall-clock limit is raised
+test-top-walk-client test-top-walk-enterprise: export SIM_TIMEOUT := 900
