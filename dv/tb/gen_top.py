@@ -1295,6 +1295,7 @@ from sc_gate import GATE_SCENARIOS  # noqa: E402
 from sc_edge import EDGE_SCENARIOS  # noqa: E402
 from sc_host import HOST_SCENARIOS  # noqa: E402
 from sc_ring import RING_SCENARIOS  # noqa: E402
+from sc_walk import WALK_SCENARIOS  # noqa: E402
 
 
 def main():
@@ -1305,7 +1306,7 @@ def main():
                         + sorted(CORNER_SCENARIOS) + sorted(MIX_SCENARIOS)
                         + sorted(RULES_SCENARIOS) + sorted(GATE_SCENARIOS)
                         + sorted(EDGE_SCENARIOS) + sorted(HOST_SCENARIOS)
-                        + sorted(RING_SCENARIOS))
+                        + sorted(RING_SCENARIOS) + sorted(WALK_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1336,6 +1337,8 @@ def main():
         seed = args.seed * 1000 + 350 + sorted(HOST_SCENARIOS).index(args.scenario)
     elif args.scenario in RING_SCENARIOS:
         seed = args.seed * 1000 + 250 + sorted(RING_SCENARIOS).index(args.scenario)
+    elif args.scenario in WALK_SCENARIOS:
+        seed = args.seed * 1000 + 260 + sorted(WALK_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
@@ -1344,7 +1347,7 @@ def main():
     {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
      **STRESS_SCENARIOS, **TMO_SCENARIOS, **CORNER_SCENARIOS, **MIX_SCENARIOS,
      **RULES_SCENARIOS, **GATE_SCENARIOS, **EDGE_SCENARIOS, **HOST_SCENARIOS,
-     **RING_SCENARIOS}[args.scenario](sc)
+     **RING_SCENARIOS, **WALK_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 
