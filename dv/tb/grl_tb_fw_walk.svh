@@ -13,7 +13,7 @@ endfunction
 // hold_cycles after the abort
 task automatic walk_abort(input int j, input int s, input int mode, input int hold_cycles,
                           input int n, input int page_beats);
-  logic [31:0] rd;
+  logic [31:0] read_data;
   logic err;
   int beats;
   int waited;
@@ -41,7 +41,7 @@ task automatic walk_abort(input int j, input int s, input int mode, input int ho
   beats = jobs[j].nand_beats;
 
   apb_lock();
-  apb_xfer(1'b1, REG_ABORT, 32'(job_tag(j)), 4'hF, 1'b0, rd, err);
+  apb_transfer(1'b1, REG_ABORT, 32'(job_tag(j)), 4'hF, 1'b0, read_data, err);
   apb_unlock();
   if (err) fail("abort write got pslverr");
   jobs[j].abort_cycle = cycle;
