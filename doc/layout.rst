@@ -137,8 +137,8 @@ The sizes after synthesis are those of the flow's synthesis alone (``make pnr-sy
      - two streams, two soft cores, 64 lanes, 32-bit bus (``AXI_DATA_W=32``)
      - 20,492 (127,884 at 512 lanes)
    * - ``grl_hif``
-     - the enterprise build, 8 tags, 3-bit tag, 4-entry descriptor FIFO (``DESC_DEPTH=4``), 4 AXI bursts in flight, 2-entry encode queue
-     - 39,585 (98,421 at 64 tags)
+     - the enterprise build, 8 tags, 3-bit tag, 4-entry descriptor FIFO (``DESC_DEPTH=4``), 4 AXI bursts in flight, an encode queue of one entry per tag
+     - 39,585 with the earlier 2-entry encode queue (98,421 at 64 tags with a 4-entry queue)
 
 The unit tests build their codes at the package's lane count. The model keeps each test code's base matrix and takes its shifts modulo the smaller circulant size. Making the checker's and the hard decoder's tests run at 64 lanes found widths derived by hand that were wrong below 512 lanes: a syndrome weight of 0 below 1,024 bits (the shared popcount counted whole 1,024-bit blocks only), counts over groups of 128 lanes that had no group, a sign RAM with no read copy and unused lanes masked per 64-lane slice. The tests of the combiner and the encoder found two more, the combiner's ones count over a fixed 16 groups and the encoder's CRC tail slice, which is empty at 64 lanes. Each is fixed with the package's constants and leaves the logic at 512 lanes unchanged. ``grl_popcount`` pads its own input to whole 1,024-bit blocks, so its users pass their own width.
 

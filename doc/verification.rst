@@ -315,10 +315,21 @@ Host interface and errors
    * - fatal errors with jobs in flight
      - ``test-top-fatal-edge-*``: a fetch error on the third beat of a burst, after which the two descriptors before it write their payloads and the others neither sense nor write, with ``SQ_HEAD`` and ``CQ_TAIL`` exact and no later fetch or completion write. A completion write error while three jobs are still sensing, after which they write their payloads, exactly one completion write is seen, and ``CQ_TAIL`` stays on the failed entry
      - none
+   * - AXI reads and writes outstanding up to the limit
+     - ``test-top-axi-limits-*``: host memory answers 1,500 cycles late, first to encode payload reads, then to read jobs' payload writes, then to both, and a port monitor requires the peak to reach exactly 8 reads and 8 writes and never pass it. Then 40 mixed jobs run under random latency and backpressure, every payload and completion compared with the model
+     - none
+   * - submission ring wrap and the completion phase
+     - ``test-top-sq-wrap-*``: rings of 4 entries wrapped 30 times by 120 hard, retry, soft, encode and refused jobs submitted one to three at a time, at least 10 completions out of submission order, each entry checked at its write for its slot, its phase and the room firmware released
+     - none
+   * - completion ring full
+     - ``test-top-cq-full-*``: firmware holds ``CQ_HEAD`` with the ring full while 36 and then 64 read and encode jobs are admitted, ``CQ_TAIL`` holds, no descriptor is admitted and no sense issued once no slot is free, and on resume every completion is written once with its phase, encode jobs in admission order. ``test-top-cq-full-encode-*``: 24 encode jobs and 16 read jobs behind them are all admitted while the ring is full
+     - none
 
 The register, reset, abort, flip and time-out rows above were added after an audit of the interface specification's sections Reset, Abort, NAND channel time-out, Registers and Where requests meet against the existing checks, written without reading the RTL. ``test-top-reset-keep-*`` failed at first: reset cleared the retry and soft tables and the LLR tables, which the specification keeps. The host interface now keeps them, and its unit test checks them after a reset. The audit also found that the specification did not say whether the time-out counter restarts in a cycle of the block's own stall with a request offered. It restarts, as the testbench's reference had taken it, and the specification says so now. Each new check was shown to fail once on a copy with a fault planted in the scenario's input or expectation.
 
 A second audit, again without reading the RTL, went through the sections Descriptor, Completion entry, Status codes, Job flow, Encode jobs, Host memory rings, Tags, AXI4 manager, NAND channel streams, Code table, Hard decoder, Soft decoder, Soft read and Statistics, and added the rows above for record fields, band bounds, rewrites, mixed flips, soft configuration edges, time-out statistics, write errors, fatal errors, reserved descriptor bits, tag reuse, completions that end early and stopped fetches. ``test-top-ct-rewrite-enterprise`` and ``test-top-flip-mixed-enterprise`` failed at first in the hard decoder's done handshake checker. The shared bank table let a report of the other bank that completed behind the report on show take its place while ready was low. The report on show now keeps first place until it is taken, the hard decoder's unit test holds results back to reach the case, and the bank control's proof asserts the payload stable (``done_stable``, with F17).
+
+A third audit, also without reading the RTL, took the host side to its limits and the recovery walk to the edges of the job flow. It added ``test-top-axi-limits-*``, ``test-top-sq-wrap-*``, ``test-top-cq-full-*``, ``test-top-cq-full-encode-*`` and ``test-top-walk-*``. ``test-top-cq-full-encode-*`` failed at first. Admission handed encode jobs to the encode path through a queue of four, so with the completion ring full, 15 waiting encode jobs stopped admission with 49 job slots free, which the specification's rule for fetches does not allow. The queue now has one entry per tag, and both tests pass.
 
 Read flow and decoders
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -383,6 +394,12 @@ Read flow and decoders
      - none
    * - statistics around time-outs
      - ``test-top-stats-tmo-*``: a hard page cut in mid-page, soft groups cut at their center and at their last sense, and a group after a failed hard read. No decode or record is added, and every register but ``STATS_SENSES`` (a range for caught jobs) equals the model's
+     - none
+   * - abort against a sense on the port
+     - ``test-top-walk-*``: the default read's sense on each stream, a first retry's sense and a soft group's center sense, each aborted while offered with ready low and again after acceptance before the first beat. The request is never withdrawn, ABORTED comes only after every accepted sense is answered with its fields exact, a soft group is sensed whole, and a job behind on the same stream and the tag reused at the completion response finish equal to the model
+     - none
+   * - soft read center, wide choice, soft wide flag and retry budget
+     - ``test-top-walk-*``: centers chosen from failing reads with ties, a converged read that the checker refused and reads of initial weight 0, the best weight at the wide threshold minus one, at it and plus one with 7, 6 and 3 senses left, start-at-soft jobs at budgets 31 to 1 with and without the wide flag, stop-after-default, and 8 retries cut by the budget after every count from 0 to 8, with every sense's offset, position, group and order checked against the model
      - none
 
 Recovery sets
@@ -1098,7 +1115,7 @@ The top-level abort tests reach the stages after the last sense (decoding, drain
 
 Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so the testbenches fill a multi-dimensional packed value through a flat vector.
 
-The firmware model's strict completion rule (no corrected count unless the status is OK, no step other than 15 without a sense, no step beyond the job's retries and no senses beyond its budget) is switched on by the host-side scenarios only. The older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie, and a HOST_WRITE_ERROR completion without its corrected count, while ``test-top-early-fields-*`` and ``test-top-write-errors-*`` compare every field of such completions with the model. The specification does not define the best offset of a job that ended before any decode, so those tests leave it out. No test keeps eight AXI reads or eight writes outstanding, and none fills the encode path's done queue, whose room ``grl_hif_bus_sva`` asserts. An encode payload read on the fetch's ID would pass the host memory model, which checks read IDs only against their region.
+The firmware model's strict completion rule (no corrected count unless the status is OK, no step other than 15 without a sense, no step beyond the job's retries and no senses beyond its budget) is switched on by the host-side scenarios only. The older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie, and a HOST_WRITE_ERROR completion without its corrected count, while ``test-top-early-fields-*`` and ``test-top-write-errors-*`` compare every field of such completions with the model. The specification does not define the best offset of a job that ended before any decode, so those tests leave it out. An encode payload read on the fetch's ID would pass the host memory model, which checks read IDs only against their region.
 
 ``grl_pkg`` reads the code record words through packed structs (``rec_word0_t`` to ``rec_word7_t``), proved equivalent with Yosys to the bit slices they replaced at the product's sizes. Their reserved fields have fixed widths, so a smaller ``COL_W``, ``M_ROWS_W``, ``ROW_W`` or ``SHORTEN_W`` would move the fields above it, and the record would no longer follow the interface specification's layout. No setting changes those widths. The layout runs' ``SHIFT_W`` of 6 narrows ``parity_shift``, the top field of word 1, which keeps its low bits in place as the slices did.
 

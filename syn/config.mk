@@ -100,11 +100,11 @@ GRL_LAYOUT_PKG_grl_disp = Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32
 # the host interface's tag width is cut with its tags, because tags past TAGS would be admitted
 # without a busy flag; its descriptor fifo (DESC_DEPTH of grl_hif_pkg, 167 bits a word) holds at
 # most TAGS descriptors and was most of its cells, so it is cut with them, as are the
-# AXI bursts in flight and the encode queue; at TAG_W=3 every descriptor and completion field
-# above the tag sits 3 bits lower than specified; its test passes here at the client setting
-# (make pnr-test), and the flow's synthesis of the enterprise build gives 39,585 cells (71,504
-# at 16 tags with the full fifo)
-GRL_LAYOUT_PKG_grl_hif = TAGS=8 TAG_W=3 DESC_DEPTH=4 AXI_OUTSTANDING=4 ENC_QUEUE_DEPTH=2
+# AXI bursts in flight, and the encode queue follows TAGS; at TAG_W=3 every descriptor and
+# completion field above the tag sits 3 bits lower than specified; its test passes here at the
+# client setting (make pnr-test), and the flow's synthesis of the enterprise build gave 39,585
+# cells with a 2-entry encode queue (71,504 at 16 tags with the full fifo)
+GRL_LAYOUT_PKG_grl_hif = TAGS=8 TAG_W=3 DESC_DEPTH=4 AXI_OUTSTANDING=4
 
 # the soft decoder core is laid out one level down, each module at the core's 64-lane setting
 # with the parameters the core passes there, and the paths between them are timed only through

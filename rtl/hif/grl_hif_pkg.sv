@@ -148,8 +148,8 @@ package grl_hif_pkg;
     logic [AXI_LEN_W-1:0] len;
   } w_token_t;
 
-  // admitted encode job
-  localparam int unsigned ENC_QUEUE_DEPTH = 4;
+  // admitted encode jobs, one entry per tag so that admission never waits on the encode path
+  localparam int unsigned ENC_QUEUE_DEPTH = TAGS;
   localparam int unsigned ENC_BEAT_W = OUT_BEAT_W;
 
   typedef struct packed {

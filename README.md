@@ -185,7 +185,6 @@ Weaknesses found:
 - The hard decoder proof cuts the datapath, so it covers control but not decisions (see Verification, Formal). The decisions are compared with the model at every pass in `test-hdec`.
 - The sequencer proofs see the decoder banks and output buffers only through the dispatcher's busy flag (see Verification, Formal). The check is weaker, and a completion while the flag is raised is asserted against in every simulation.
 - The completion check that no corrected count is given unless the status is OK, and that no step or sense count passes the job's limits, runs only in the host-side scenarios, and the older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie only (see Verification, Weaknesses). The checks are weaker in those tests, and `test-top-early-fields-*` compares every field of such completions with the model.
-- With the completion ring full, admission stops once 15 encode jobs wait behind it, with 49 job slots free, so descriptors submitted after them are not admitted until firmware consumes completions (`test-top-cq-full-encode-*`, known failing). The interface specification stops fetches only when no slot is free. Nothing is lost or written twice, and every job completes once firmware consumes again.
 - No assertion compares the decoders' code copies with the code table word by word (see Verification, Weaknesses). A wrong copy word cannot give wrong data reported as OK, because the checker tests every result with its own edge lists and the CRC.
 - The RAM tests' check of undefined reads is statistical, because Verilator has no X (see Verification, Weaknesses). The check is weaker, and the RTL is unchanged.
 - The first recovery set does not separate the options, and the second set's miscorrections come from foreign pages only (see Verification, Weaknesses). These are limits of the test data, and every page of both sets matches the model.
