@@ -210,7 +210,7 @@ A completion entry is 32 bytes, one AXI beat. Reserved fields are written as zer
      - cookie
      - copied from the descriptor
 
-A completion given at admission (TAG_IN_USE, INVALID_DESC, BAD_CODE) carries the tag, status, step 15 and cookie, and zero in every other field. So does every completion of an encode job. Any other completion reports what the job did before it ended: the senses it issued, the step of its last read (15 if none), and the iterations and weights of the decodes that were reported before it stopped. The corrected count is zero unless the status is OK.
+A completion given at admission (TAG_IN_USE, INVALID_DESC, BAD_CODE) carries the tag, status, step 15 and cookie, and zero in every other field. So does every completion of an encode job. Any other completion reports what the job did before it ended: the senses it issued, the step of its last read (15 if none), and the iterations and weights of the decodes that were reported before it stopped. The corrected count is zero unless the status is OK. A read becomes the job's last read when its first sense is issued, whether or not it is decoded, so a job that ends with a sense issued and undecoded (by an abort or a NAND error) reports the step of that sense. A job that ends before any hard decode is reported has a best offset of 0, or its soft center when it starts at soft.
 
 Status codes
 ------------
@@ -266,6 +266,8 @@ A read job runs these steps on its stream, each step after the one before ends.
 
 A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3, with no hard read to choose from: the center is the descriptor's soft center offset, and the read uses 7 senses when the soft wide flag is set, the build allows 7 and the budget is at least 7, and 3 senses otherwise. A start-at-soft job whose budget is below 3 completes as UNCORRECTABLE without a sense, reporting its soft center as the best offset. The start-at-soft flag takes precedence over the stop-after-default flag.
 
+A job reads the retry table and the wide threshold of its page type as it runs, not at admission. The offset of a hard read is taken from ``RETRY`` when its request is prepared, and each stream has at most one request prepared and not yet offered. A ``RETRY`` write therefore applies to every request of the page type first offered after the write completes, except that the first request offered on each stream after the write may still carry the old value. The wide threshold is compared when the job chooses its next step after a hard read, once that read's decode has been reported, so a ``SOFT_CFG`` write that completes before the read's last data beat is taken always applies to that choice.
+
 Encode jobs
 -----------
 
@@ -308,7 +310,7 @@ Host memory rings
 
 The submission ring (SQ) and completion ring (CQ) each hold 2^n entries of 32 bytes, 1 <= n <= 12, at a 32-byte aligned base. Both use head and tail indices. The producer advances the tail and the consumer the head, and a ring holds at most 2^n - 1 entries, so equal indices mean empty.
 
-Firmware writes descriptors into the SQ and then writes the new tail to ``SQ_TAIL``. While ``CTRL.ENABLE`` is set, no fatal error is set and job slots are free, the block reads descriptors from ``SQ_HEAD`` on in bursts of up to 16 beats that stop at the ring's end and never cross a 4 KiB boundary, and advances ``SQ_HEAD`` as each descriptor is admitted. A slot of the SQ may be rewritten by firmware once ``SQ_HEAD`` has passed it. There are 64 job slots, one per tag.
+Firmware writes descriptors into the SQ and then writes the new tail to ``SQ_TAIL``. While ``CTRL.ENABLE`` is set, no fatal error is set and job slots are free, the block reads descriptors from ``SQ_HEAD`` on in bursts of up to 16 beats that stop at the ring's end and never cross a 4 KiB boundary, and advances ``SQ_HEAD`` as each descriptor is admitted. A slot of the SQ may be rewritten by firmware once ``SQ_HEAD`` has passed it. There are 64 job slots, one per tag. A fetched descriptor counts as taking a job slot until it is admitted or refused, and at most 32 fetched descriptors wait for admission.
 
 The block writes completion entries at ``CQ_TAIL`` in the order jobs finish, one entry per write burst, and advances ``CQ_TAIL`` after the entry's write response. Firmware consumes entries by their phase bit and writes the new head to ``CQ_HEAD``. While the CQ is full, completions wait in the block, and fetches stop as job slots run out. No completion is dropped. The host fabric must make a completion entry visible to firmware no earlier than its write response, since the tag is released at that response and firmware may reuse a tag as soon as it has read the entry.
 
@@ -330,6 +332,8 @@ Firmware aborts a job by writing its tag to ``ABORT``. The abort reaches the seq
      - outcome
    * - waiting to sense
      - no further sense is issued, the job completes ABORTED
+   * - sense request offered, not yet accepted
+     - the request stays offered until it is accepted, its data is then taken and discarded as for senses outstanding, then ABORTED. The request counts in the senses field, and a soft group under way is requested and counted whole
    * - senses outstanding
      - the data is taken and discarded, a decoder bank being filled fills to the end of its page and is freed without decoding, then ABORTED
    * - caught by a time-out of its stream, completion not yet queued
@@ -346,7 +350,7 @@ Firmware aborts a job by writing its tag to ``ABORT``. The abort reaches the seq
 AXI4 manager
 ------------
 
-Every burst is INCR with ``size`` 5 (32 bytes), ``len`` at most 15, all byte strobes set except where a rule below says otherwise, ``lock``, ``prot`` and ``qos`` zero and ``cache`` 0b0010. No burst crosses a 4 KiB boundary. At most 8 reads and 8 writes are outstanding. Each client uses its own fixed ID, and responses of one ID return in order.
+Every burst is INCR with ``size`` 5 (32 bytes), ``len`` at most 15, all byte strobes set except where a rule below says otherwise, ``lock``, ``prot`` and ``qos`` zero and ``cache`` 0b0010. No burst crosses a 4 KiB boundary. At most 8 reads and 8 writes are outstanding. A read is outstanding from its address handshake to its last data handshake and a write from its address handshake to its response handshake, both cycles included, so a burst still counts in the cycle it ends. The limit is the only cap the block places on outstanding bursts, so under a host memory that accepts addresses and data at once and holds its responses, it reaches 8 reads or 8 writes outstanding whenever its clients have that many bursts ready to issue. Each client uses its own fixed ID, and responses of one ID return in order.
 
 .. list-table::
    :header-rows: 1
@@ -824,10 +828,14 @@ Where requests meet
      - each column stream is granted a bank at its first column, streams in round-robin order; a stream waits with its data channel not ready
    * - CQ full and finished jobs
      - completions wait in order, job slots stay taken, fetch stops when no slot is free
+   * - CQ full and refused descriptors
+     - the block queues up to 4 completions ahead of the CQ, job completions and refusals alike. A descriptor that fails a check is refused only once its completion can be queued. Until then it waits at admission with ``SQ_HEAD`` on it, the descriptors behind it wait too, and fetches go on while the fetched descriptors leave job slots free
    * - encode jobs and read jobs
      - they run independently and complete in the order they finish. No order between an encode job and a read job is kept, whatever their admission order
    * - two encode jobs
      - they take accumulator sets, read, write and complete in admission order
+   * - encode jobs and admission
+     - an encode job waiting for an accumulator set, for its reads or for the write path holds only its job slot and never delays the admission of later descriptors
    * - encode payload reads and descriptor fetches
      - bursts are granted in turn, at most 8 reads are outstanding in all, and their data may interleave by ID
    * - encode writes, payload writes and completion writes

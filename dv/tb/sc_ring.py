@@ -1,7 +1,8 @@
 """Top-level scenarios of the host side at its limits: a host memory slow enough to keep the
 most AXI reads and writes outstanding, a small submission ring wrapped many times under jobs
 that complete out of order, and a completion ring that firmware leaves full with read and encode
-jobs in flight. Expected values come from the interface specification and the reference model."""
+jobs in flight or with refused descriptors to complete. Expected values come from the interface
+specification and the reference model."""
 
 from gen_top import (BAD_CODE, INVALID_DESC, REG_CQ_TAIL, REG_SQ_HEAD, REG_STATUS, TAG_IN_USE,
                      standard_codes)
@@ -232,9 +233,42 @@ def sc_cq_full_encode(sc):
     write_encodes(sc)
 
 
+def sc_stall_refused(sc):
+    """Firmware leaves the completion ring full and submits six invalid descriptors with reads
+    behind them. The block queues four completions ahead of the ring, so four descriptors are
+    refused and the fifth waits at admission with the reads behind it, which stay unadmitted
+    with every job slot free. Once firmware consumes again, every completion is written once,
+    in ring order."""
+    start(sc, 7, 2)
+    sc.cmd("cfg_axi", 80, 20, 10)
+    fill_ring(sc)
+
+    first = sc.next_job
+    for _ in range(6):
+        sc.bad_job(INVALID_DESC, budget=0)
+    reads = [default_read(sc) for _ in range(4)]
+    sc.submit(first, sc.next_job - 1)
+    sc.cmd("wait_cycles", 20000)
+    sc.apbr(REG_SQ_HEAD, first + 4, 0xFFF)
+    sc.apbr(REG_STATUS, status_word(0), 0x7F07)
+    sc.apbr(REG_CQ_TAIL, tail_word(first, 4), 0x1_0FFF)
+    for j in reads:
+        sc.cmd("expect_reqs", j, 0)
+
+    sc.cmd("consumer", 1)
+    sc.wait_all(1_000_000)
+    total = sc.next_job
+    sc.apbr(REG_STATUS, 0, 0x7F07)
+    sc.apbr(REG_SQ_HEAD, total, 0xFFF)
+    sc.apbr(REG_CQ_TAIL, tail_word(total, 4), 0x1_0FFF)
+    sc.cmd("expect_cq_checked", total)
+
+
+# the scenario seeds follow the sorted names, so a new scenario takes a name that sorts last
 RING_SCENARIOS = {
     "axi_limits": sc_axi_limits,
     "sq_wrap": sc_sq_wrap,
     "cq_full": sc_cq_full,
     "cq_full_encode": sc_cq_full_encode,
+    "stall_refused": sc_stall_refused,
 }

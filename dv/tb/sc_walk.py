@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from gen_top import (ABORTED, CHECK_MISMATCH, OK, REG_STATUS, STEP_NONE, STEP_SOFT,
+from gen_top import (ABORTED, ALL_FIELDS, CHECK_MISMATCH, OK, REG_STATUS, STEP_NONE, STEP_SOFT,
                      UNCORRECTABLE, checker, group_offsets, hdec, load_code, s8, signed8,
                      standard_codes)
 from sc_soft import CODE_INDEX, require, submit_chunks
@@ -14,13 +14,6 @@ OFFERED, ACCEPTED = 0, 1
 WIDE = [200, 150, 260, 4000]
 GRID, SWEEP_WIDE, SWEEP_NARROW = 0, 1, 3
 RETRY_MAX = 8
-
-# The specification fixes neither the step of an aborted job nor whether a sense that was only
-# offered counts in its senses field, so those are printed and not compared.
-ABORT_WORDS = [0x00FF_3F00, 0xFFFF_00FF, 0xFFFF_FFFF, 0, 0xFFFF_FFFF, 0xFFFF_FFFF, 0xFFFF_FFFF,
-               0xFFFF_FFFF]
-SENSES_WORD = 0x0000_FF00
-BEST_WORD = 0xFF
 
 
 def spec_walk(weights, retries, budget, enterprise, threshold, stop_default=False,
@@ -314,21 +307,16 @@ def soft_center(sc):
             "a soft read after refused codewords")
 
 
-def aborted(sc, j, senses, best=None, weights=None, exact=True):
-    """An aborted job's completion: what it did before it ended, and the senses it issued when
-    the specification fixes them."""
+def aborted(sc, j, senses, step, best=0, weights=None):
+    """An aborted job's completion: what it did before it ended, with its offered or accepted
+    sense counted and its step as the last read."""
     job = sc.jobs[j]
     iterations, initial, final = weights or (0, 0, 0)
-    sc.expect(j, ABORTED, step=STEP_NONE, iterations=iterations, senses=senses,
-              initial=initial, final=final, best=0 if best is None else best)
+    sc.expect(j, ABORTED, step=step, iterations=iterations, senses=senses,
+              initial=initial, final=final, best=best)
     job["mask"] = 1 << ABORTED
     job["pay_start"] = -1
-    fields = list(ABORT_WORDS)
-    if exact:
-        fields[1] |= SENSES_WORD
-    if best is not None:
-        fields[3] = BEST_WORD
-    job["fields"] = fields
+    job["fields"] = list(ALL_FIELDS)
 
 
 def abort_case(sc, name, stream, mode, make, sense=0, bystander=True, hold_cycles=120,
@@ -372,19 +360,18 @@ def abort_case(sc, name, stream, mode, make, sense=0, bystander=True, hold_cycle
 
 def abort_walk(sc):
     """Aborts of a job whose sense is offered with ready low, and of one whose sense is accepted
-    with no data yet: the job ends ABORTED once its accepted senses are answered, a soft group
-    once started is sensed whole, and the stream and the tag serve the next jobs at once."""
+    with no data yet: the job ends ABORTED once its senses are answered, a soft group once
+    started is sensed whole, the completion counts every sense requested and gives the step of
+    the last read and a best offset of 0 when no hard decode was reported, and the stream and the
+    tag serve the next jobs at once."""
     code = load_code("z256")
     streams = list(range(sc.streams))
     senses = 7 if sc.enterprise else 3
-    # fields the specification leaves open are printed
-    sc.cmd("report_cpl", 1)
 
     def default_read(stream, tag):
         def make():
             j = sc.read_job("z256", [("ok",)], stream=stream, tag=tag, page_type=2)
-            aborted(sc, j, 1, exact=False)
-            sc.bound(j, 0, 1)
+            aborted(sc, j, 1, 0)
             return j
         return make
 
@@ -392,8 +379,7 @@ def abort_walk(sc):
         def make():
             j = sc.read_job("z256", [], stream=stream, tag=tag, start_soft=1, soft_wide=1,
                             soft_center=s8(center), budget=31, page_type=2)
-            aborted(sc, j, senses, best=s8(center), exact=False)
-            sc.bound(j, 0, senses)
+            aborted(sc, j, senses, STEP_SOFT, best=s8(center))
             return j
         return make
 
@@ -412,10 +398,9 @@ def abort_walk(sc):
     def retry_offered():
         j = sc.read_job("z256", [], retries=1, page_type=1, word=word, pages=pages, stream=0,
                         tag=46)
-        aborted(sc, j, 2, best=offsets[0],
+        aborted(sc, j, 2, 1, best=offsets[0],
                 weights=(first_decode.iterations, first_decode.initial_weight,
-                         first_decode.final_weight), exact=False)
-        sc.bound(j, 1, 2)
+                         first_decode.final_weight))
         return j
 
     def hold_after_default(j):
@@ -429,7 +414,7 @@ def abort_walk(sc):
     def default_accepted(stream, tag):
         def make():
             j = sc.read_job("z256", [("ok",)], stream=stream, tag=tag, page_type=2)
-            aborted(sc, j, 1)
+            aborted(sc, j, 1, 0)
             return j
         return make
 
@@ -437,7 +422,7 @@ def abort_walk(sc):
         def make():
             j = sc.read_job("z256", [], stream=stream, tag=tag, start_soft=1, soft_wide=1,
                             soft_center=s8(center), budget=31, page_type=2)
-            aborted(sc, j, senses, best=s8(center))
+            aborted(sc, j, senses, STEP_SOFT, best=s8(center))
             return j
         return make
 
@@ -446,7 +431,6 @@ def abort_walk(sc):
                    stream, ACCEPTED, default_accepted(stream, 50 + stream))
     abort_case(sc, "a soft group's center sense accepted and unanswered", 0, ACCEPTED,
                soft_accepted(0, 54, 11))
-    sc.cmd("report_cpl", 0)
     sc.apbr(REG_STATUS, 0, 0x7F07)
 
 
@@ -467,6 +451,48 @@ def sc_walk(sc):
     sc.apbr(REG_STATUS, 0, 0x7F07)
 
 
+def sc_walk_waiting(sc):
+    """Aborts of jobs waiting to sense behind another job's request, which is offered with ready
+    held low on the same stream: a default read and a soft read next in line, and a default
+    read behind them. None of them issues a sense after its abort, and the job on the port
+    completes normally once the hold is released."""
+    sc.setup(standard_codes())
+    sc.cmd("strict_cpl", 1)
+    sc.cmd("cfg_axi", 80, 8, 10)
+    for s in range(sc.streams):
+        sc.cmd("cfg_nand", s, 20, 0, 100)
+    for name, soft in (("a default read", False), ("a soft read", True)):
+        sc.note(f"abort of {name} waiting behind an offered request")
+        base = 20 if soft else 10
+        on_port = sc.read_job("z256", [("ok",)], stream=0, tag=base, page_type=2)
+        if soft:
+            nxt = sc.read_job("z256", [], stream=0, tag=base + 1, start_soft=1, soft_wide=1,
+                              soft_center=s8(-13), budget=31, page_type=2)
+            aborted(sc, nxt, 0, STEP_NONE, best=s8(-13))
+        else:
+            nxt = sc.read_job("z256", [("ok",)], stream=0, tag=base + 1, page_type=2)
+            aborted(sc, nxt, 0, STEP_NONE)
+        behind = sc.read_job("z256", [("ok",)], stream=0, tag=base + 2, page_type=2)
+        aborted(sc, behind, 0, STEP_NONE)
+        sc.cmd("hold_nand", 0, 1)
+        sc.submit(on_port)
+        sc.cmd("wait_cycles", 300)
+        sc.submit(nxt)
+        sc.cmd("wait_cycles", 300)
+        sc.submit(behind)
+        sc.cmd("wait_cycles", 300)
+        sc.cmd("abort", base + 1)
+        sc.cmd("abort", base + 2)
+        sc.cmd("wait_cycles", 100)
+        sc.cmd("hold_nand", 0, 0)
+        sc.wait_all()
+        sc.cmd("expect_reqs", on_port, 1)
+        sc.cmd("expect_reqs", nxt, 0)
+        sc.cmd("expect_reqs", behind, 0)
+    sc.apbr(REG_STATUS, 0, 0x7F07)
+
+
 WALK_SCENARIOS = {
     "walk": sc_walk,
+    "walk_waiting": sc_walk_waiting,
 }

@@ -301,7 +301,7 @@ $(eval $(call TOP_TEST,test-top-fetch-stop-client,client,fetch_stop))
 $(eval $(call TOP_TEST,test-top-fetch-stop-enterprise,enterprise,fetch_stop))
 # host side at its limits: 8 reads and 8 writes outstanding under a slow host memory, small rings
 # wrapped under out-of-order completions, and a completion ring left full with read and encode
-# jobs in flight
+# jobs in flight or with a refused descriptor waiting at admission
 $(eval $(call ENC_TEST,test-top-axi-limits-client,client,axi_limits))
 $(eval $(call ENC_TEST,test-top-axi-limits-enterprise,enterprise,axi_limits))
 $(eval $(call ENC_TEST,test-top-sq-wrap-client,client,sq_wrap))
@@ -310,10 +310,15 @@ $(eval $(call ENC_TEST,test-top-cq-full-client,client,cq_full))
 $(eval $(call ENC_TEST,test-top-cq-full-enterprise,enterprise,cq_full))
 $(eval $(call ENC_TEST,test-top-cq-full-encode-client,client,cq_full_encode))
 $(eval $(call ENC_TEST,test-top-cq-full-encode-enterprise,enterprise,cq_full_encode))
+$(eval $(call TOP_TEST,test-top-stall-refused-client,client,stall_refused))
+$(eval $(call TOP_TEST,test-top-stall-refused-enterprise,enterprise,stall_refused))
 # the recovery walk at the edges of the job flow: aborts against a sense on the port, the soft
 # read's center, the wide threshold and the budgets of 7, 6 and 3, the soft wide flag, stop after
 # default, and eight retries cut by the budget at every point
 $(eval $(call TOP_TEST,test-top-walk-client,client,walk))
 $(eval $(call TOP_TEST,test-top-walk-enterprise,enterprise,walk))
+# aborts of jobs waiting to sense behind another job's request offered with ready held low
+$(eval $(call TOP_TEST,test-top-walk-waiting-client,client,walk_waiting))
+$(eval $(call TOP_TEST,test-top-walk-waiting-enterprise,enterprise,walk_waiting))
 # the enterprise run takes three minutes on a loaded machine, so the wall-clock limit is raised
 test-top-walk-client test-top-walk-enterprise: export SIM_TIMEOUT := 900
