@@ -492,7 +492,44 @@ def sc_walk_waiting(sc):
     sc.apbr(REG_STATUS, 0, 0x7F07)
 
 
+def sc_walk_written_step(sc):
+    """A soft step written while a soft group's center sense is offered with ready held low:
+    the group already requested keeps one step, so every pair of it lies at the old step, and
+    a start-at-soft job submitted after the write senses at the new step."""
+    sc.setup(standard_codes())
+    sc.cmd("strict_cpl", 1)
+    sc.cmd("cfg_axi", 80, 8, 10)
+    for s in range(sc.streams):
+        sc.cmd("cfg_nand", s, 20, 0, 100)
+    page_type = 2
+    soft_cfg = 0x124 + 0x40 * page_type
+    old, new = sc.soft_step[page_type], 2 * sc.soft_step[page_type] + 1
+
+    sc.note("soft step written while a group's center sense is offered")
+    during = sc.read_job("z256", [], stream=0, tag=30, start_soft=1, soft_wide=1,
+                         soft_center=s8(-21), budget=31, page_type=page_type)
+    sc.cmd("hold_nand", 0, 1)
+    sc.submit(during)
+    sc.cmd("wait_cycles", 300)
+    sc.soft_step[page_type] = new
+    sc.apbw(soft_cfg, new | (sc.wide[page_type] << 16))
+    sc.cmd("wait_cycles", 100)
+    sc.cmd("hold_nand", 0, 0)
+    sc.wait_all()
+
+    after = sc.read_job("z256", [], stream=0, tag=31, start_soft=1, soft_wide=1,
+                        soft_center=s8(-21), budget=31, page_type=page_type)
+    sc.submit(after)
+    sc.wait_all()
+    require(sc.jobs[during]["outcome"]["offsets"][1] == s8(-21 + old)
+            and sc.jobs[after]["outcome"]["offsets"][1] == s8(-21 + new),
+            "the group before the write at the old step and the one after at the new step")
+    sc.apbr(REG_STATUS, 0, 0x7F07)
+
+
+# the scenario seeds follow the sorted names, so a new scenario takes a name that sorts last
 WALK_SCENARIOS = {
     "walk": sc_walk,
     "walk_waiting": sc_walk_waiting,
+    "walk_written_step": sc_walk_written_step,
 }

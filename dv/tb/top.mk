@@ -320,5 +320,8 @@ $(eval $(call TOP_TEST,test-top-walk-enterprise,enterprise,walk))
 # aborts of jobs waiting to sense behind another job's request offered with ready held low
 $(eval $(call TOP_TEST,test-top-walk-waiting-client,client,walk_waiting))
 $(eval $(call TOP_TEST,test-top-walk-waiting-enterprise,enterprise,walk_waiting))
+# a soft step written while a soft group's center sense is offered with ready held low
+$(eval $(call TOP_TEST,test-top-walk-written-step-client,client,walk_written_step))
+$(eval $(call TOP_TEST,test-top-walk-written-step-enterprise,enterprise,walk_written_step))
 # the enterprise run takes three minutes on a loaded machine, so the wall-clock limit is raised
 test-top-walk-client test-top-walk-enterprise: export SIM_TIMEOUT := 900
