@@ -329,7 +329,7 @@ The register, reset, abort, flip and time-out rows above were added after an aud
 
 A second audit, again without reading the RTL, went through the sections Descriptor, Completion entry, Status codes, Job flow, Encode jobs, Host memory rings, Tags, AXI4 manager, NAND channel streams, Code table, Hard decoder, Soft decoder, Soft read and Statistics, and added the rows above for record fields, band bounds, rewrites, mixed flips, soft configuration edges, time-out statistics, write errors, fatal errors, reserved descriptor bits, tag reuse, completions that end early and stopped fetches. ``test-top-ct-rewrite-enterprise`` and ``test-top-flip-mixed-enterprise`` failed at first in the hard decoder's done handshake checker. The shared bank table let a report of the other bank that completed behind the report on show take its place while ready was low. The report on show now keeps first place until it is taken, the hard decoder's unit test holds results back to reach the case, and the bank control's proof asserts the payload stable (``done_stable``, with F17).
 
-A third audit, also without reading the RTL, took the host side to its limits and the recovery walk to the edges of the job flow. It added ``test-top-axi-limits-*``, ``test-top-sq-wrap-*``, ``test-top-cq-full-*``, ``test-top-cq-full-encode-*`` and ``test-top-walk-*``. ``test-top-cq-full-encode-*`` failed at first. Admission handed encode jobs to the encode path through a queue of four, so with the completion ring full, 15 waiting encode jobs stopped admission with 49 job slots free, which the specification's rule for fetches does not allow. The queue now has one entry per tag, and both tests pass.
+A third audit, also without reading the RTL, took the host side to its limits and the recovery walk to the edges of the job flow. It added ``test-top-axi-limits-*``, ``test-top-sq-wrap-*``, ``test-top-cq-full-*``, ``test-top-cq-full-encode-*``, ``test-top-stall-refused-*`` and the ``test-top-walk-*`` targets, and the interface specification now states the outcomes that it found missing (an abort with the sense offered, the step and best offset of a job ended early, when the retry table and wide threshold are read, refusals behind a full completion ring and how outstanding bursts count). ``test-top-cq-full-encode-*`` failed at first. Admission handed encode jobs to the encode path through a queue of four, so with the completion ring full, 15 waiting encode jobs stopped admission with 49 job slots free, which the specification's rule for fetches does not allow. The queue now has one entry per tag, and both tests pass.
 
 Read flow and decoders
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -396,10 +396,19 @@ Read flow and decoders
      - ``test-top-stats-tmo-*``: a hard page cut in mid-page, soft groups cut at their center and at their last sense, and a group after a failed hard read. No decode or record is added, and every register but ``STATS_SENSES`` (a range for caught jobs) equals the model's
      - none
    * - abort against a sense on the port
-     - ``test-top-walk-*``: the default read's sense on each stream, a first retry's sense and a soft group's center sense, each aborted while offered with ready low and again after acceptance before the first beat. The request is never withdrawn, ABORTED comes only after every accepted sense is answered with its fields exact, a soft group is sensed whole, and a job behind on the same stream and the tag reused at the completion response finish equal to the model
+     - ``test-top-walk-client``, ``test-top-walk-enterprise``: the default read's sense on each stream, a first retry's sense and a soft group's center sense, each aborted while offered with ready low and again after acceptance before the first beat. The request is never withdrawn, ABORTED comes only after every accepted sense is answered with its fields exact, a soft group is sensed whole, and a job behind on the same stream and the tag reused at the completion response finish equal to the model
      - none
    * - soft read center, wide choice, soft wide flag and retry budget
-     - ``test-top-walk-*``: centers chosen from failing reads with ties, a converged read that the checker refused and reads of initial weight 0, the best weight at the wide threshold minus one, at it and plus one with 7, 6 and 3 senses left, start-at-soft jobs at budgets 31 to 1 with and without the wide flag, stop-after-default, and 8 retries cut by the budget after every count from 0 to 8, with every sense's offset, position, group and order checked against the model
+     - ``test-top-walk-client``, ``test-top-walk-enterprise``: centers chosen from failing reads with ties, a converged read that the checker refused and reads of initial weight 0, the best weight at the wide threshold minus one, at it and plus one with 7, 6 and 3 senses left, start-at-soft jobs at budgets 31 to 1 with and without the wide flag, stop-after-default, and 8 retries cut by the budget after every count from 0 to 8, with every sense's offset, position, group and order checked against the model
+     - none
+   * - abort of a job whose first sense waits behind another job's request on the port
+     - ``test-top-walk-waiting-*``: a job on the same stream as a request held with ready low is aborted while its own request waits inside the block, and must complete ABORTED with no sense issued
+     - none
+   * - a soft step written during a soft group
+     - ``test-top-walk-written-step-*``: ``SOFT_CFG`` is written while a soft group's center sense is held on the port, and every pair of the group must still lie at one step from the center
+     - none
+   * - refused descriptors behind a full completion ring
+     - ``test-top-stall-refused-*``: with the ring full and every job slot free, ``SQ_HEAD`` stops after exactly four refusals, and every entry is written once when firmware consumes again
      - none
 
 Recovery sets
