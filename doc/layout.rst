@@ -407,6 +407,18 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 53 minutes, 10.9 GB at its peak in detailed routing
      - in the README's table
      - clean
+   * - ``grl_stats``
+     - 3
+     - hold margin of 20 ps
+     - finished. Detailed routing was stopped at its start to free memory for another router and resumed from global routing with ``PNR_RESUME=1``. The resumed routing took 40 minutes and 11.5 GB at its peak.
+     - in the README's table
+     - clean
+   * - ``grl_disp``
+     - 3
+     - hold margin of 20 ps, hold repair run again while it gains
+     - finished, in 37 minutes, 8.7 GB at its peak in detailed routing
+     - in the README's table, setup +16.8 ps WC (input ``sdec_disp_done`` to output ``disp_sdec_done_ready``, through the unit), hold +1.1 ps BC (output buffer write data register to its RAM)
+     - clean
 
 Gate-level runs
 ---------------

@@ -129,6 +129,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 16,167 | 2 | 2,724 | +1,033.7 ps | +42.5 ps | +1,266.7 ps | -7.2 ps | 0 | 0 |
 | `grl_comb` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32 | 23,679 | 4 | 4,148 | +571.6 ps | +92.7 ps | +1,008.6 ps | +15.2 ps | 0 | 0 |
 | `grl_cshift` | LANE_W=8 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 11,212 | 0 | 1,375 | +668.1 ps | +47.9 ps | +1,050.1 ps | +51.4 ps | 0 | 0 |
+| `grl_disp` | STREAMS=2 CORES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32 | 30,960 | 4 | 4,830 | +16.8 ps | +46.6 ps | +274.9 ps | +1.1 ps | 0 | 0 |
 | `grl_enc` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 28,508 | 2 | 4,156 | +71.4 ps | +88.6 ps | +301.0 ps | +1.4 ps | 0 | 0 |
 | `grl_hdec` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 35,191 | 6 | 6,298 | +620.2 ps | +78.1 ps | +1,065.7 ps | +33.4 ps | 0 | 0 |
 | `grl_sdec_aux` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 37,858 | 0 | 4,729 | +39.9 ps | +85.7 ps | +250.6 ps | +50.1 ps | 0 | 0 |
@@ -141,6 +142,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_sdec_result` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,280 | 0 | 291 | +976.9 ps | +31.5 ps | +1,264.7 ps | +25.0 ps | 0 | 0 |
 | `grl_sdec_slots` | MSG_SLICES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 19,457 | 0 | 2,787 | +34.0 ps | +68.0 ps | +264.5 ps | +34.4 ps | 0 | 0 |
 | `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 32,190 | 0 | 3,946 | +297.6 ps | +41.7 ps | +969.4 ps | +36.7 ps | 0 | 0 |
+| `grl_stats` | STREAMS=1 | 37,652 | 0 | 5,061 | +347.3 ps | +73.1 ps | +999.0 ps | +28.9 ps | 0 | 0 |
 
 ## Known issues
 
@@ -152,8 +154,7 @@ Tests that fail (listed in `dv/known_failing.txt`, so they do not fail CI):
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs). It is a layout figure, not a logic fault.
-- The sequencer, the hard decoder, the encoder, the combiner and all ten of the soft core's module runs have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps after two runs (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
-- The layouts of the dispatcher and the statistics unit were stopped before they finished, mostly to free memory (see Layout, Layout runs). Only their figures are missing, and their netlists pass the top-level test.
+- The sequencer, the hard decoder, the encoder, the combiner, the dispatcher, the statistics unit and all ten of the soft core's module runs have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps after two runs (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
 - The host interface has no finished layout after two runs. The second router was killed by the machine's memory at 14.3 GB, and the best figures are those after clock tree synthesis, hold +20.0 ps with no setup violation (see Layout, Layout runs). Only its final figures are missing.
 - The code table's router was killed by the machine's memory at 12.2 GB in its fourth run, so its layout has figures after global routing only (see Layout, Layout runs). Only its final figures are missing.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
