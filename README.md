@@ -2,6 +2,8 @@
 
 grums-ldpc is a QC-LDPC codec and read-recovery subsystem for SSD controllers, written in SystemVerilog. It decodes rate-8/9 4 KiB codewords of run-time loadable codes with 512-bit circulants, walks a failing page from the default read through read-retry to a 3- or 7-sense soft read without firmware in the loop, and encodes payloads in place in host memory. Firmware submits jobs through rings in host memory and configures the block over APB4.
 
+This is release 1.0 of the RTL, its testbench and its documents, in a client and an enterprise build. Every feature of the specification is built and tested at the top level. The layout rule of a release is not yet met in full (see Known issues).
+
 ```
           APB4               AXI4 256-bit
            |                     |
@@ -87,7 +89,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release.
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release. The other rows were taken again on this release with the make target named, except the synthesis rows and the two rows of tests on other seeds, which are from the previous release (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
