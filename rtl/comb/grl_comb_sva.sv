@@ -275,9 +275,10 @@ module grl_comb_sva
   cover_comb_column_stall :
   cover property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid && !disp_comb_col_ready);
 
-  // request handshakes with the one withdrawal
+  // request handshakes with their withdrawals
   // the request port may drop an offered request only in the cycle its stream enters fault, and
-  // the sequencer may drop an offered sense only while the stream is in fault
+  // the sequencer may drop an offered sense only while the stream is in fault or, for a group's
+  // first sense, when its job is aborted
   nand_req_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
     nand_req_valid && !nand_req_ready |=> nand_req_valid || $rose(
@@ -298,9 +299,11 @@ module grl_comb_sva
   nand_req_known_when_valid :
   assert property (@(posedge clk) disable iff (!rst_n) nand_req_valid |-> !$isunknown(nand_req));
 
+  // the abort is not seen here, so any first sense may go
   sense_held_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    seq_comb_sense_valid && !comb_seq_sense_ready && !comb_seq_fault |=> seq_comb_sense_valid);
+    seq_comb_sense_valid && !comb_seq_sense_ready && !comb_seq_fault
+    && (seq_comb_sense.req.position != '0) |=> seq_comb_sense_valid);
 
   sense_stable_until_ready :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -46,6 +46,7 @@ module grl_seq_sense
   logic fault_drop_s1;
   logic sense_take;
   logic aborted;
+  logic aborted_s2;
   logic locked;
   logic [TAGS-1:0] request;
   logic [STEP_W-1:0] retry_step;
@@ -54,6 +55,7 @@ module grl_seq_sense
   logic [PAIR_W-1:0] pair;
   logic [VOFFSET_W-1:0] distance;
   logic [VOFFSET_W-1:0] soft_step;
+  logic [VOFFSET_W-1:0] group_step_s2;
   logic [VOFFSET_W-1:0] built_offset;
   // the entry is read only for the fields of this port
   // verilator lint_off UNUSEDSIGNAL
@@ -111,9 +113,16 @@ module grl_seq_sense
   // request built from the job table in stage 2
   // a sense counts once the combiner takes it, and one waiting here when its stream times out
   // is dropped, so the job never counts it
+  // a group's first sense waiting here is also dropped when its job is aborted, and a next
+  // position of the group in stage 1 is then dropped by the stage 1 rule a cycle later, once
+  // this cancel has brought the picked count back to 1
   assign picked = entry[pick_tag_s1];
   assign sense_take = sense_valid_s2 && comb_seq_sense_ready;
-  assign drop_s2 = sense_valid_s2 && stream_fault && !comb_seq_sense_ready;
+  assign aborted_s2 = entry[sense_s2.req.tag].aborted
+                      || (abort_valid_s1 && (abort_tag_s1 == sense_s2.req.tag))
+                      || (hif_seq_abort_valid && (hif_seq_abort_tag == sense_s2.req.tag));
+  assign drop_s2 = sense_valid_s2 && !comb_seq_sense_ready
+                   && (stream_fault || (aborted_s2 && (sense_s2.req.position == '0)));
   assign sense_issue = sense_take ? (TAGS'(1) << sense_s2.req.tag) : '0;
   assign offset_value = sense_s2.req.voffset;
   assign pipe_busy = pick_valid_s1 || sense_valid_s2;
@@ -122,7 +131,8 @@ module grl_seq_sense
   assign position = picked.picked - SENSE_POS_W'(1);
   assign pair = PAIR_W'((position + SENSE_POS_W'(1)) >> 1);
   assign soft_step = page_cfg[picked.page_type].soft_step;
-  assign distance = (pair[0] ? soft_step : '0) + (pair[1] ? {soft_step[VOFFSET_W-2:0], 1'b0} : '0);
+  assign distance = (pair[0] ? group_step_s2 : '0)
+                    + (pair[1] ? {group_step_s2[VOFFSET_W-2:0], 1'b0} : '0);
   assign retry_step = picked.is_soft ? STEP_DEFAULT : picked.step;
   assign retry_offset = page_cfg[picked.page_type].offsets[retry_step];
 
@@ -168,6 +178,15 @@ module grl_seq_sense
   always_ff @(posedge clk) begin
     if (load_s2) begin
       sense_s2 <= built;
+    end
+  end
+
+  // soft step of the group, taken with its center sense
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_step_s2 <= '0;
+    end else if (load_s2 && (position == '0)) begin
+      group_step_s2 <= soft_step;
     end
   end
 

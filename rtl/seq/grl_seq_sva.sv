@@ -313,12 +313,22 @@ module grl_seq_sva
     seq_disp_outbuf_valid |-> in_flight_q[seq_disp_outbuf.tag]);
 
   // time-out
-  // a sense offered to the combiner is withdrawn only while its stream is in fault
+  // a sense offered to the combiner is withdrawn only while its stream is in fault, or when it
+  // is a group's first sense and its job is aborted, because that job is still waiting to sense
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_fault
+    logic [TAG_W-1:0] offered_tag;
+    logic withdrawn;
+
+    assign offered_tag = seq_comb_sense[stream].req.tag;
+    assign withdrawn = (seq_comb_sense[stream].req.position == '0)
+                       && (entry[offered_tag].aborted
+                           || (abort_valid_s1 && (abort_tag_s1 == offered_tag))
+                           || (hif_seq_abort_valid && (hif_seq_abort_tag == offered_tag)));
+
     sense_held_until_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_comb_sense_valid[stream] && !comb_seq_sense_ready[stream] && !seq_hif_fault[stream]
-      |=> seq_comb_sense_valid[stream]);
+      && !withdrawn |=> seq_comb_sense_valid[stream]);
 
     sense_stable_until_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
