@@ -329,7 +329,7 @@ The register, reset, abort, flip and time-out rows above were added after an aud
 
 A second audit, again without reading the RTL, went through the sections Descriptor, Completion entry, Status codes, Job flow, Encode jobs, Host memory rings, Tags, AXI4 manager, NAND channel streams, Code table, Hard decoder, Soft decoder, Soft read and Statistics, and added the rows above for record fields, band bounds, rewrites, mixed flips, soft configuration edges, time-out statistics, write errors, fatal errors, reserved descriptor bits, tag reuse, completions that end early and stopped fetches. ``test-top-ct-rewrite-enterprise`` and ``test-top-flip-mixed-enterprise`` failed at first in the hard decoder's done handshake checker. The shared bank table let a report of the other bank that completed behind the report on show take its place while ready was low. The report on show now keeps first place until it is taken, the hard decoder's unit test holds results back to reach the case, and the bank control's proof asserts the payload stable (``done_stable``, with F17).
 
-A third audit, also without reading the RTL, took the host side to its limits and the recovery walk to the edges of the job flow. It added ``test-top-axi-limits-*``, ``test-top-sq-wrap-*``, ``test-top-cq-full-*``, ``test-top-cq-full-encode-*``, ``test-top-stall-refused-*`` and the ``test-top-walk-*`` targets, and the interface specification now states the outcomes that it found missing (an abort with the sense offered, the step and best offset of a job ended early, when the retry table and wide threshold are read, refusals behind a full completion ring and how outstanding bursts count). ``test-top-cq-full-encode-*`` failed at first. Admission handed encode jobs to the encode path through a queue of four, so with the completion ring full, 15 waiting encode jobs stopped admission with 49 job slots free, which the specification's rule for fetches does not allow. The queue now has one entry per tag, and both tests pass.
+A third audit, also without reading the RTL, took the host side to its limits and the recovery walk to the edges of the job flow. It added ``test-top-axi-limits-*``, ``test-top-sq-wrap-*``, ``test-top-cq-full-*``, ``test-top-cq-full-encode-*``, ``test-top-stall-refused-*`` and the ``test-top-walk-*`` targets, and the interface specification now states the outcomes that it found missing (an abort with the sense offered, the step and best offset of a job ended early, when the retry table and wide threshold are read, refusals behind a full completion ring and how outstanding bursts count). ``test-top-cq-full-encode-*`` failed at first. Admission handed encode jobs to the encode path through a queue of four, so with the completion ring full, 15 waiting encode jobs stopped admission with 49 job slots free, which the specification's rule for fetches does not allow. The queue now has one entry per tag, and both tests pass. ``test-top-walk-waiting-*`` and ``test-top-walk-written-step-*`` failed at first as well. A job aborted while its group's first sense waited in the sequencer's request stage, behind another job's request held on the port, still issued that sense, and a ``SOFT_CFG`` write during a soft group gave its later senses the new step. The request stage now drops a first sense whose job is aborted before the combiner takes it, and the soft step is latched with the center sense. Both pairs of tests pass.
 
 Read flow and decoders
 ~~~~~~~~~~~~~~~~~~~~~~

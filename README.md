@@ -148,11 +148,6 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 ## Known issues
 
-Tests that fail (listed in `dv/known_failing.txt`, so they do not fail CI):
-
-- `test-top-walk-waiting-client` and `-enterprise`: a job aborted while its first sense waits inside the sequencer, behind another job's request held on the NAND port, still issues that sense or its whole soft group before it completes ABORTED, where the interface specification (Abort) gives no further sense. The extra sense's data is taken and discarded, so it costs latency and a sense of the die, not data or a completion.
-- `test-top-walk-written-step-client` and `-enterprise`: a `SOFT_CFG` write during a soft group gives the group's later senses the new soft step, where the interface specification (Soft read) places every pair at one step from the center. That codeword's LLRs are then mapped from misplaced senses, so its decode can fail, but a result is reported as OK only with a zero recomputed syndrome and a matching CRC. Firmware that writes `SOFT_CFG` only while no soft read of the page type runs never meets it.
-
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs). It is a layout figure, not a logic fault.
