@@ -154,7 +154,7 @@ Targets missed or not yet measured:
 - The sequencer, the hard decoder, the encoder, the combiner, the dispatcher, the statistics unit and all ten of the soft core's module runs have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps after two runs (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
 - The host interface has no finished layout after two runs. The second router was killed by the machine's memory at 14.3 GB, and the best figures are those after clock tree synthesis, hold +20.0 ps with no setup violation (see Layout, Layout runs). Only its final figures are missing.
 - The code table's router was killed by the machine's memory at 12.2 GB in its fourth run, so its layout has figures after global routing only (see Layout, Layout runs). Only its final figures are missing.
-- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
+- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, the encoder's layout came before its parity set flops were given a reset, and the sequencer's layout came before its sense stage dropped an aborted job's first sense and latched the soft step (see Layout, Layout runs). The first two changes touch one or two flops each, and the soft core's bank control, which shares the table, routed clean with the fix. The sequencer's change adds one register per stream and a select of the abort flag by the waiting sense's tag, which its layout figures do not include.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +8.8 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
 - The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
