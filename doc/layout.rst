@@ -419,6 +419,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 37 minutes, 8.7 GB at its peak in detailed routing
      - in the README's table, setup +16.8 ps WC (input ``sdec_disp_done`` to output ``disp_sdec_done_ready``, through the unit), hold +1.1 ps BC (output buffer write data register to its RAM)
      - clean
+   * - ``grl_chk``
+     - 3
+     - hold margin of 20 ps, hold repair run again while it gains
+     - finished, in 14 minutes, 6.5 GB at its peak in detailed routing
+     - in the README's table, hold +10.3 ps BC (the beat register to the edge-list RAM's write enable)
+     - clean
 
 Gate-level runs
 ---------------

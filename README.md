@@ -128,7 +128,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-| `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 16,167 | 2 | 2,724 | +1,033.7 ps | +42.5 ps | +1,266.7 ps | -7.2 ps | 0 | 0 |
+| `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 16,364 | 2 | 2,739 | +1,035.8 ps | +68.6 ps | +1,267.7 ps | +10.3 ps | 0 | 0 |
 | `grl_comb` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32 | 23,679 | 4 | 4,148 | +571.6 ps | +92.7 ps | +1,008.6 ps | +15.2 ps | 0 | 0 |
 | `grl_cshift` | LANE_W=8 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 11,212 | 0 | 1,375 | +668.1 ps | +47.9 ps | +1,050.1 ps | +51.4 ps | 0 | 0 |
 | `grl_disp` | STREAMS=2 CORES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32 | 30,960 | 4 | 4,830 | +16.8 ps | +46.6 ps | +274.9 ps | +1.1 ps | 0 | 0 |
@@ -151,7 +151,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs). It is a layout figure, not a logic fault.
-- The sequencer, the hard decoder, the encoder, the combiner, the dispatcher, the statistics unit and all ten of the soft core's module runs have finished layout clean, and the checker misses hold at the fast corner by 7.2 ps after two runs (see Layout, Layout runs). The miss is a layout figure that the layout rule keeps from tape-out, not a logic fault.
+- The sequencer, the checker, the hard decoder, the encoder, the combiner, the dispatcher, the statistics unit and all ten of the soft core's module runs have finished layout clean (see Layout, Layout runs). The host interface and the code table have not, so the layout rule is not met.
 - The host interface has no finished layout after two runs. The second router was killed by the machine's memory at 14.3 GB, and the best figures are those after clock tree synthesis, hold +20.0 ps with no setup violation (see Layout, Layout runs). Only its final figures are missing.
 - The code table's router was killed by the machine's memory at 12.2 GB in its fourth run, so its layout has figures after global routing only (see Layout, Layout runs). Only its final figures are missing.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, the encoder's layout came before its parity set flops were given a reset, and the sequencer's layout came before its sense stage dropped an aborted job's first sense and latched the soft step (see Layout, Layout runs). The first two changes touch one or two flops each, and the soft core's bank control, which shares the table, routed clean with the fix. The sequencer's change adds one register per stream and a select of the abort flag by the waiting sense's tag, which its layout figures do not include.
