@@ -225,7 +225,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 2
      - each code-table beat registered before the RAM
      - finished (the router, killed once when the machine ran out of memory, was resumed from global routing)
-     - in the README's table, hold -7.2 ps BC from the beat register ``beat_index_s1`` to the RAM's write address, which the router changed after the last hold repair
+     - hold -7.2 ps BC from the beat register ``beat_index_s1`` to the RAM's write address, which the router changed after the last hold repair
      - hold missed
    * - ``grl_code_table``
      - 1
