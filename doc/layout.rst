@@ -494,11 +494,11 @@ The soft core's testbench drives the second core of the enterprise build (``CORE
      - control outputs checked
    * - ``grl_hif``
      - the flow's synthesis, full size
-     - 94,167
+     - 94,071
      - 22
    * - ``grl_code_table``
      - the flow's synthesis, full size
-     - 35,259
+     - 35,782
      - 6
    * - ``grl_seq``
      - the flow's synthesis, full size
@@ -514,11 +514,11 @@ The soft core's testbench drives the second core of the enterprise build (``CORE
      - 16
    * - ``grl_hdec``
      - the flow's synthesis, full size
-     - 232,811
+     - 229,402
      - 7
    * - ``grl_sdec``
      - the flow's synthesis at 64 lanes
-     - 104,120
+     - 105,173
      - 7
    * - ``grl_chk``
      - the flow's synthesis, full size
@@ -526,18 +526,18 @@ The soft core's testbench drives the second core of the enterprise build (``CORE
      - 3
    * - ``grl_enc``
      - the flow's synthesis, full size
-     - 236,106
+     - 235,760
      - 4
    * - ``grl_stats``
      - the flow's synthesis, full size
-     - 32,044
+     - 32,152
      - 2
    * - ``grl_reset_sync``
      - the flow's synthesis
      - 7
      - 1
 
-Every run passed, at the client top's parameters, in 5 minutes 29 s in all with a peak of 2.4 GB (the hard decoder's Icarus build). The ten control outputs of the top (``apb_pready``, ``apb_pslverr``, the five AXI valids and readies, ``nand_req_valid``, ``nand_data_ready`` and ``irq``) are each driven straight by a checked port of the host interface or the combiner. On a copy of the host interface's netlist with the reset of the ``apb_pready`` flop tied inactive (``make gl-reset-planted``) the run fails, and on the combiner's copy it fails on ``req_valid_q`` behind ``nand_req_valid``.
+Every run passed on this release (commit b858769, before the sequencer's sense stage change), at the client top's parameters, with a peak of 2.3 GB (the hard decoder's Icarus build). The simulations take about 3 minutes in all, and a run that must first synthesize every netlist about 54 minutes. An earlier release's run gave the same result. The ten control outputs of the top (``apb_pready``, ``apb_pslverr``, the five AXI valids and readies, ``nand_req_valid``, ``nand_data_ready`` and ``irq``) are each driven straight by a checked port of the host interface or the combiner. On a copy of the host interface's netlist with the reset of the ``apb_pready`` flop tied inactive (``make gl-reset-planted``) the run fails, and on the combiner's copy it fails on ``req_valid_q`` behind ``nand_req_valid``.
 
 The whole client netlist has not been simulated, because ``make synth-client`` takes about five hours from nothing and its netlist would not fit a simulator build beside the layout runs. The top-level test runs instead on the full-size client top with some units replaced by their netlists (``make gl-top``). A shim takes the unit's RTL module header, so the top connects to it as to the RTL, and stops the simulation at time 0 if the top gives a parameter other than the one the netlist was built at. Only the bind statements into the modules that leave with the unit are removed.
 
