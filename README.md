@@ -120,7 +120,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup, the least slack +29.1 ps in the dispatcher (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
 | the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in five runs; the soft core's unit test passes on its 64-lane netlist (104,234 cells) | `make gl-top GL_UNITS=...`, `make gl-test PNR_UNIT=grl_sdec` |
-| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs | `make gl-reset` |
+| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, taken again on this release before the sequencer's sense stage change | `make gl-reset` |
 
 ### Unit layout
 
