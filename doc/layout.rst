@@ -578,4 +578,4 @@ The test, ``test-top-hard-soft-client``, runs one default-code read corrected by
      - 3.2 GB
      - 12 s, pass
 
-The build times were measured with layout runs and other builds on the machine. The test has no encode job, so the encoder's netlist runs idle and through reset only. The soft decoder core (659,184 cells, 12.7 GB when flattened) has not run at gate level in the top, and its unit test runs on its 64-lane netlist instead (above). With a gate on the checker's syndrome weight swapped (``make gl-top-planted GL_UNITS=grl_chk GL_INSTANCE=_109961_``) the test fails on both jobs' status and on a statistics register. With the first XNOR gate of the statistics unit's or the checker's netlist swapped, the default of ``make gl-top-planted``, the test still passes, because its two jobs do not reach those gates.
+On this release (commit b858769, before the sequencer's sense stage change) the groups ``grl_disp``, ``grl_enc`` and ``grl_stats grl_code_table`` were run again and passed, in tests of 4, 7 and 6 s, whole runs of 176, 660 and 301 s and peaks of 1.0, 3.2 and 1.7 GB, with the cell counts of the reset table above. ``make gl-top-planted`` on the checker's netlist failed as before. The other two groups were not run again, because their builds did not fit beside the layout runs in time. The build times were measured with layout runs and other builds on the machine. The test has no encode job, so the encoder's netlist runs idle and through reset only. The soft decoder core (659,184 cells, 12.7 GB when flattened) has not run at gate level in the top, and its unit test runs on its 64-lane netlist instead (above). With a gate on the checker's syndrome weight swapped (``make gl-top-planted GL_UNITS=grl_chk GL_INSTANCE=_109961_``) the test fails on both jobs' status and on a statistics register. With the first XNOR gate of the statistics unit's or the checker's netlist swapped, the default of ``make gl-top-planted``, the test still passes, because its two jobs do not reach those gates.

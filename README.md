@@ -89,7 +89,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release. The other rows were taken again on this release with the make target named, except the synthesis rows and the two rows of tests on other seeds, which are from the previous release (see Known issues).
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release. The other rows were taken again on this release with the make target named, except the synthesis rows, the two rows of tests on other seeds and parts of the gate-level rows, which are from the previous release (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -119,7 +119,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup, the least slack +29.1 ps in the dispatcher (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
-| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in five runs; the soft core's unit test passes on its 64-lane netlist (104,234 cells) | `make gl-top GL_UNITS=...`, `make gl-test PNR_UNIT=grl_sdec` |
+| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in five runs, three of them (the dispatcher, the encoder, the statistics unit with the code table) taken again on this release; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-test PNR_UNIT=grl_sdec` |
 | netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, taken again on this release before the sequencer's sense stage change | `make gl-reset` |
 
 ### Unit layout
@@ -165,6 +165,7 @@ Targets missed or not yet measured:
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
 - `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules (see Layout, Unit settings). Only their figures are missing.
+- The synthesis figures, the tests on other seeds, two of the five gate-level top-level runs and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from the previous release, and the RTL changes since (the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them.
 - CI took 61.6 minutes beside two layout runs on a machine that ran out of memory, and 29.7 minutes on an idle machine when the previous release landed, with 24 fewer tests, against an aim of 30 (the limit is 120), mostly in the coverage lane (see Verification, CI time). It is a run time within the limit, not a logic fault.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
 - M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants). The mutant behaves as the design does, so no fault hides behind it.
