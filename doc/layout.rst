@@ -93,7 +93,7 @@ The resizer ends a hold repair after the first pass in which it backs out a buff
 
 A unit laid out alone launches its inputs from an ideal clock while its own flops see the whole clock tree (376 ps at BC in the code table, 167 ps in the encoder). The hold buffers of its input-fed flops therefore also sit on the paths that run from an input straight through the unit to an output, which then end close to zero setup slack (+8.8 ps in the code table, +59.7 ps in the encoder). The code table's ``ct_client_load_ready`` is formed from ``client_ct_load_valid`` by the load arbiter in the same cycle, and ``ct_hif_active_bank`` from ``hif_ct_sq_head``. A grant picked from the previous cycle's requests would remove the first such path at the cost of one cycle of load latency, and has not been made.
 
-Detailed routing peaks at about 4 GB for 5,000 cells, 7 to 8 GB for the encoder and 11.9 GB for the hard decoder, and the code table passed 12.2 GB within a tenth of its first pass. Two routers beside a CI run do not fit this machine's memory, and the code table's routing needs the machine to itself.
+Detailed routing peaks at about 4 GB for 5,000 cells, 7 to 8 GB for the encoder and 11.9 GB for the hard decoder, and the code table passed 12.2 GB within a tenth of its first pass. Two routers beside a CI run do not fit this machine's memory, and the code table's routing, which peaked at 18.5 GB in its fifth run, needs the machine to itself.
 
 Unit settings
 ~~~~~~~~~~~~~
@@ -424,6 +424,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - hold margin of 20 ps, hold repair run again while it gains
      - finished, in 14 minutes, 6.5 GB at its peak in detailed routing
      - in the README's table, hold +10.3 ps BC (the beat register to the edge-list RAM's write enable)
+     - clean
+   * - ``grl_code_table``
+     - 5
+     - hold margin of 20 ps, hold repair run again while it gains, run from nothing with the machine to itself
+     - finished, in 47 minutes, 18.5 GB at its peak in detailed routing
+     - in the README's table, setup +11.2 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit)
      - clean
 
 Gate-level runs

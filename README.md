@@ -129,6 +129,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | unit | size | cells | macros | area (square microns) | setup WC | hold WC | setup BC | hold BC | unrouted nets | router violations |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 | `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 16,364 | 2 | 2,739 | +1,035.8 ps | +68.6 ps | +1,267.7 ps | +10.3 ps | 0 | 0 |
+| `grl_code_table` | whole | 36,010 | 4 | 18,096 | +11.2 ps | +78.1 ps | +270.6 ps | +26.0 ps | 0 | 0 |
 | `grl_comb` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32 | 23,679 | 4 | 4,148 | +571.6 ps | +92.7 ps | +1,008.6 ps | +15.2 ps | 0 | 0 |
 | `grl_cshift` | LANE_W=8 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 11,212 | 0 | 1,375 | +668.1 ps | +47.9 ps | +1,050.1 ps | +51.4 ps | 0 | 0 |
 | `grl_disp` | STREAMS=2 CORES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32 | 30,960 | 4 | 4,830 | +16.8 ps | +46.6 ps | +274.9 ps | +1.1 ps | 0 | 0 |
@@ -150,12 +151,9 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet (see Layout, Layout runs). It is a layout figure, not a logic fault.
-- The sequencer, the checker, the hard decoder, the encoder, the combiner, the dispatcher, the statistics unit and all ten of the soft core's module runs have finished layout clean (see Layout, Layout runs). The host interface and the code table have not, so the layout rule is not met.
-- The host interface has no finished layout after two runs. The second router was killed by the machine's memory at 14.3 GB, and the best figures are those after clock tree synthesis, hold +20.0 ps with no setup violation (see Layout, Layout runs). Only its final figures are missing.
-- The code table's router was killed by the machine's memory at 12.2 GB in its fourth run, so its layout has figures after global routing only (see Layout, Layout runs). Only its final figures are missing.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet. Every unit but the host interface has finished layout clean, the soft core in ten module runs. The host interface has no finished layout after two runs, because its second router was killed by the machine's memory at 14.3 GB, and its best figures are those after clock tree synthesis, hold +20.0 ps with no setup violation (see Layout, Layout runs). It is a layout figure, not a logic fault.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, the encoder's layout came before its parity set flops were given a reset, and the sequencer's layout came before its sense stage dropped an aborted job's first sense and latched the soft step (see Layout, Layout runs). The first two changes touch one or two flops each, and the soft core's bank control, which shares the table, routed clean with the fix. The sequencer's change adds one register per stream and a select of the abort flag by the waiting sense's tag, which its layout figures do not include.
-- Paths from an input straight through a unit to an output end close to zero setup slack in layout, +8.8 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
+- Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
 - The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
 - Both whole builds have -2.3 ps of hold slack at the fast corner, because their clocks are ideal and no hold repair has run on a whole build (see Layout, Synthesis). It is a figure before clock tree synthesis and hold repair, not a logic fault.
@@ -164,7 +162,7 @@ Targets missed or not yet measured:
 - The soft core's gate-level unit test and reset test run on its 64-lane netlist, because its full-size synthesis takes two hours and 12.7 GB (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
 - `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
-- The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules (see Layout, Unit settings). Only their figures are missing.
+- The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures, the tests on other seeds, two of the five gate-level top-level runs and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from the previous release, and the RTL changes since (the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them.
 - CI took 61.6 minutes beside two layout runs on a machine that ran out of memory, and 29.7 minutes on an idle machine when the previous release landed, with 24 fewer tests, against an aim of 30 (the limit is 120), mostly in the coverage lane (see Verification, CI time). It is a run time within the limit, not a logic fault.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
