@@ -411,26 +411,11 @@ def abort_walk(sc):
                bystander=False, before=hold_after_default)
 
     # accepted with no beat yet, so the sense is issued and counted
-    def default_accepted(stream, tag):
-        def make():
-            j = sc.read_job("z256", [("ok",)], stream=stream, tag=tag, page_type=2)
-            aborted(sc, j, 1, 0)
-            return j
-        return make
-
-    def soft_accepted(stream, tag, center):
-        def make():
-            j = sc.read_job("z256", [], stream=stream, tag=tag, start_soft=1, soft_wide=1,
-                            soft_center=s8(center), budget=31, page_type=2)
-            aborted(sc, j, senses, STEP_SOFT, best=s8(center))
-            return j
-        return make
-
     for stream in streams:
         abort_case(sc, f"the default read's sense accepted and unanswered on stream {stream}",
-                   stream, ACCEPTED, default_accepted(stream, 50 + stream))
+                   stream, ACCEPTED, default_read(stream, 50 + stream))
     abort_case(sc, "a soft group's center sense accepted and unanswered", 0, ACCEPTED,
-               soft_accepted(0, 54, 11))
+               soft_start(0, 54, 11))
     sc.apbr(REG_STATUS, 0, 0x7F07)
 
 
