@@ -38,6 +38,18 @@ def tail_word(written, entries):
     return (phase << 16) | (written % entries)
 
 
+def resume(sc, head=True):
+    """Firmware consumes again, and every job completes once with the ring's indices exact."""
+    sc.cmd("consumer", 1)
+    sc.wait_all(1_000_000)
+    total = sc.next_job
+    sc.apbr(REG_STATUS, 0, 0x7F07)
+    if head:
+        sc.apbr(REG_SQ_HEAD, total, 0xFFF)
+    sc.apbr(REG_CQ_TAIL, tail_word(total, 4), 0x1_0FFF)
+    sc.cmd("expect_cq_checked", total)
+
+
 def sc_axi_limits(sc):
     """A host memory that answers every read and write 1,500 cycles late, so the block issues
     bursts until it reaches 8 reads or 8 writes outstanding: encode jobs of the default code,
@@ -193,13 +205,7 @@ def sc_cq_full(sc):
         sc.cmd("expect_reqs", j, 0)
 
     # firmware consumes again
-    sc.cmd("consumer", 1)
-    sc.wait_all(1_000_000)
-    total = sc.next_job
-    sc.apbr(REG_STATUS, 0, 0x7F07)
-    sc.apbr(REG_SQ_HEAD, total, 0xFFF)
-    sc.apbr(REG_CQ_TAIL, tail_word(total, 4), 0x1_0FFF)
-    sc.cmd("expect_cq_checked", total)
+    resume(sc)
     sc.cmd("enc_order")
     sc.cmd("enc_sets", 2)
     write_encodes(sc)
@@ -222,12 +228,7 @@ def sc_cq_full_encode(sc):
     sc.apbr(REG_STATUS, status_word(len(encodes) + len(reads)), 0x7F07)
     sc.apbr(REG_CQ_TAIL, tail_word(3, 4), 0x1_0FFF)
 
-    sc.cmd("consumer", 1)
-    sc.wait_all(1_000_000)
-    total = sc.next_job
-    sc.apbr(REG_STATUS, 0, 0x7F07)
-    sc.apbr(REG_CQ_TAIL, tail_word(total, 4), 0x1_0FFF)
-    sc.cmd("expect_cq_checked", total)
+    resume(sc, head=False)
     sc.cmd("enc_order")
     sc.cmd("enc_sets", 2)
     write_encodes(sc)
@@ -255,13 +256,7 @@ def sc_stall_refused(sc):
     for j in reads:
         sc.cmd("expect_reqs", j, 0)
 
-    sc.cmd("consumer", 1)
-    sc.wait_all(1_000_000)
-    total = sc.next_job
-    sc.apbr(REG_STATUS, 0, 0x7F07)
-    sc.apbr(REG_SQ_HEAD, total, 0xFFF)
-    sc.apbr(REG_CQ_TAIL, tail_word(total, 4), 0x1_0FFF)
-    sc.cmd("expect_cq_checked", total)
+    resume(sc)
 
 
 # the scenario seeds follow the sorted names, so a new scenario takes a name that sorts last
