@@ -559,7 +559,7 @@ The scenarios of the test plan that can be seen at a unit's ports are ``cover pr
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 179 tests of the list. Every one of the 55 cover points was hit.
+The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 195 tests of the list. Every one of the 55 cover points was hit.
 
 .. list-table::
    :header-rows: 1
@@ -608,17 +608,17 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
    * - ``rtl/hif``
      - 505
      - 0
-     - 504
-     - 99.8 %
+     - 505
+     - 100 %
    * - ``rtl/sdec``
      - 427
      - 1
      - 418
      - 97.9 %
    * - ``rtl/seq``
-     - 190
+     - 194
      - 0
-     - 190
+     - 194
      - 100 %
    * - ``rtl/stats``
      - 97
@@ -631,12 +631,12 @@ The figures below were measured by ``make coverage`` in one clean-clone run of `
      - 1
      - 100 %
    * - whole design
-     - 2,423
+     - 2,427
      - 30
-     - 2,407
-     - 99.3 %
+     - 2,412
+     - 99.4 %
 
-The coverage phase took 61.6 minutes with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases and two layout runs.
+The coverage phase took 19.0 minutes with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases.
 
 Mutants
 -------
@@ -1060,7 +1060,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of ``.ci/run`` on a clean clone of this release (commit fd9391f), with an empty HOME, took 61.6 minutes (``make ci`` reported 3,697 s). It ran beside two layout runs, one of them in detailed routing, and the machine ran out of memory in its first minutes, when the out-of-memory killer stopped one of the layout runs. It is not a figure of an idle machine. The commits after it change documents only. The previous release's runs took 48.8 minutes beside two layout runs and 29.7 minutes on an idle machine when it landed, with 24 fewer tests. The phases of this run took:
+One run of ``.ci/run`` on a clean clone of this release (commit bf07ebd), with an empty HOME and no layout run beside it, took 19.2 minutes (``make ci`` reported 1,140 s). The commits after it change documents and two scenario generators, whose command files were checked to be unchanged. The previous release's run took 61.6 minutes beside two layout runs on a machine that ran out of memory. The phases of this run took:
 
 .. list-table::
    :header-rows: 1
@@ -1073,23 +1073,23 @@ One run of ``.ci/run`` on a clean clone of this release (commit fd9391f), with a
    * - lint, both builds with either RAM body, and Verible's format
      - ``make lint``
      - 4
-     - 12.7
+     - 3.5
    * - formal, 49 tasks
      - ``make formal``
      - 4
-     - 20.5
+     - 5.2
    * - elaboration, the three cores alone and both builds around them
      - ``make elab``
      - 3
-     - 33.2
-   * - tests with coverage, 179 tests
+     - 9.8
+   * - tests with coverage, 195 tests
      - ``make coverage``
      - 1
-     - 61.6
+     - 19.0
    * - mutants, 60 rows
      - ``make mutants``
      - 2
-     - 44.6
+     - 12.3
 
 The coverage lane was the longest, and within it the recovery slices are the longest tests.
 

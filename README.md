@@ -111,9 +111,9 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests of mixed interactions (`dv/tb/sc_mix.py`) | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass, no RTL fault found | `make test-top-tags-full-client` and the others, `make regress SEEDS="1 2 3"` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs, enterprise 390 of 390 runs, no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | lint 0 findings, 179 of 179 tests, 49 of 49 formal tasks and the elaboration of both builds pass | `make ci` |
+| lint, tests, formal, elaboration | pass | lint 0 findings, 195 of 195 tests, 49 of 49 formal tasks and the elaboration of both builds pass, in 19.2 minutes for the whole `.ci/run` | `make ci` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | 99.3% (2,407 of 2,423 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 55 of 55 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.4% (2,412 of 2,427 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 55 of 55 cover points hit | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 60 rows: 52 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns, setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
@@ -164,7 +164,6 @@ Targets missed or not yet measured:
 - `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures, the tests on other seeds, two of the five gate-level top-level runs and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from the previous release, and the RTL changes since (the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them.
-- CI took 61.6 minutes beside two layout runs on a machine that ran out of memory, and 29.7 minutes on an idle machine when the previous release landed, with 24 fewer tests, against an aim of 30 (the limit is 120), mostly in the coverage lane (see Verification, CI time). It is a run time within the limit, not a logic fault.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
 - M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants). The mutant behaves as the design does, so no fault hides behind it.
 - M07 and M27 are waived, because their faults change only values that are overwritten before they are read (see Verification, Mutants). The mutant target allows two waived rows.
