@@ -66,8 +66,12 @@ module grl_seq_sense
   // round-robin pick in stage 1
   // a job aborted while its pick waits here is dropped, so no sense is offered for it after
   // the abort, and only a group's first sense is dropped because the combiner merges whole groups
-  assign aborted = picked.aborted || (abort_valid_s1 && (abort_tag_s1 == pick_tag_s1))
-                   || (hif_seq_abort_valid && (hif_seq_abort_tag == pick_tag_s1));
+  function automatic logic job_aborted(input logic [TAG_W-1:0] tag);
+    return entry[tag].aborted || (abort_valid_s1 && (abort_tag_s1 == tag))
+           || (hif_seq_abort_valid && (hif_seq_abort_tag == tag));
+  endfunction
+
+  assign aborted = job_aborted(pick_tag_s1);
   assign drop_s1 = pick_valid_s1 && aborted && (picked.picked == SENSE_POS_W'(1));
 
   // in fault the stage holding a sense drops it, the request stage first, one a cycle
@@ -118,9 +122,7 @@ module grl_seq_sense
   // this cancel has brought the picked count back to 1
   assign picked = entry[pick_tag_s1];
   assign sense_take = sense_valid_s2 && comb_seq_sense_ready;
-  assign aborted_s2 = entry[sense_s2.req.tag].aborted
-                      || (abort_valid_s1 && (abort_tag_s1 == sense_s2.req.tag))
-                      || (hif_seq_abort_valid && (hif_seq_abort_tag == sense_s2.req.tag));
+  assign aborted_s2 = job_aborted(sense_s2.req.tag);
   assign drop_s2 = sense_valid_s2 && !comb_seq_sense_ready
                    && (stream_fault || (aborted_s2 && (sense_s2.req.position == '0)));
   assign sense_issue = sense_take ? (TAGS'(1) << sense_s2.req.tag) : '0;
