@@ -6,7 +6,7 @@ grums-ldpc is one synchronous block on ``clk``. Firmware talks to it through an 
 Build parameter
 ---------------
 
-``grl_top`` has one parameter, ``ENTERPRISE``. The client build (``ENTERPRISE = 0``) has one NAND channel stream and at most 3 senses per soft read. The enterprise build (``ENTERPRISE = 1``) has two streams, 7 senses and per-wordline LLR tables. Port arrays marked *S* have one element per stream.
+``grl_top`` has one parameter, ``ENTERPRISE``. The client build (``ENTERPRISE = 0``) has one NAND channel stream and at most 3 senses per soft read. The enterprise build (``ENTERPRISE = 1``) has two streams, soft reads of 3, 7 or 15 senses and per-wordline LLR tables. The 15-sense read is the 4-bit soft input of release 1.1. The client build keeps the behaviour, ports and register map of release 1.0. Port arrays marked *S* have one element per stream.
 
 Ports
 -----
@@ -41,8 +41,8 @@ Ports
      - sense request handshake
    * - ``nand_req``
      - out
-     - S x 80
-     - sense request, ``nand_req_t``
+     - S x 65 (client), S x 67 (enterprise)
+     - sense request, ``nand_port_req_t`` in the client build and ``nand_port_req_wide_t`` in the enterprise build (section "NAND channel streams")
    * - ``nand_data_valid``, ``nand_data_ready``
      - in, out
      - S
@@ -61,7 +61,7 @@ Every valid/ready pair follows the AXI rule: a transfer happens in a cycle where
 Reset
 -----
 
-There is one reset domain. While ``rst_n`` is low, and for three clock cycles after it rises, no port offers or accepts a transfer: ``apb_pready``, every AXI valid and ready, ``nand_req_valid`` and ``nand_data_ready`` are low. Reset clears every register and all control state, including the job table, the tag map, the ring pointers, the active bank, the pending flip and the fatal status. It does not clear the code-table banks, the retry and soft tables (``RETRY``, ``SOFT_CFG``), the LLR tables or any data buffer, whose contents are undefined after power-up and must be written before use. Register fields in the map below give their reset values. The first APB access after the synchronizer releases completes normally.
+There is one reset domain. While ``rst_n`` is low, and for three clock cycles after it rises, no port offers or accepts a transfer: ``apb_pready``, every AXI valid and ready, ``nand_req_valid`` and ``nand_data_ready`` are low. Reset clears every register and all control state, including the job table, the tag map, the ring pointers, the active bank, the pending flip and the fatal status. It does not clear the code-table banks, the retry and soft tables (``RETRY``, ``SOFT_CFG``), the LLR tables (``LLR``, ``LLR_WIDEST``) or any data buffer, whose contents are undefined after power-up and must be written before use. Register fields in the map below give their reset values. The first APB access after the synchronizer releases completes normally.
 
 The host fabric and the NAND channel interface must be reset together with ``rst_n``, and they discard every request outstanding at reset. This is an integration rule. The block keeps no record of requests issued before reset, so a beat or response that arrived afterwards for an old request would be taken as data of a new job that reused the tag. The testbench resets its host memory and NAND die models with ``rst_n``.
 
@@ -127,6 +127,10 @@ A descriptor is 32 bytes, one AXI beat. Fields not listed are reserved and must 
      - 30
      - soft wide
      - with start at soft: request the 7-sense soft read
+   * - 0
+     - 31
+     - soft widest
+     - with start at soft: request the 15-sense soft read, whatever bit 30 holds
    * - 1
      - 31:0
      - page address
@@ -261,12 +265,12 @@ Job flow
 A read job runs these steps on its stream, each step after the one before ends.
 
 1. Default read: one sense at the page type's default offset (retry table entry 0) and a hard decode.
-2. Retries: for k = 1 to R, one sense at retry table entry k of the page type and a hard decode. Before retry k the block checks the remaining budget. A retry runs only when, after it, the budget left is at least the soft read's need: 7 senses in the enterprise build when the best initial syndrome weight so far is above the page type's wide threshold, and 3 otherwise.
-3. Soft read: the center is the offset of the read with the lowest initial syndrome weight (ties to the earlier read), sensed again with 2 extra senses, or with 6 when the build allows 7 senses, the best weight is above the wide threshold and the budget has 7 left. The section "Soft read" gives the group, the mapping and the outcome. A job whose budget has fewer than 3 senses left after its hard steps completes as UNCORRECTABLE (or CHECK_MISMATCH, after the rule of the next paragraph) without a soft read.
+2. Retries: for k = 1 to R, one sense at retry table entry k of the page type and a hard decode. Before retry k the block checks the remaining budget B (the descriptor's budget less the senses issued so far) against the soft read's need. A retry runs only when B - 1 is at least the need. The need is 15 in the enterprise build when the best initial syndrome weight so far is above the page type's widest threshold and B is at least 15; otherwise 7 in the enterprise build when that weight is above the wide threshold; otherwise 3. A budget that can never pay for a 15-sense read therefore takes its retries as in release 1.0.
+3. Soft read: the center is the offset of the read with the lowest initial syndrome weight W (ties to the earlier read). With B the budget left, the group has 15 senses when the build is the enterprise build, W is above the widest threshold and B is at least 15; otherwise 7 senses when the enterprise build, W above the wide threshold and B at least 7; otherwise 3 senses. The rules are tried in that order and each stands alone, so a weight above the widest threshold with fewer than 15 senses left gives the 7-sense read when it is also above the wide threshold. Firmware is expected to set the widest threshold at or above the wide one, but the block does not depend on it. The section "Soft read" gives the group, the mapping and the outcome. A job whose budget has fewer than 3 senses left after its hard steps completes as UNCORRECTABLE (or CHECK_MISMATCH, after the rule of the next paragraph) without a soft read.
 
-A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3, with no hard read to choose from: the center is the descriptor's soft center offset, and the read uses 7 senses when the soft wide flag is set, the build allows 7 and the budget is at least 7, and 3 senses otherwise. A start-at-soft job whose budget is below 3 completes as UNCORRECTABLE without a sense, reporting its soft center as the best offset. The start-at-soft flag takes precedence over the stop-after-default flag.
+A step passes only when the checker recomputes a zero syndrome from the decisions and the CRC matches. The payload (K - S bits, information bits S to K - 1) is then written to the buffer address, and the completion entry is written after the last write response of that payload. A hard decode that does not converge is not checked. A decode that converges but fails the check moves the job to its next step without a write. The stop-after-default flag ends the job after step 1. The start-at-soft flag goes straight to step 3, with no hard read to choose from: the center is the descriptor's soft center offset and no threshold is compared. The descriptor asks for 15 senses (soft widest set), 7 (soft wide set, soft widest clear) or 3 (both clear). The read uses 15 senses when 15 are asked, the build is the enterprise build and the budget is at least 15; otherwise 7 when at least 7 are asked, the build is the enterprise build and the budget is at least 7; otherwise 3. The client build therefore runs 3 senses whatever is asked. A start-at-soft job whose budget is below 3 completes as UNCORRECTABLE without a sense, reporting its soft center as the best offset. The start-at-soft flag takes precedence over the stop-after-default flag.
 
-A job reads the retry table and the wide threshold of its page type as it runs, not at admission. The offset of a hard read is taken from ``RETRY`` when its request is prepared, and each stream has at most one request prepared and not yet offered. A ``RETRY`` write therefore applies to every request of the page type first offered after the write completes, except that the first request offered on each stream after the write may still carry the old value. The wide threshold is compared when the job chooses its next step after a hard read, once that read's decode has been reported, so a ``SOFT_CFG`` write that completes before the read's last data beat is taken always applies to that choice.
+A job reads the retry table and the wide and widest thresholds of its page type as it runs, not at admission. The offset of a hard read is taken from ``RETRY`` when its request is prepared, and each stream has at most one request prepared and not yet offered. A ``RETRY`` write therefore applies to every request of the page type first offered after the write completes, except that the first request offered on each stream after the write may still carry the old value. The thresholds are compared when the job chooses its next step after a hard read, once that read's decode has been reported, so a ``SOFT_CFG`` or ``SOFT_WIDEST`` write that completes before the read's last data beat is taken always applies to that choice.
 
 Encode jobs
 -----------
@@ -380,7 +384,7 @@ A response of SLVERR or DECERR on a job's data write completes that job as HOST_
 NAND channel streams
 --------------------
 
-A stream's request channel carries ``nand_req_t`` (most significant field first):
+In the client build a stream's request channel carries ``nand_port_req_t``, 65 bits, most significant field first, exactly as in release 1.0:
 
 .. list-table::
    :header-rows: 1
@@ -406,13 +410,15 @@ A stream's request channel carries ``nand_req_t`` (most significant field first)
      - signed reference-voltage offset
    * - position
      - 3
-     - position of this sense in its group: 0 the center, then +1, -1, +2, -2, +3, -3 soft steps
+     - position of this sense in its group, low three bits: 0 the center, then +1, -1, +2, -2, and so on in soft steps
    * - group_size
      - 3
-     - senses in the group: 1 for a hard read, 3 or 7 for a soft read
+     - senses in the group, low three bits: 1 for a hard read, 3, 7 or 15 for a soft read
    * - beats
      - 9
      - beats the page returns, (N - S) / 256
+
+In the enterprise build it carries ``nand_port_req_wide_t``, 67 bits: the 65 bits above in the same places (bits 64 to 0), with bit 65 the high bit of position and bit 66 the high bit of group size. Position is then 4 bits (0 to 14) and group size 4 bits (1, 3, 7 or 15). No field of the release 1.0 request moves, so a channel interface that decodes bits 64 to 0 as in release 1.0 reads every request of a 3- or 7-sense read correctly, and both high bits are zero in those requests.
 
 The data channel carries ``nand_data_t``: the echoed ``tag`` (6), ``last`` (1), ``error`` (1) and ``data`` (256), most significant first. Data returns in request order, ``beats`` beats per request with ``last`` on the final one. A data beat's bit p is bit S + 256 t + p of the sensed page for beat t. The block may hold ``nand_data_ready`` low, which it does while no decoder bank is free. A request whose data carries ``error`` on any beat completes its job as NAND_ERROR once the rest of its group has been taken and the job holds nothing.
 
@@ -578,9 +584,9 @@ The decisions are x_n = 1 when P_n < 0, so pinned positions and zero posteriors 
 Soft read
 ---------
 
-A soft read senses one page g times as a group, g = 3 or 7, issued in order of position: position 0 at the center offset o, and positions 2k - 1 and 2k at o + k t and o - k t for k = 1 to (g - 1) / 2, where t is the page type's soft step (``SOFT_CFG``). Offsets are 8-bit two's complement and wrap. No sense of another job comes between the senses of a group on the stream. Once the first sense of a group has been requested, the rest of the group is requested even when the job is aborted or a sense of the group returns with an error, because the combiner merges whole groups. A time-out of the stream is the one event that ends a group early. The combiner gives each bit a region index e = 4h + a, where h is the bit of the center sense and a counts the steps k whose two senses agree (0 or 1 with 3 senses, 0 to 3 with 7). The mapper takes L_n = LLR[e] from the table of the job's page type, the group's sense count and, in the enterprise build, the job's wordline group (the client build always uses group 0). Positions below S get L_n = 15. The table is latched when the first data beat of the group's center sense is taken, so a table write whose transfer completes after that takes effect at the next group, and a table write never tears a codeword.
+A soft read senses one page g times as a group, g = 3, 7 or 15, issued in order of position: position 0 at the center offset o, and positions 2k - 1 and 2k at o + k t and o - k t for k = 1 to (g - 1) / 2. With 3 or 7 senses t is the page type's soft step (``SOFT_CFG``) and offsets are 8-bit two's complement and wrap, as in release 1.0. With 15 senses t is the page type's 15-sense step (``SOFT_WIDEST``, unsigned, 0 to 255) and each offset saturates: it is o + k t or o - k t clipped to -128 to 127. The step of a group is taken from its register when the group's center sense is prepared and held for the whole group, so a write to ``SOFT_CFG`` or ``SOFT_WIDEST`` during a group applies from the next group. No sense of another job comes between the senses of a group on the stream. Once the first sense of a group has been requested, the rest of the group is requested even when the job is aborted or a sense of the group returns with an error, because the combiner merges whole groups. A time-out of the stream is the one event that ends a group early. The combiner gives each bit a region index from h, the bit of the center sense, and a, the number of steps k whose two senses agree (0 or 1 with 3 senses, 0 to 3 with 7, 0 to 7 with 15). With 3 or 7 senses e = 4h + a, an index into an 8-entry table. With 15 senses e = 8h + a, an index into a 16-entry table. The mapper takes L_n = LLR[e] from the table of the job's page type, the group's sense count and, in the enterprise build, the job's wordline group (the client build always uses group 0): ``LLR`` for 3 and 7 senses, ``LLR_WIDEST`` for 15. Positions below S get L_n = 15. The table is latched when the first data beat of the group's center sense is taken, so a table write whose transfer completes after that takes effect at the next group, and a table write never tears a codeword.
 
-When a group ends, the combiner reports the number of ones of each sense and, for the group, the number of bits of each region index over positions S to N - 1.
+When a group ends, the combiner reports the number of ones of each sense and, for the group, the number of bits of each region index over positions S to N - 1 (8 indices for 3 and 7 senses, 16 for 15). A 15-sense group of the default code is 15 x 144 beats, which the combiner takes at one beat per cycle.
 
 A soft read is the job's last step. Its decode is always drained through the checker, and its decisions are written to the buffer address as the payload, whatever the outcome. The job then completes as OK when the check passes, CHECK_MISMATCH when the decode converged and the check failed, and UNCORRECTABLE when the decode did not converge. The completion's final weight is the checker's, and its iterations are the soft decode's. A start-at-soft job reports an initial weight of 0 and its soft center as the best offset.
 
@@ -606,9 +612,11 @@ The counted events are these.
    * - a checker verdict
      - ``STATS_CHECK_PASS`` when the step passed, ``STATS_CHECK_FAIL`` otherwise
    * - the end of a soft read group on stream s with no sense in error
-     - the record of stream s and the group's page type p: the eight region counts of the group and a suggested offset
+     - the record of stream s and the group's page type p: the region counts of the group, its sense count (enterprise build) and a suggested offset
 
-The suggested offset follows the weakest regions. Let o be the group's center offset and t its soft step (the offset of position 1 minus that of position 0, both as sensed). Region 4 holds the bits within one step of the center that read 1 at the center (threshold voltage below it), and region 0 those that read 0. The suggestion is o + t when region 4 holds more bits than region 0, o - t when it holds fewer, and o when they are equal, in 8-bit two's complement.
+A record keeps the counts of the indices e = 4h + a for a = 0 to 3 in ``STATS_REGION`` words 0 to 3, in that order, for every group size. A 15-sense record keeps the counts of a = 4 to 7 in ``STATS_REGION_WIDEST``, and those words read zero after a 3- or 7-sense record replaces it.
+
+The suggested offset follows the weakest regions. Let o be the group's center offset and t its soft step (the offset of position 1 minus that of position 0, both as sensed, in 8-bit two's complement). The region {h = 1, a = 0} holds the bits within one step of the center that read 1 at the center (threshold voltage below it), and {h = 0, a = 0} those that read 0. These are indices 4 and 0 of a 3- or 7-sense group and indices 8 and 0 of a 15-sense group. The suggestion is o + t when the first holds more bits than the second, o - t when it holds fewer, and o when they are equal, in 8-bit two's complement.
 
 Registers
 ---------
@@ -628,7 +636,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - ID
      - RO
      - build
-     - 31:16 0x4C44; 15:8 version 0x01; 0 enterprise; 3:1 soft cores built (1 in the client build, 2 in the enterprise build); 5:4 streams
+     - 31:16 0x4C44; 15:8 version, 0x01 in the client build and 0x02 in the enterprise build; 0 enterprise; 3:1 soft cores built (1 in the client build, 2 in the enterprise build); 5:4 streams
    * - 0x004
      - CTRL
      - RW
@@ -739,11 +747,21 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - RW
      - 
      - 7:0 soft step; 28:16 wide threshold
+   * - 0x128 + 0x40p
+     - SOFT_WIDEST[p]
+     - RW
+     - 0x1FFF0000
+     - enterprise build only: 7:0 15-sense step, unsigned; 28:16 widest threshold. The reset value is above any syndrome weight, so the 15-sense read is off until firmware writes the register
    * - 0x200 + 0x40p + 0x20t + 0x8g + 4w
      - LLR[p][t][g]
      - RW
      - 
      - LLR table of page type p, sense count t (0: 3 senses, 1: 7 senses) and wordline group g (enterprise build; the client build maps g = 0 only). Word w holds entries 4w to 4w + 3, entry e in bits 8(e mod 4) + 4 to 8(e mod 4), a 5-bit two's complement LLR. The other bits read as zero and ignore writes. A write holding the value -16 in any entry is refused.
+   * - 0x300 + 0x40p + 0x10g + 4w
+     - LLR_WIDEST[p][g]
+     - RW
+     - 
+     - enterprise build only: 16-entry LLR table of 15-sense reads, page type p and wordline group g. Word w (0 to 3) holds entries 4w to 4w + 3 in the layout of ``LLR``, and a write holding -16 in any entry is refused
    * - 0x400
      - STATS_CTRL
      - WO
@@ -793,9 +811,14 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - STATS_REGION[s][p]
      - RO
      - 0
-     - record of stream s (enterprise build; the client build maps s = 0 only) and page type p: w = 0 to 3 hold region counts 2w in bits 15:0 and 2w + 1 in bits 31:16 of the last recorded soft read; w = 4 holds the suggested offset in 7:0 and, in bit 8, whether a soft read has been recorded
+     - record of stream s (enterprise build; the client build maps s = 0 only) and page type p: w = 0 to 3 hold the counts of r = 2w in bits 15:0 and r = 2w + 1 in bits 31:16 of the last recorded soft read, where r = 4h + a for a = 0 to 3; w = 4 holds the suggested offset in 7:0, in bit 8 whether a soft read has been recorded and, in the enterprise build, the group's sense count (3, 7 or 15) in 15:12, which reads zero in the client build
+   * - 0x700 + 0x40s + 0x10p + 4w
+     - STATS_REGION_WIDEST[s][p]
+     - RO
+     - 0
+     - enterprise build only: the counts of a = 4 to 7 of the same record, w = 0 to 3 holding r = 2w in bits 15:0 and r = 2w + 1 in bits 31:16, where r = 4h + a - 4. Zero when the record is of a 3- or 7-sense read
 
-Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or anything is in flight: a job, a fetched descriptor not yet admitted, an outstanding read, an unwritten completion or a payload write. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused. A ``NAND_FAULT`` write is refused while any stream it names by a set bit has bit 8 + s set. A 1 for a stream that is not in fault is accepted and changes nothing.
+Writes to SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are refused while ``CTRL.ENABLE`` is set or anything is in flight: a job, a fetched descriptor not yet admitted, an outstanding read, an unwritten completion or a payload write. A doorbell write at or above the ring size is refused. ``CT_DATA`` accesses at an unmapped index are refused. A ``NAND_FAULT`` write is refused while any stream it names by a set bit has bit 8 + s set. A 1 for a stream that is not in fault is accepted and changes nothing. In the client build the addresses marked enterprise build only are unmapped and return PSLVERR.
 
 Where requests meet
 -------------------
@@ -816,6 +839,10 @@ Where requests meet
      - the first to happen wins; in the same cycle the completion wins and the abort is counted
    * - abort and time-out of the same job
      - the first to happen wins by the abort rule: an abort taken before the completion is queued gives ABORTED, otherwise it is ignored and counted
+   * - ``SOFT_CFG`` or ``SOFT_WIDEST`` write and a soft group on the stream
+     - the group keeps the step taken with its center sense, and the write applies from the next group
+   * - ``LLR`` or ``LLR_WIDEST`` write and a soft group
+     - the table is latched at the first data beat of the center sense, so the group uses the table from before the write when the write completes after that beat
    * - time-out and a NAND error flag of the same job
      - both give NAND_ERROR, so their order does not matter
    * - time-out and reset

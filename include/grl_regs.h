@@ -31,6 +31,10 @@
 #define GRL_SOFT_CFG(page_type)  (0x124u + 0x40u * (page_type))
 #define GRL_LLR(page_type, wide, wl_group, word) \
   (0x200u + 0x40u * (page_type) + 0x20u * (wide) + 0x8u * (wl_group) + 4u * (word))
+/* enterprise build only; unmapped (PSLVERR) in the client build */
+#define GRL_SOFT_WIDEST(page_type)  (0x128u + 0x40u * (page_type))
+#define GRL_LLR_WIDEST(page_type, wl_group, word) \
+  (0x300u + 0x40u * (page_type) + 0x10u * (wl_group) + 4u * (word))
 
 /* ID */
 #define GRL_ID_MAGIC_SHIFT      16
@@ -83,9 +87,14 @@
 #define GRL_SOFT_CFG_STEP_MASK      0xFFu
 #define GRL_SOFT_CFG_WIDE_SHIFT     16
 #define GRL_SOFT_CFG_WIDE_MASK      0x1FFFu
+#define GRL_SOFT_WIDEST_STEP_MASK   0xFFu
+#define GRL_SOFT_WIDEST_SHIFT       16
+#define GRL_SOFT_WIDEST_MASK        0x1FFFu
+#define GRL_SOFT_WIDEST_RESET       0x1FFF0000u
 
 /* llr tables: entry e of a table, in word e / 4; the client build maps wordline group 0 only */
 #define GRL_LLR_ENTRIES             8u
+#define GRL_LLR_WIDEST_ENTRIES      16u
 #define GRL_LLR_WORD(e)             ((e) / 4u)
 #define GRL_LLR_SHIFT(e)            (8u * ((e) % 4u))
 #define GRL_LLR_MASK                0x1Fu
@@ -111,6 +120,11 @@
   (0x600u + 0x80u * (stream) + 0x20u * (page_type) + 4u * (word))
 #define GRL_STATS_REGION_OFFSET_WORD 4u
 #define GRL_STATS_REGION_VALID      (1u << 8)
+#define GRL_STATS_REGION_SENSES_SHIFT 12
+#define GRL_STATS_REGION_SENSES_MASK  0xFu
+/* enterprise build only: counts of a = 4 to 7 of a 15-sense record */
+#define GRL_STATS_REGION_WIDEST(stream, page_type, word) \
+  (0x700u + 0x40u * (stream) + 0x10u * (page_type) + 4u * (word))
 
 /* opcodes and status codes */
 #define GRL_OP_READ     0x01u
@@ -152,6 +166,7 @@ struct grl_desc {
 #define GRL_DESC_STOP_DEFAULT  (1u << 28)
 #define GRL_DESC_START_SOFT    (1u << 29)
 #define GRL_DESC_SOFT_WIDE     (1u << 30)
+#define GRL_DESC_SOFT_WIDEST   (1u << 31)
 #define GRL_DESC_WORD2(retries, budget, soft_center) \
   ((uint32_t)(retries) | ((uint32_t)(budget) << 4) | ((uint32_t)(uint8_t)(soft_center) << 16))
 

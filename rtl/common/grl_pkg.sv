@@ -6,7 +6,9 @@ package grl_pkg;
     BUILD_ENTERPRISE = 1'b1
   } build_e;
 
+  // the enterprise build's version names the 15-sense soft read, the client keeps release 1.0
   localparam logic [7:0] VERSION = 8'h01;
+  localparam logic [7:0] VERSION_ENTERPRISE = 8'h02;
   localparam logic [15:0] ID_MAGIC = 16'h4C44;
 
   // code geometry
@@ -42,7 +44,7 @@ package grl_pkg;
   localparam int unsigned LLR_W = 5;
   localparam int unsigned C2V_W = 6;
   localparam int unsigned POST_W = 8;
-  localparam int unsigned REGION_W = 3;
+  localparam int unsigned REGION_W = 4;
 
   // code table
   localparam int unsigned CT_BANKS = 2;
@@ -79,7 +81,9 @@ package grl_pkg;
   localparam int unsigned RETRY_W = 4;
   localparam int unsigned BUDGET_W = 5;
   localparam int unsigned VOFFSET_W = 8;
-  localparam int unsigned SENSE_POS_W = 3;
+  // position and group size inside the block; the client's port keeps the narrower fields
+  localparam int unsigned SENSE_POS_W = 4;
+  localparam int unsigned SENSE_POS_PORT_W = 3;
   localparam int unsigned STEP_W = 4;
   localparam int unsigned PAGE_ADDR_W = 32;
   localparam int unsigned COOKIE_W = 32;
@@ -248,7 +252,7 @@ package grl_pkg;
     logic [BUDGET_W-1:0] budget;
     logic [RETRY_W-1:0] retries;
     logic [PAGE_ADDR_W-1:0] page_addr;
-    logic reserved0b;
+    logic flag_soft_widest;
     logic flag_soft_wide;
     logic flag_start_soft;
     logic flag_stop_default;
@@ -296,6 +300,7 @@ package grl_pkg;
     logic flag_stop_default;
     logic flag_start_soft;
     logic flag_soft_wide;
+    logic flag_soft_widest;
     logic [PAGE_ADDR_W-1:0] page_addr;
     logic [RETRY_W-1:0] retries;
     logic [BUDGET_W-1:0] budget;
@@ -316,7 +321,7 @@ package grl_pkg;
     logic [VOFFSET_W-1:0] best_offset;
   } cpl_req_t;
 
-  // nand channel request, as seen at the port
+  // nand channel request inside the block
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [PAGE_ADDR_W-1:0] page_addr;
@@ -327,6 +332,43 @@ package grl_pkg;
     logic [SENSE_POS_W-1:0] group_size;
     logic [PAGE_BEAT_W-1:0] beats;
   } nand_req_t;
+
+  // nand channel request at the port: the client build carries the release 1.0 layout, and the
+  // enterprise build puts the high bits of position and group size above it, so no field moves
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [PAGE_ADDR_W-1:0] page_addr;
+    logic [PAGE_TYPE_W-1:0] page_type;
+    logic [WL_GROUP_W-1:0] wl_group;
+    logic [VOFFSET_W-1:0] voffset;
+    logic [SENSE_POS_PORT_W-1:0] position;
+    logic [SENSE_POS_PORT_W-1:0] group_size;
+    logic [PAGE_BEAT_W-1:0] beats;
+  } nand_port_req_t;
+
+  typedef struct packed {
+    logic group_size_high;
+    logic position_high;
+    nand_port_req_t base;
+  } nand_port_req_wide_t;
+
+  localparam int unsigned NAND_PORT_REQ_W = $bits(nand_port_req_t);
+  localparam int unsigned NAND_PORT_REQ_WIDE_W = $bits(nand_port_req_wide_t);
+
+  function automatic nand_port_req_wide_t nand_req_to_port(input nand_req_t req);
+    nand_port_req_wide_t port;
+    port.group_size_high = req.group_size[SENSE_POS_W-1];
+    port.position_high = req.position[SENSE_POS_W-1];
+    port.base.tag = req.tag;
+    port.base.page_addr = req.page_addr;
+    port.base.page_type = req.page_type;
+    port.base.wl_group = req.wl_group;
+    port.base.voffset = req.voffset;
+    port.base.position = req.position[SENSE_POS_PORT_W-1:0];
+    port.base.group_size = req.group_size[SENSE_POS_PORT_W-1:0];
+    port.base.beats = req.beats;
+    return port;
+  endfunction
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
@@ -346,8 +388,12 @@ package grl_pkg;
   // soft read groups
   // position 0 is the center, and positions 2k - 1 and 2k sit at +k and -k soft steps
   localparam int unsigned SENSES_NARROW = 3;
-  localparam int unsigned SENSES_MAX = 7;
-  localparam int unsigned REGIONS = 8;
+  localparam int unsigned SENSES_WIDE = 7;
+  localparam int unsigned SENSES_WIDEST = 15;
+  localparam int unsigned SENSES_MAX = SENSES_WIDEST;
+  // region index {h, a}: 4h + a for 3 and 7 senses, 8h + a for 15
+  localparam int unsigned REGIONS_NARROW = 8;
+  localparam int unsigned REGIONS = 16;
   localparam int unsigned REGION_COUNT_W = 16;
   localparam int unsigned SENSE_ONES_W = 16;
 
@@ -359,8 +405,10 @@ package grl_pkg;
     logic [REGIONS-1:0][REGION_COUNT_W-1:0] regions;
   } sense_done_t;
 
-  // llr table entry i maps region index {h, count} = i
-  typedef logic [REGIONS-1:0][LLR_W-1:0] llr_table_t;
+  // llr table entry i maps region index i; sets 0 and 1 serve 3 and 7 senses, and the
+  // 16-entry tables serve 15 senses (enterprise build)
+  typedef logic [REGIONS_NARROW-1:0][LLR_W-1:0] llr_table_t;
+  typedef logic [REGIONS-1:0][LLR_W-1:0] llr_table_widest_t;
   localparam int unsigned LLR_SENSE_SETS = 2;
 
   // column from a combiner to the dispatcher
@@ -546,7 +594,12 @@ package grl_pkg;
     logic [RETRY_MAX:0][VOFFSET_W-1:0] offsets;
     logic [VOFFSET_W-1:0] soft_step;
     logic [SYN_WEIGHT_W-1:0] wide_threshold;
+    logic [VOFFSET_W-1:0] widest_step;
+    logic [SYN_WEIGHT_W-1:0] widest_threshold;
   } page_cfg_t;
+
+  // widest threshold after reset: above any syndrome weight, so the 15-sense read stays off
+  localparam logic [SYN_WEIGHT_W-1:0] WIDEST_THRESHOLD_RESET = '1;
 
   // axi channel payloads
   typedef struct packed {

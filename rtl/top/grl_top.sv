@@ -2,7 +2,8 @@ module grl_top
   import grl_pkg::*;
 #(
     parameter bit ENTERPRISE = 1'b0,
-    localparam int unsigned STREAMS = ENTERPRISE ? 2 : 1
+    localparam int unsigned STREAMS = ENTERPRISE ? 2 : 1,
+    localparam int unsigned NAND_REQ_W = ENTERPRISE ? NAND_PORT_REQ_WIDE_W : NAND_PORT_REQ_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -61,7 +62,7 @@ module grl_top
     // nand channel streams
     output logic       [STREAMS-1:0] nand_req_valid,
     input  logic       [STREAMS-1:0] nand_req_ready,
-    output nand_req_t  [STREAMS-1:0] nand_req,
+    output logic       [STREAMS-1:0][NAND_REQ_W-1:0] nand_req,
     input  logic       [STREAMS-1:0] nand_data_valid,
     output logic       [STREAMS-1:0] nand_data_ready,
     input  nand_data_t [STREAMS-1:0] nand_data,
@@ -87,6 +88,7 @@ module grl_top
   logic hif_seq_cpl_ready;
   page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg;
   llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr;
+  llr_table_widest_t [PAGE_TYPES-1:0][WL_GROUPS-1:0] hif_comb_llr_widest;
   logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout;
   logic [STREAMS-1:0] hif_comb_fault_clear;
   logic [STREAMS-1:0] comb_seq_fault;
@@ -285,6 +287,7 @@ module grl_top
       .hif_seq_cpl_ready     (hif_seq_cpl_ready),
       .hif_seq_page_cfg      (hif_seq_page_cfg),
       .hif_comb_llr          (hif_comb_llr),
+      .hif_comb_llr_widest   (hif_comb_llr_widest),
       .hif_comb_timeout      (hif_comb_timeout),
       .hif_comb_fault_clear  (hif_comb_fault_clear),
       .seq_hif_fault         (seq_hif_fault),
@@ -397,8 +400,18 @@ module grl_top
       .hif_wr_done          (hif_wr_done)
   );
 
+  nand_req_t [STREAMS-1:0] comb_nand_req;
+
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
-    grl_comb u_comb (
+    nand_port_req_wide_t port_req;
+
+    // the client port is the release 1.0 request, the enterprise port adds the high bits on top
+    assign port_req = nand_req_to_port(comb_nand_req[stream]);
+    assign nand_req[stream] = NAND_REQ_W'(port_req);
+
+    grl_comb #(
+        .WIDEST(ENTERPRISE)
+    ) u_comb (
         .clk                 (clk),
         .rst_n               (rst_sync_n),
         .seq_comb_sense_valid(seq_comb_sense_valid[stream]),
@@ -407,13 +420,14 @@ module grl_top
         .comb_seq_done_valid (comb_seq_done_valid[stream]),
         .comb_seq_done       (comb_seq_done[stream]),
         .hif_comb_llr        (hif_comb_llr),
+        .hif_comb_llr_widest (hif_comb_llr_widest),
         .hif_comb_timeout    (hif_comb_timeout),
         .hif_comb_fault_clear(hif_comb_fault_clear[stream]),
         .comb_seq_fault      (comb_seq_fault[stream]),
         .comb_seq_cutting    (comb_seq_cutting[stream]),
         .nand_req_valid      (nand_req_valid[stream]),
         .nand_req_ready      (nand_req_ready[stream]),
-        .nand_req            (nand_req[stream]),
+        .nand_req            (comb_nand_req[stream]),
         .nand_data_valid     (nand_data_valid[stream]),
         .nand_data_ready     (nand_data_ready[stream]),
         .nand_data           (nand_data[stream]),
