@@ -431,6 +431,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 47 minutes, 18.5 GB at its peak in detailed routing
      - in the README's table, setup +11.2 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit)
      - clean
+   * - ``grl_hif``
+     - 3
+     - hold margin of 20 ps, hold repair run again while it gains, run from nothing with the machine to itself until detailed routing ended, on the release 1.0 RTL
+     - finished, in 53 minutes, 15.1 GB at its peak in detailed routing (32 minutes)
+     - in the README's table, setup +34.6 ps WC, hold +31.6 ps BC
+     - clean
 
 Gate-level runs
 ---------------

@@ -134,6 +134,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_cshift` | LANE_W=8 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 11,212 | 0 | 1,375 | +668.1 ps | +47.9 ps | +1,050.1 ps | +51.4 ps | 0 | 0 |
 | `grl_disp` | STREAMS=2 CORES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32 | 30,960 | 4 | 4,830 | +16.8 ps | +46.6 ps | +274.9 ps | +1.1 ps | 0 | 0 |
 | `grl_enc` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 28,508 | 2 | 4,156 | +71.4 ps | +88.6 ps | +301.0 ps | +1.4 ps | 0 | 0 |
+| `grl_hif` | ENTERPRISE=1 TAGS=8 TAG_W=3 DESC_DEPTH=4 AXI_OUTSTANDING=4 | 51,689 | 0 | 6,782 | +34.6 ps | +69.1 ps | +282.4 ps | +31.6 ps | 0 | 0 |
 | `grl_hdec` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 35,191 | 6 | 6,298 | +620.2 ps | +78.1 ps | +1,065.7 ps | +33.4 ps | 0 | 0 |
 | `grl_sdec_aux` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 37,858 | 0 | 4,729 | +39.9 ps | +85.7 ps | +250.6 ps | +50.1 ps | 0 | 0 |
 | `grl_sdec_banks` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 1,052 | 0 | 120 | +227.2 ps | +31.8 ps | +376.1 ps | +36.3 ps | 0 | 0 |
