@@ -57,6 +57,19 @@ module grl_hif_bind;
       })
   );
 
+  bind grl_hif_tables grl_hif_tables_sva #(
+      .WIDEST(WIDEST)
+  ) u_tables_sva (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_tables_valid  (regs_tables_valid),
+      .regs_tables_write  (regs_tables_write),
+      .tables_regs_error  (tables_regs_error),
+      .commit             (commit),
+      .hif_seq_page_cfg   (hif_seq_page_cfg),
+      .hif_comb_llr_widest(hif_comb_llr_widest)
+  );
+
   bind grl_hif_fetch grl_hif_fetch_sva u_fetch_sva (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -74,6 +74,7 @@ module grl_hif
 
     // llr tables to the combiners
     output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+    output llr_table_widest_t [PAGE_TYPES-1:0][WL_GROUPS-1:0] hif_comb_llr_widest,
 
     // nand channel time-out
     output logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
@@ -307,6 +308,7 @@ module grl_hif
       .abort_tag          (abort_tag),
       .hif_seq_page_cfg   (hif_seq_page_cfg),
       .hif_comb_llr       (hif_comb_llr),
+      .hif_comb_llr_widest(hif_comb_llr_widest),
       .irq                (irq)
   );
 

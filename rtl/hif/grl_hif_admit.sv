@@ -230,6 +230,7 @@ module grl_hif_admit
       job_s3.flag_stop_default <= desc_s2.flag_stop_default;
       job_s3.flag_start_soft <= desc_s2.flag_start_soft;
       job_s3.flag_soft_wide <= desc_s2.flag_soft_wide;
+      job_s3.flag_soft_widest <= desc_s2.flag_soft_widest;
       job_s3.page_addr <= desc_s2.page_addr;
       job_s3.retries <= desc_s2.retries;
       job_s3.budget <= desc_s2.budget;

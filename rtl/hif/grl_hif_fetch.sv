@@ -185,6 +185,7 @@ module grl_hif_fetch
     r_slot.flag_stop_default = r_desc.flag_stop_default;
     r_slot.flag_start_soft = r_desc.flag_start_soft;
     r_slot.flag_soft_wide = r_desc.flag_soft_wide;
+    r_slot.flag_soft_widest = r_desc.flag_soft_widest;
     r_slot.page_addr = r_desc.page_addr;
     r_slot.retries = r_desc.retries;
     r_slot.budget = r_desc.budget;

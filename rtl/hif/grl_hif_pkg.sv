@@ -19,6 +19,11 @@ package grl_hif_pkg;
   localparam int unsigned LLR_SET_W = $clog2(LLR_SENSE_SETS);
   localparam int unsigned LLR_WORD_W = 1;
 
+  // register pages of the retry, soft and llr tables
+  localparam logic [REG_PAGE_W-1:0] REG_PAGE_CFG = 4'h1;
+  localparam logic [REG_PAGE_W-1:0] REG_PAGE_LLR = 4'h2;
+  localparam logic [REG_PAGE_W-1:0] REG_PAGE_LLR_WIDEST = 4'h3;
+
   // word address of a retry or soft setting, 0x100 + 0x40p + 4k
   typedef struct packed {
     logic [REG_PAGE_W-1:0] page;
@@ -34,6 +39,16 @@ package grl_hif_pkg;
     logic [WL_GROUP_W-1:0]  wl_group;
     logic [LLR_WORD_W-1:0]  word;
   } reg_llr_addr_t;
+
+  // word address of a 15-sense llr table word, 0x300 + 0x40p + 0x10g + 4w
+  localparam int unsigned LLR_WIDEST_WORD_W = 2;
+
+  typedef struct packed {
+    logic [REG_PAGE_W-1:0] page;
+    logic [PAGE_TYPE_W-1:0] page_type;
+    logic [WL_GROUP_W-1:0] wl_group;
+    logic [LLR_WIDEST_WORD_W-1:0] word;
+  } reg_llr_widest_addr_t;
 
   // register layouts
   localparam int unsigned ID_MAGIC_W = $bits(ID_MAGIC);
@@ -90,6 +105,13 @@ package grl_hif_pkg;
     logic [VOFFSET_W-1:0] step;
   } reg_soft_cfg_t;
 
+  typedef struct packed {
+    logic [APB_DATA_W-SOFT_WIDE_LSB-SYN_WEIGHT_W-1:0] reserved_high;
+    logic [SYN_WEIGHT_W-1:0] widest_threshold;
+    logic [SOFT_WIDE_LSB-VOFFSET_W-1:0] reserved_low;
+    logic [VOFFSET_W-1:0] step;
+  } reg_soft_widest_t;
+
   // descriptor fields that admission uses
   typedef struct packed {
     logic [7:0] opcode;
@@ -101,6 +123,7 @@ package grl_hif_pkg;
     logic flag_stop_default;
     logic flag_start_soft;
     logic flag_soft_wide;
+    logic flag_soft_widest;
     logic [PAGE_ADDR_W-1:0] page_addr;
     logic [RETRY_W-1:0] retries;
     logic [BUDGET_W-1:0] budget;

@@ -67,6 +67,7 @@ module grl_hif_regs
 
     output page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
     output llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+    output llr_table_widest_t [PAGE_TYPES-1:0][WL_GROUPS-1:0] hif_comb_llr_widest,
     output logic irq
 );
 
@@ -96,22 +97,14 @@ module grl_hif_regs
   // statistics window 0x400 to 0x7ff
   localparam int unsigned STATS_WINDOW_W = 10;
   localparam logic [APB_ADDR_W-STATS_WINDOW_W-1:0] STATS_WINDOW = 2'b01;
-  localparam logic [REG_PAGE_W-1:0] PAGE_CFG_PAGE = 4'h1;
-  localparam logic [REG_CFG_INDEX_W-1:0] PAGE_CFG_SOFT = 4'd9;
   localparam int unsigned RING_ORDER_W = 4;
   localparam logic [RING_ORDER_W-1:0] RING_ORDER_MAX = 4'd12;
   localparam int unsigned INT_W = 3;
-  localparam logic [REG_PAGE_W-1:0] LLR_PAGE = 4'h2;
-  localparam logic [LLR_W-1:0] LLR_REFUSED = 5'b10000;
-  localparam int unsigned LLR_WORD_ENTRIES = 4;
-  localparam int unsigned LLR_ENTRY_STRIDE = 8;
-  // the client build keeps one table per page type and sense count, seen by every wordline group
-  localparam int unsigned WL_TABLES = (STREAMS > 1) ? WL_GROUPS : 1;
-  localparam int unsigned WL_TABLE_W = (WL_TABLES > 1) ? $clog2(WL_TABLES) : 1;
 
   typedef enum logic [1:0] {
     APB_IDLE,
     APB_EXT,
+    APB_TABLE,
     APB_DONE
   } apb_state_e;
 
@@ -149,27 +142,18 @@ module grl_hif_regs
   logic [STREAMS-1:0] nand_fault_seen_q;
   logic [STREAMS-1:0] nand_fault_clear_q;
   logic nand_fault_int_set;
-  page_cfg_t [PAGE_TYPES-1:0] page_cfg_q;
-  llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_TABLES-1:0] llr_q;
+  logic table_valid;
+  logic [APB_DATA_W-1:0] table_rdata;
+  logic table_error;
 
   // access decode
   logic access_start;
   logic addr_aligned;
-  reg_cfg_addr_t cfg_addr;
-  reg_llr_addr_t llr_addr;
   logic is_ct;
   logic is_stats;
+  logic is_table;
+  logic is_forwarded;
   logic full_strobes;
-  logic is_page_cfg;
-  logic [PAGE_TYPE_W-1:0] cfg_page;
-  logic [REG_CFG_INDEX_W-1:0] cfg_index;
-  logic is_llr;
-  logic [PAGE_TYPE_W-1:0] llr_page;
-  logic [LLR_SET_W-1:0] llr_set;
-  logic [WL_GROUP_W-1:0] llr_group;
-  logic [WL_TABLE_W-1:0] llr_table;
-  logic [LLR_WORD_W-1:0] llr_word;
-  logic llr_value_refused;
   logic mapped;
   logic read_only;
   logic refused;
@@ -181,11 +165,9 @@ module grl_hif_regs
   reg_base_lo_t sq_base_lo_value;
   reg_base_lo_t cq_base_lo_value;
   reg_cq_tail_t cq_tail_value;
-  reg_soft_cfg_t soft_cfg_value;
   // reserved bits of a written word are ignored
   /* verilator lint_off UNUSEDSIGNAL */
   reg_base_lo_t base_lo_wdata;
-  reg_soft_cfg_t soft_cfg_wdata;
   /* verilator lint_on UNUSEDSIGNAL */
   logic write_ok;
   logic access_error;
@@ -195,33 +177,15 @@ module grl_hif_regs
   assign addr_aligned = (apb_paddr[REG_BYTE_W-1:0] == '0);
   assign is_ct = (apb_paddr >= REG_CT_FIRST) && (apb_paddr <= REG_CT_LAST) && addr_aligned;
   assign is_stats = (apb_paddr[APB_ADDR_W-1:STATS_WINDOW_W] == STATS_WINDOW) && addr_aligned;
+  assign is_table = (apb_paddr[APB_ADDR_W-1-:REG_PAGE_W] >= REG_PAGE_CFG)
+      && (apb_paddr[APB_ADDR_W-1-:REG_PAGE_W] <= REG_PAGE_LLR_WIDEST) && addr_aligned;
+  assign is_forwarded = is_ct || is_stats || is_table;
 
   // external register buses
   assign ext_ready = ext_stats_q ? stats_hif_reg_ready : ct_hif_reg_ready;
   assign ext_error = ext_stats_q ? stats_hif_reg_error : ct_hif_reg_error;
   assign ext_rdata = ext_stats_q ? stats_hif_reg_rdata : ct_hif_reg_rdata;
 
-  // table address fields
-  assign cfg_addr = apb_paddr[APB_ADDR_W-1:REG_BYTE_W];
-  assign llr_addr = apb_paddr[APB_ADDR_W-1:REG_BYTE_W];
-  assign is_page_cfg = (cfg_addr.page == PAGE_CFG_PAGE);
-  assign cfg_page = cfg_addr.page_type;
-  assign cfg_index = cfg_addr.index;
-  assign is_llr = (llr_addr.page == LLR_PAGE);
-  assign llr_page = llr_addr.page_type;
-  assign llr_set = llr_addr.set;
-  assign llr_group = llr_addr.wl_group;
-  assign llr_table = WL_TABLE_W'(llr_group);
-  assign llr_word = llr_addr.word;
-
-  always_comb begin
-    llr_value_refused = 1'b0;
-    for (int unsigned entry = 0; entry < LLR_WORD_ENTRIES; entry++) begin
-      if (apb_pwdata[LLR_ENTRY_STRIDE*entry+:LLR_W] == LLR_REFUSED) begin
-        llr_value_refused = 1'b1;
-      end
-    end
-  end
   assign config_locked = ctrl_enable_q || status_busy;
   assign order_ok = (apb_pwdata[APB_DATA_W-1:RING_ORDER_W] == '0) && (apb_pwdata[RING_ORDER_W-1:0] != '0)
       && (apb_pwdata[RING_ORDER_W-1:0] <= RING_ORDER_MAX);
@@ -238,7 +202,7 @@ module grl_hif_regs
   always_comb begin
     id_value = '0;
     id_value.magic = ID_MAGIC;
-    id_value.version = VERSION;
+    id_value.version = (STREAMS > 1) ? VERSION_ENTERPRISE : VERSION;
     id_value.streams = ID_STREAMS_W'(STREAMS);
     id_value.soft_cores = ID_SOFT_CORES_W'(STREAMS);
     id_value.enterprise = (STREAMS > 1);
@@ -257,14 +221,9 @@ module grl_hif_regs
     cq_tail_value = '0;
     cq_tail_value.tail = cq_tail;
     cq_tail_value.phase = cq_phase;
-
-    soft_cfg_value = '0;
-    soft_cfg_value.step = page_cfg_q[cfg_page].soft_step;
-    soft_cfg_value.wide_threshold = page_cfg_q[cfg_page].wide_threshold;
   end
 
-  assign base_lo_wdata  = apb_pwdata;
-  assign soft_cfg_wdata = apb_pwdata;
+  assign base_lo_wdata = apb_pwdata;
 
   always_comb begin
     mapped = 1'b1;
@@ -273,24 +232,6 @@ module grl_hif_regs
     read_value = '0;
     if (!addr_aligned) begin
       mapped = 1'b0;
-    end else if (is_page_cfg) begin
-      if (cfg_index <= REG_CFG_INDEX_W'(RETRY_MAX)) begin
-        read_value = APB_DATA_W'(page_cfg_q[cfg_page].offsets[cfg_index]);
-      end else if (cfg_index == PAGE_CFG_SOFT) begin
-        read_value = soft_cfg_value;
-      end else begin
-        mapped = 1'b0;
-      end
-    end else if (is_llr) begin
-      if ((WL_TABLES > 1) || (llr_group == '0)) begin
-        refused = llr_value_refused;
-        for (int unsigned entry = 0; entry < LLR_WORD_ENTRIES; entry++) begin
-          read_value[LLR_ENTRY_STRIDE*entry+:LLR_W] =
-              llr_q[llr_page][llr_set][llr_table][LLR_WORD_ENTRIES*llr_word+entry];
-        end
-      end else begin
-        mapped = 1'b0;
-      end
     end else begin
       unique case (apb_paddr)
         REG_ID: begin
@@ -364,7 +305,7 @@ module grl_hif_regs
   end
 
   assign access_error = !mapped || (apb_pwrite && (!full_strobes || read_only || refused));
-  assign write_ok = access_start && !is_ct && !is_stats && apb_pwrite && !access_error;
+  assign write_ok = access_start && !is_forwarded && apb_pwrite && !access_error;
 
   // apb sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -377,15 +318,22 @@ module grl_hif_regs
       unique case (apb_state_q)
         APB_IDLE: begin
           if (access_start) begin
-            if ((is_ct || is_stats) && !(apb_pwrite && !full_strobes)) begin
+            if (is_table && !(apb_pwrite && !full_strobes)) begin
+              apb_state_q <= APB_TABLE;
+            end else if ((is_ct || is_stats) && !(apb_pwrite && !full_strobes)) begin
               apb_state_q <= APB_EXT;
               ext_valid_q <= 1'b1;
             end else begin
               apb_state_q   <= APB_DONE;
               apb_pready_q  <= 1'b1;
-              apb_pslverr_q <= is_ct || is_stats || access_error;
+              apb_pslverr_q <= is_forwarded || access_error;
             end
           end
+        end
+        APB_TABLE: begin
+          apb_state_q   <= APB_DONE;
+          apb_pready_q  <= 1'b1;
+          apb_pslverr_q <= table_error;
         end
         APB_EXT: begin
           if (ext_ready) begin
@@ -407,13 +355,15 @@ module grl_hif_regs
   // read data and the external request are qualified by pready and ext_valid_q
   always_ff @(posedge clk) begin
     if (access_start) begin
-      apb_prdata_q <= (apb_pwrite || access_error || is_ct || is_stats) ? '0 : read_value;
+      apb_prdata_q <= (apb_pwrite || access_error || is_forwarded) ? '0 : read_value;
       ext_stats_q  <= is_stats;
       ext_write_q  <= apb_pwrite;
       ext_addr_q   <= apb_paddr;
       ext_wdata_q  <= apb_pwdata;
     end else if ((apb_state_q == APB_EXT) && ext_ready) begin
       apb_prdata_q <= ext_write_q ? '0 : ext_rdata;
+    end else if (apb_state_q == APB_TABLE) begin
+      apb_prdata_q <= (ext_write_q || table_error) ? '0 : table_rdata;
     end
   end
 
@@ -513,36 +463,26 @@ module grl_hif_regs
     end
   end
 
-  // retry and soft tables
-  // kept through reset like the code table, so firmware need not write them again
-  always_ff @(posedge clk) begin
-    if (write_ok && is_page_cfg) begin
-      if (cfg_index == PAGE_CFG_SOFT) begin
-        page_cfg_q[cfg_page].soft_step <= soft_cfg_wdata.step;
-        page_cfg_q[cfg_page].wide_threshold <= soft_cfg_wdata.wide_threshold;
-      end else begin
-        page_cfg_q[cfg_page].offsets[cfg_index] <= apb_pwdata[VOFFSET_W-1:0];
-      end
-    end
-  end
+  // retry, soft and llr tables
+  assign table_valid = (apb_state_q == APB_TABLE);
 
-  // llr tables, kept through reset
-  always_ff @(posedge clk) begin
-    if (write_ok && is_llr) begin
-      for (int unsigned entry = 0; entry < LLR_WORD_ENTRIES; entry++) begin
-        llr_q[llr_page][llr_set][llr_table][LLR_WORD_ENTRIES*llr_word+entry] <=
-            apb_pwdata[LLR_ENTRY_STRIDE*entry+:LLR_W];
-      end
-    end
-  end
-
-  for (genvar page = 0; page < PAGE_TYPES; page++) begin : g_llr_page
-    for (genvar set = 0; set < LLR_SENSE_SETS; set++) begin : g_llr_set
-      for (genvar group = 0; group < WL_GROUPS; group++) begin : g_llr_group
-        assign hif_comb_llr[page][set][group] = llr_q[page][set][group%WL_TABLES];
-      end
-    end
-  end
+  // a table access takes one wait state and decodes the registered address, so the write lands
+  // in the cycle pready rises as for the other registers
+  grl_hif_tables #(
+      .STREAMS(STREAMS)
+  ) u_tables (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .regs_tables_valid  (table_valid),
+      .regs_tables_write  (ext_write_q),
+      .regs_tables_addr   (ext_addr_q[APB_ADDR_W-1:REG_BYTE_W]),
+      .regs_tables_wdata  (ext_wdata_q),
+      .tables_regs_rdata  (table_rdata),
+      .tables_regs_error  (table_error),
+      .hif_seq_page_cfg   (hif_seq_page_cfg),
+      .hif_comb_llr       (hif_comb_llr),
+      .hif_comb_llr_widest(hif_comb_llr_widest)
+  );
 
   assign apb_prdata = apb_prdata_q;
   assign apb_pready = apb_pready_q;
@@ -569,7 +509,6 @@ module grl_hif_regs
   assign cq_clear = write_ok && (apb_paddr == REG_CQ_SIZE);
   assign abort_valid = abort_valid_q;
   assign abort_tag = abort_tag_q;
-  assign hif_seq_page_cfg = page_cfg_q;
   assign irq = |(int_status_q & int_enable_q);
 
 endmodule

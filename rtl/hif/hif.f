@@ -1,4 +1,5 @@
 rtl/hif/grl_hif_pkg.sv
+rtl/hif/grl_hif_tables.sv
 rtl/hif/grl_hif_regs.sv
 rtl/hif/grl_hif_fetch.sv
 rtl/hif/grl_hif_admit.sv

@@ -1,12 +1,14 @@
 module grl_stats
   import grl_pkg::*;
 #(
-    parameter  int unsigned STREAMS    = 1,
-    localparam int unsigned COUNTER_W  = 32,
-    localparam int unsigned STATUS_NUM = 10,
-    localparam int unsigned BINS       = 16,
-    localparam int unsigned BIN_W      = 4,
-    localparam int unsigned SCALARS    = 5
+    parameter  int unsigned STREAMS        = 1,
+    localparam int unsigned COUNTER_W      = 32,
+    localparam int unsigned STATUS_NUM     = 10,
+    localparam int unsigned BINS           = 16,
+    localparam int unsigned BIN_W          = 4,
+    localparam int unsigned SCALARS        = 5,
+    localparam bit          WIDEST         = (STREAMS > 1),
+    localparam int unsigned RECORD_REGIONS = WIDEST ? REGIONS : REGIONS_NARROW
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,7 +51,8 @@ module grl_stats
 
   typedef struct packed {
     logic valid;
-    logic [REGIONS-1:0][REGION_COUNT_W-1:0] regions;
+    logic [SENSE_POS_W-1:0] senses;
+    logic [RECORD_REGIONS-1:0][REGION_COUNT_W-1:0] regions;
     logic [VOFFSET_W-1:0] offset;
   } record_t;
 
@@ -69,6 +72,7 @@ module grl_stats
   localparam logic [APB_ADDR_W-1:0] ADDR_HARD_ITER = 12'h4C0;
   localparam logic [APB_ADDR_W-1:0] ADDR_SOFT_ITER = 12'h500;
   localparam logic [APB_ADDR_W-1:0] ADDR_REGION = 12'h600;
+  localparam logic [APB_ADDR_W-1:0] ADDR_REGION_WIDEST = 12'h700;
   localparam int unsigned CTRL_SNAPSHOT = 0;
   localparam int unsigned CTRL_CLEAR = 1;
   localparam int unsigned W0_BIN_SHIFT = 7;
@@ -78,7 +82,12 @@ module grl_stats
   localparam int unsigned RECORD_PAGE_LSB = 5;
   localparam int unsigned RECORD_STREAM_LSB = 7;
   localparam int unsigned RECORD_STREAM_BYTES = 128;
-  localparam int unsigned REGION_PAIR_W = $clog2(REGIONS / 2);
+  localparam int unsigned RECORD_SENSES_LSB = 12;
+  localparam int unsigned WIDEST_PAGE_LSB = 4;
+  localparam int unsigned WIDEST_STREAM_LSB = 6;
+  localparam int unsigned WIDEST_STREAM_BYTES = 64;
+  localparam int unsigned REGION_PAIR_W = $clog2(REGIONS_NARROW / 2);
+  localparam int unsigned RECORD_INDEX_W = $clog2(RECORD_REGIONS);
   localparam int unsigned WORD_BYTES = APB_DATA_W / 8;
   localparam int unsigned WORD_SHIFT = $clog2(WORD_BYTES);
 
@@ -103,7 +112,8 @@ module grl_stats
   record_t [STREAMS-1:0][PAGE_TYPES-1:0] record_snapshot_q;
   logic [STREAMS-1:0] stream_record_valid;
   logic [STREAMS-1:0][PAGE_TYPE_W-1:0] stream_record_page_type;
-  logic [STREAMS-1:0][REGIONS-1:0][REGION_COUNT_W-1:0] stream_record_regions;
+  logic [STREAMS-1:0][RECORD_REGIONS-1:0][REGION_COUNT_W-1:0] stream_record_regions;
+  logic [STREAMS-1:0][SENSE_POS_W-1:0] stream_record_senses;
   logic [STREAMS-1:0][VOFFSET_W-1:0] stream_record_offset;
   // verilator lint_off UNUSEDSIGNAL
   // read by the bound checker only
@@ -129,6 +139,13 @@ module grl_stats
   logic [PAGE_TYPE_W-1:0] record_page;
   logic [RECORD_WORD_W-1:0] record_word;
   logic [REGION_PAIR_W-1:0] record_pair;
+  logic [STREAM_W-1:0] widest_stream;
+  logic [PAGE_TYPE_W-1:0] widest_page;
+  logic [REGION_PAIR_W-1:0] widest_pair;
+  logic [RECORD_INDEX_W-1:0] record_low;
+  logic [RECORD_INDEX_W-1:0] widest_low;
+  record_t record_read;
+  logic [RECORD_REGIONS-1:0][REGION_COUNT_W-1:0] widest_regions;
 
   function automatic logic [COUNTER_W-1:0] saturating_add(input logic [COUNTER_W-1:0] count,
                                                           input logic [COUNTER_W-1:0] amount);
@@ -221,7 +238,9 @@ module grl_stats
 
   // soft read records per stream and page type
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
-    grl_stats_stream u_stream (
+    grl_stats_stream #(
+        .WIDEST(WIDEST)
+    ) u_stream (
         .clk             (clk),
         .rst_n           (rst_n),
         .sense_valid     (seq_stats_sense_valid[stream]),
@@ -231,6 +250,7 @@ module grl_stats
         .record_valid    (stream_record_valid[stream]),
         .record_page_type(stream_record_page_type[stream]),
         .record_regions  (stream_record_regions[stream]),
+        .record_senses   (stream_record_senses[stream]),
         .record_offset   (stream_record_offset[stream]),
         .groups_full     (stream_groups_full[stream])
     );
@@ -248,6 +268,7 @@ module grl_stats
           begin
             record_q[stream][page] <= '{
                 valid: 1'b1,
+                senses: stream_record_senses[stream],
                 regions: stream_record_regions[stream],
                 offset: stream_record_offset[stream]
             };
@@ -267,6 +288,13 @@ module grl_stats
   assign record_page = hif_stats_reg_addr[RECORD_PAGE_LSB+:PAGE_TYPE_W];
   assign record_word = hif_stats_reg_addr[RECORD_WORD_LSB+:RECORD_WORD_W];
   assign record_pair = record_word[REGION_PAIR_W-1:0];
+  assign widest_stream = hif_stats_reg_addr[WIDEST_STREAM_LSB+:STREAM_W];
+  assign widest_page = hif_stats_reg_addr[WIDEST_PAGE_LSB+:PAGE_TYPE_W];
+  assign widest_pair = hif_stats_reg_addr[RECORD_WORD_LSB+:REGION_PAIR_W];
+  assign record_low = RECORD_INDEX_W'(2 * record_pair);
+  assign widest_low = RECORD_INDEX_W'(RECORD_REGIONS - REGIONS_NARROW + 2 * widest_pair);
+  assign record_read = record_snapshot_q[record_stream][record_page];
+  assign widest_regions = record_snapshot_q[widest_stream][widest_page].regions;
   assign offset = hif_stats_reg_addr;
 
   always_comb begin
@@ -295,17 +323,18 @@ module grl_stats
       if (record_word < RECORD_WORD_W'(RECORD_WORDS)) begin
         mapped = 1'b1;
         if (record_word == RECORD_WORD_W'(RECORD_WORDS - 1)) begin
-          read_value = APB_DATA_W'({
-            record_snapshot_q[record_stream][record_page].valid,
-            record_snapshot_q[record_stream][record_page].offset
-          });
+          read_value = APB_DATA_W'({record_read.valid, record_read.offset});
+          if (WIDEST) begin
+            read_value[RECORD_SENSES_LSB+:SENSE_POS_W] = record_read.senses;
+          end
         end else begin
-          read_value = {
-            record_snapshot_q[record_stream][record_page].regions[{record_pair, 1'b1}],
-            record_snapshot_q[record_stream][record_page].regions[{record_pair, 1'b0}]
-          };
+          read_value = {record_read.regions[record_low+1'b1], record_read.regions[record_low]};
         end
       end
+    end else if (WIDEST && offset >= ADDR_REGION_WIDEST
+        && offset < ADDR_REGION_WIDEST + APB_ADDR_W'(WIDEST_STREAM_BYTES * STREAMS)) begin
+      mapped = 1'b1;
+      read_value = {widest_regions[widest_low+1'b1], widest_regions[widest_low]};
     end
   end
 

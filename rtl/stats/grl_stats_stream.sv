@@ -1,7 +1,9 @@
 module grl_stats_stream
   import grl_pkg::*;
 #(
-    localparam int unsigned GROUPS_MAX = 32
+    parameter  bit          WIDEST         = 1'b0,
+    localparam int unsigned GROUPS_MAX     = 32,
+    localparam int unsigned RECORD_REGIONS = WIDEST ? REGIONS : REGIONS_NARROW
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,10 +18,11 @@ module grl_stats_stream
     // verilator lint_on UNUSEDSIGNAL
 
     // a soft read group that ended without a sense in error
-    output logic                                       record_valid,
-    output logic [PAGE_TYPE_W-1:0]                     record_page_type,
-    output logic [    REGIONS-1:0][REGION_COUNT_W-1:0] record_regions,
-    output logic [  VOFFSET_W-1:0]                     record_offset,
+    output logic                                          record_valid,
+    output logic [   PAGE_TYPE_W-1:0]                     record_page_type,
+    output logic [RECORD_REGIONS-1:0][REGION_COUNT_W-1:0] record_regions,
+    output logic [   SENSE_POS_W-1:0]                     record_senses,
+    output logic [     VOFFSET_W-1:0]                     record_offset,
 
     output logic groups_full
 );
@@ -27,13 +30,14 @@ module grl_stats_stream
   typedef struct packed {
     logic is_soft;
     logic [PAGE_TYPE_W-1:0] page_type;
+    logic [SENSE_POS_W-1:0] senses;
     logic [VOFFSET_W-1:0] center;
     logic [VOFFSET_W-1:0] step;
   } group_t;
 
-  // weakest regions of a center one and a center zero
-  localparam int unsigned REGION_WEAK_ONE = REGIONS / 2;
-  localparam int unsigned REGION_WEAK_ZERO = 0;
+  // weakest regions of a center one and a center zero, {h, a} = {1, 0} and {0, 0}, in record order
+  localparam int unsigned RECORD_WEAK_ONE = REGIONS_NARROW / 2;
+  localparam int unsigned RECORD_WEAK_ZERO = 0;
 
   // group being requested
   logic [VOFFSET_W-1:0] center_q;
@@ -50,6 +54,8 @@ module grl_stats_stream
 
   logic error_seen_q;
   logic record_take;
+  logic head_widest;
+  logic [RECORD_REGIONS-1:0][REGION_COUNT_W-1:0] ordered_regions;
 
   // request side
   assign step_now = (sense.req.position == SENSE_POS_W'(1)) ? sense.req.voffset - center_q : step_q;
@@ -72,6 +78,7 @@ module grl_stats_stream
   assign group_push = '{
           is_soft: sense.is_soft,
           page_type: sense.req.page_type,
+          senses: WIDEST ? sense.req.group_size : '0,
           center: (sense.req.position == '0) ? sense.req.voffset : center_q,
           step: step_now
       };
@@ -117,14 +124,35 @@ module grl_stats_stream
     end
   end
 
+  function automatic logic [REGION_W-1:0] widest_index(input logic [REGION_W-1:0] place);
+    return {place[2], place[3], place[1:0]};
+  endfunction
+
+  // record order r holds a = 0 to 3 at 4h + a and a = 4 to 7 at 8 + 4h + a - 4, which puts a
+  // 15-sense index e = 8h + a at r = {e[2], e[3], e[1:0]}. A 3- or 7-sense index keeps its place.
+  assign head_widest = WIDEST && (group_head.senses == SENSE_POS_W'(SENSES_WIDEST));
+
+  always_comb begin
+    for (int unsigned r = 0; r < RECORD_REGIONS; r++) begin
+      if (head_widest) begin
+        ordered_regions[r] = done.regions[widest_index(REGION_W'(r))];
+      end else if (r < REGIONS_NARROW) begin
+        ordered_regions[r] = done.regions[r];
+      end else begin
+        ordered_regions[r] = '0;
+      end
+    end
+  end
+
   // weak bits above and below the center decide the direction
   always_ff @(posedge clk) begin
     if (record_take) begin
       record_page_type <= group_head.page_type;
-      record_regions   <= done.regions;
-      if (done.regions[REGION_WEAK_ONE] > done.regions[REGION_WEAK_ZERO]) begin
+      record_regions   <= ordered_regions;
+      record_senses    <= group_head.senses;
+      if (ordered_regions[RECORD_WEAK_ONE] > ordered_regions[RECORD_WEAK_ZERO]) begin
         record_offset <= group_head.center + group_head.step;
-      end else if (done.regions[REGION_WEAK_ONE] < done.regions[REGION_WEAK_ZERO]) begin
+      end else if (ordered_regions[RECORD_WEAK_ONE] < ordered_regions[RECORD_WEAK_ZERO]) begin
         record_offset <= group_head.center - group_head.step;
       end else begin
         record_offset <= group_head.center;

@@ -52,6 +52,12 @@ module grl_stats_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_stats_sense_valid[stream] |-> !stream_groups_full[stream]);
 
+    // the record order relies on these group sizes
+    group_size_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_stats_sense_valid[stream] |->
+        seq_stats_sense[stream].req.group_size inside {4'd1, 4'd3, 4'd7, 4'd15});
+
     group_positions_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_stats_sense_valid[stream] |->

@@ -97,6 +97,8 @@ module grl_hif_tb;
   cpl_req_t seq_hif_cpl = '0;
   logic hif_seq_cpl_ready;
   page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg;
+  llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr;
+  llr_table_widest_t [PAGE_TYPES-1:0][WL_GROUPS-1:0] hif_comb_llr_widest;
 
   logic disp_hif_wr_cmd_valid = 1'b0;
   wr_cmd_t disp_hif_wr_cmd = '0;
@@ -204,6 +206,8 @@ module grl_hif_tb;
       .seq_hif_cpl           (seq_hif_cpl),
       .hif_seq_cpl_ready     (hif_seq_cpl_ready),
       .hif_seq_page_cfg      (hif_seq_page_cfg),
+      .hif_comb_llr          (hif_comb_llr),
+      .hif_comb_llr_widest   (hif_comb_llr_widest),
       .hif_comb_timeout      (hif_comb_timeout),
       .hif_comb_fault_clear  (hif_comb_fault_clear),
       .seq_hif_fault         (seq_hif_fault),

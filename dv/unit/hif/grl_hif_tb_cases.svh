@@ -259,6 +259,7 @@ task automatic check_reset_values();
   reg_check(A_NAND_TIMEOUT, 32'h0010_0000);
   reg_check(A_NAND_FAULT, 0);
   if (hif_comb_timeout != 24'h10_0000) fail("time-out limit not at its reset value");
+  check_client_widest();
   if (irq) fail("irq after reset");
 endtask
 
@@ -336,6 +337,16 @@ task automatic case_nand_fault();
   reg_write(A_INT_STATUS, 4);
 endtask
 
+// the client build has no 15-sense settings: reset values to the sequencer, no tables
+function automatic void check_client_widest();
+  for (int unsigned p = 0; p < PAGE_TYPES; p++) begin
+    if (hif_seq_page_cfg[p].widest_step != 0 || hif_seq_page_cfg[p].widest_threshold != 13'h1FFF) begin
+      fail($sformatf("page cfg %0d widest fields not at their reset values", p));
+    end
+  end
+  if (hif_comb_llr_widest != '0) fail("15-sense llr tables driven in the client build");
+endfunction
+
 // register map rules
 // the retry and soft tables hold what was written last, reset or not
 logic [APB_DATA_W-1:0] page_table_values[4][10];
@@ -355,6 +366,7 @@ task automatic check_page_tables();
       fail($sformatf("page cfg %0d soft", p));
     end
   end
+  check_client_widest();
 endtask
 
 task automatic case_registers();
@@ -374,7 +386,11 @@ task automatic case_registers();
       12'h128,
       12'h13C,
       12'h168,
+      12'h1E8,
       12'h208,
+      12'h300,
+      12'h334,
+      12'h3FC,
       12'h7F0,
       12'hFFC,
       12'h006,

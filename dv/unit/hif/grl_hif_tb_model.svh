@@ -52,6 +52,7 @@ function automatic seq_job_t model_job(desc_t desc, logic bank);
   job.flag_stop_default = desc.flag_stop_default;
   job.flag_start_soft = desc.flag_start_soft;
   job.flag_soft_wide = desc.flag_soft_wide;
+  job.flag_soft_widest = desc.flag_soft_widest;
   job.page_addr = desc.page_addr;
   job.retries = desc.retries;
   job.budget = desc.budget;
@@ -75,6 +76,7 @@ function automatic desc_t make_desc(int unsigned tag, longint unsigned buf_addr)
   desc.flag_stop_default = 1'($urandom);
   desc.flag_start_soft = 1'($urandom);
   desc.flag_soft_wide = 1'($urandom);
+  desc.flag_soft_widest = 1'($urandom);
   desc.page_addr = $urandom;
   desc.retries = RETRY_W'(random_range(0, 8));
   desc.budget = BUDGET_W'(random_range(1, 31));
