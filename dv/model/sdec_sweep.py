@@ -25,6 +25,8 @@ MORE_POINTS = 3
 # 7-sense path: AWGN output y (bit 0 at +1) against thresholds at 0, +-t, +-2t, +-3t,
 # t being the plant's soft step over its half gap
 SENSE_STEP = mapper.DEFAULT_SOFT_STEP / mapper.PLANT_HALF_GAP
+# 15-sense path: thresholds at 0 and +-k t for k = 1 to 7, t being page type 0's 15-sense step
+WIDEST_STEP = mapper.DEFAULT_WIDEST_STEPS[0] / mapper.PLANT_HALF_GAP
 
 _shared = {}
 
@@ -46,6 +48,21 @@ def seven_sense_llr(y, table):
     for k in range(1, 4):
         index += senses[2 * k - 1] == senses[2 * k]
     return np.asarray(table, dtype=np.int16)[index]
+
+
+def widest_index(y):
+    """Region index e = 8h + a of the 15-sense read of y."""
+    index = 8 * (y < 0).astype(np.int16)
+    for k in range(1, 8):
+        index += (y < k * WIDEST_STEP) == (y < -k * WIDEST_STEP)
+    return index
+
+
+def widest_channel(sigma):
+    """Exact LLR of each 15-sense region at this noise, the states at +-1."""
+    rber = 0.5 * math.erfc(1.0 / (sigma * math.sqrt(2.0)))
+    return np.asarray(mapper.region_llrs(mapper.WIDEST, WIDEST_STEP, rber=rber, half_gap=1.0),
+                      dtype=np.float64)
 
 
 def make_codewords(task):
@@ -72,9 +89,17 @@ def run_chunk(task):
     elif model == "sdec":
         results = sdec.decode_batch(code, quantize(llr, settings["scale"]), settings["limit"],
                                     settings["offsets"])
-    else:
+    elif model == "sense7":
         results = sdec.decode_batch(code, seven_sense_llr(y, settings["table"]), settings["limit"],
                                     settings["offsets"])
+    elif model == "sense15":
+        table = np.asarray(settings["table15"], dtype=np.int16)
+        results = sdec.decode_batch(code, table[widest_index(y)], settings["limit"],
+                                    settings["offsets"])
+    elif model == "bp15":
+        results = bp.decode_batch(code, widest_channel(sigma)[widest_index(y)], settings["limit"])
+    else:
+        raise ValueError(f"model {model}")
     errors = wrong = iterations = 0
     for res, word in zip(results, words):
         good = res.converged and np.array_equal(res.x, word)
@@ -162,6 +187,11 @@ def main():
     parser.add_argument("--grid", default="3.6,3.7,3.8", help="Eb/N0 points of the soft decoder model")
     parser.add_argument("--grid-bp", default="3.5,3.6,3.7", help="Eb/N0 points of sum-product")
     parser.add_argument("--grid7", default="3.7,3.8,3.9,4.0", help="Eb/N0 points of the 7-sense path")
+    parser.add_argument("--grid15", default="3.6,3.7,3.8", help="Eb/N0 points of the 15-sense path")
+    parser.add_argument("--grid15-bp", default="3.6,3.7",
+                        help="Eb/N0 points of sum-product on the 15-sense regions")
+    parser.add_argument("--paths", choices=("all", "widest"), default="all",
+                        help="widest: the 7- and 15-sense paths only")
     parser.add_argument("--limit", type=int, default=None)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=47)
@@ -194,28 +224,51 @@ def main():
         print(f"channel LLR 2y / sigma^2; soft decoder input round({mapper.LLR_SCALE:g} x LLR) "
               f"clipped to -15..15; offsets {list(code.offsets)}")
         print("sum-product: floating point, tanh rule, same layer order and stopping rule")
-        fixed = sweep(pool, "soft decoder model (offset min-sum, 5-bit input)", "sdec", grid,
-                      args.count, settings)
-        floating = sweep(pool, "floating-point layered sum-product", "bp", grid_bp, args.count,
-                         settings)
+        fixed = floating = None
+        if args.paths == "all":
+            fixed = sweep(pool, "soft decoder model (offset min-sum, 5-bit input)", "sdec", grid,
+                          args.count, settings)
+            floating = sweep(pool, "floating-point layered sum-product", "bp", grid_bp, args.count,
+                             settings)
 
         table = mapper.DEFAULT_TABLES[7]
         settings7 = dict(settings, table=table)
         print(f"\n7-sense input: thresholds at y = 0, +-{SENSE_STEP:.4f}, +-{2 * SENSE_STEP:.4f}, "
               f"+-{3 * SENSE_STEP:.4f}, default LLR table {table}")
-        sweep(pool, "soft decoder model through the 7-sense regions (no target)", "sense7",
-              [float(v) for v in args.grid7.split(",")], args.count, settings7)
+        seven = sweep(pool, "soft decoder model through the 7-sense regions (no target)", "sense7",
+                      [float(v) for v in args.grid7.split(",")], args.count, settings7)
+
+        table15 = mapper.DEFAULT_WIDEST_TABLES[0]
+        settings15 = dict(settings, table15=table15)
+        print(f"\n15-sense input: thresholds at y = 0 and +-k x {WIDEST_STEP:.5f} for k = 1 to 7, "
+              f"LLR_WIDEST table of page type 0 {table15}; sum-product takes the exact LLR of "
+              "each region at the point's sigma")
+        fixed15 = sweep(pool, "soft decoder model through the 15-sense regions", "sense15",
+                        [float(v) for v in args.grid15.split(",")], args.count, settings15)
+        floating15 = sweep(pool, "floating-point layered sum-product on the 15-sense regions",
+                           "bp15", [float(v) for v in args.grid15_bp.split(",")], args.count,
+                           settings15)
 
     print()
     status = 0
-    if fixed is None or floating is None:
-        print("gap: not measured, a crossing was not bracketed by the grid")
+    pairs = [("15-sense gap", fixed15, floating15)]
+    if args.paths == "all":
+        pairs.insert(0, ("gap", fixed, floating))
+    for label, ours, theirs in pairs:
+        if ours is None or theirs is None:
+            print(f"{label}: not measured, a crossing was not bracketed by the grid")
+            status = 1
+            continue
+        gap = ours - theirs
+        verdict = "meets" if gap <= TARGET_GAP_DB else "misses"
+        print(f"{label} at FER {TARGET_FER:g}: {gap:.3f} dB ({verdict} the target of {TARGET_GAP_DB} dB)")
+        status |= int(gap > TARGET_GAP_DB)
+    if seven is None or fixed15 is None:
+        print("15-sense gain over 7 senses: not measured")
         status = 1
     else:
-        gap = fixed - floating
-        verdict = "meets" if gap <= TARGET_GAP_DB else "misses"
-        print(f"gap at FER {TARGET_FER:g}: {gap:.3f} dB ({verdict} the target of {TARGET_GAP_DB} dB)")
-        status = 0 if gap <= TARGET_GAP_DB else 1
+        print(f"15-sense gain over 7 senses at FER {TARGET_FER:g}: {seven - fixed15:.3f} dB "
+              f"({seven:.3f} dB against {fixed15:.3f} dB)")
     print(f"run time {time.time() - started:.0f} s")
     return status
 

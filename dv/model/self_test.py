@@ -14,7 +14,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "plant"))
 
-from grl_model import image, seqmodel, sizes  # noqa: E402
+from grl_model import image, mapper, seqmodel, sizes, stats  # noqa: E402
 from grl_model.checker import check  # noqa: E402
 from grl_model.code import Code, syndrome, to_columns  # noqa: E402
 from grl_model.crc import bits_to_bytes, bits_to_int, crc32c  # noqa: E402
@@ -470,6 +470,244 @@ def sequencer_on_plant():
         if result.status != seqmodel.ST_OK or hard < result.senses:
             expect(hard == 9 or 12 - hard - 1 < need, "retries end by count or budget")
     expect(seqmodel.ST_OK in outcomes, "some aged pages recovered")
+
+
+@case
+def widest_offsets():
+    expect(mapper.sense_offsets(30, 20, 15) ==
+           [30, 50, 10, 70, -10, 90, -30, 110, -50, 127, -70, 127, -90, 127, -110], "o = +30, t = 20 saturates")
+    expect(mapper.sense_offsets(-120, 3, 15) ==
+           [-120, -117, -123, -114, -126, -111, -128, -108, -128, -105, -128, -102, -128, -99, -128],
+           "o = -120, t = 3 saturates below")
+    expect(mapper.sense_offsets(0, 255, 15) == [0] + [127, -128] * 7, "largest step")
+    expect(mapper.sense_offsets(-5, 0, 15) == [-5] * 15, "zero step")
+    expect(mapper.sense_offsets(125, 5, 3) == [125, -126, 120], "3 senses still wrap")
+    expect(mapper.sense_offsets(-126, 2, 7)[6] == 124, "7 senses still wrap")
+    for bad in (-1, 256):
+        try:
+            mapper.sense_offsets(0, bad, 15)
+            expect(False, f"15-sense step {bad} accepted")
+        except ValueError:
+            pass
+
+
+@case
+def widest_regions():
+    # one bit per column: h, then the pairs of k = 1 to 7 as (o + k t, o - k t)
+    patterns = [
+        (1, [(1, 1), (0, 1), (0, 0), (1, 0), (1, 1), (0, 0), (0, 1)], 12),
+        (0, [(0, 0)] * 7, 7),
+        (1, [(1, 0)] * 7, 8),
+        (0, [(1, 0)] * 7, 0),
+        (1, [(1, 1)] * 7, 15),
+        (0, [(0, 0), (0, 0), (1, 0), (1, 0), (1, 0), (1, 0), (1, 0)], 2),
+    ]
+    senses = np.zeros((15, len(patterns)), dtype=np.uint8)
+    for bit, (center, pairs, _) in enumerate(patterns):
+        senses[0, bit] = center
+        for k, (plus, minus) in enumerate(pairs, 1):
+            senses[2 * k - 1, bit] = plus
+            senses[2 * k, bit] = minus
+    index = mapper.regions(list(senses))
+    expect([int(v) for v in index] == [e for _, _, e in patterns], f"e = 8h + a, got {list(index)}")
+    counts = mapper.histogram(index, mapper.region_count(15))
+    expect(len(counts) == 16 and counts[12] == 1 and counts[7] == 1 and sum(counts) == len(patterns),
+           "16-bin histogram")
+    try:
+        mapper.histogram(index)
+        expect(False, "an index of 8 or more in 8 bins")
+    except ValueError:
+        pass
+
+    rng = case_rng(41)
+    senses = [rng.integers(0, 2, 4096).astype(np.uint8) for _ in range(15)]
+    index = mapper.regions(senses)
+    for bit in range(0, 4096, 53):
+        agree = sum(senses[2 * k - 1][bit] == senses[2 * k][bit] for k in range(1, 8))
+        expect(index[bit] == 8 * senses[0][bit] + agree, f"region of bit {bit}")
+    expect(mapper.regions(senses[:7]).max() < 8 and mapper.regions(senses[:3]).max() < 6,
+           "3 and 7 senses keep e = 4h + a")
+
+
+@case
+def widest_tables():
+    table = [0, 1, 2, 3, -1, -2, 15, -15, 4, 5, 6, 7, -4, -5, -6, -7]
+    words = mapper.table_words(table)
+    expect(words == [0x03020100, 0x110F1E1F, 0x07060504, 0x191A1B1C], f"words {[hex(w) for w in words]}")
+    expect(mapper.table_from_words(words) == table, "words back to entries")
+    expect(mapper.table_words(table[:8]) == words[:2], "8 entries keep two words")
+    try:
+        mapper.table_words(table[:15] + [-16])
+        expect(False, "-16 accepted in a 16-entry table")
+    except ValueError:
+        pass
+
+    code = CODES["shortened"]
+    rng = case_rng(42)
+    index = rng.integers(0, 16, code.n - code.shorten)
+    llr = mapper.map_llr(code, index, table)
+    expect((llr[:code.shorten] == 15).all() and np.array_equal(llr[code.shorten:], np.array(table)[index]),
+           "16-entry lookup")
+    try:
+        mapper.map_llr(code, index, table[:8])
+        expect(False, "an index of 8 or more in an 8-entry table")
+    except ValueError:
+        pass
+
+    expect(mapper.DEFAULT_TABLES == {3: [2, 12, 12, 12, -2, -12, -12, -12], 7: [2, 6, 10, 15, -2, -6, -10, -15]},
+           "3- and 7-sense tables of release 1.0")
+    from plant import HALF_GAP
+    expect([HALF_GAP[p] for p in range(4)] == list(mapper.PLANT_HALF_GAPS), "generator and plant share the gaps")
+    for page_type in range(4):
+        step = mapper.widest_step(page_type)
+        gap = mapper.PLANT_HALF_GAPS[page_type]
+        best = mapper.mutual_information(15, step, half_gap=gap)
+        expect(all(mapper.mutual_information(15, other, half_gap=gap) <= best for other in (step - 1, step + 1)
+                   if other > 0), f"step {step} of page type {page_type} is a maximum")
+        table = mapper.widest_table(page_type)
+        expect(len(table) == 16 and table == mapper.DEFAULT_WIDEST_TABLES[page_type], "default table")
+        expect(all(0 < a <= b for a, b in zip(table[:7], table[1:8])), f"h = 0 entries rise: {table}")
+        expect(table[8:] == [-v for v in table[:8]], "h = 1 mirrors h = 0")
+    natural = mapper.region_llrs(15, 3)
+    expect(all(v is not None for v in natural), "every 15-sense region occurs at step 3")
+    natural = mapper.region_llrs(15, 40)
+    expect(natural[3] is not None and natural[4] is None and natural[6] is None and natural[7] is not None,
+           "regions between saturated offsets cannot occur")
+
+
+@case
+def widest_sequencer():
+    code = CODES["z256"]
+    rng = case_rng(43)
+    cw = random_codeword(code, rng)
+    bad = cw ^ (rng.random(code.n) < 0.05).astype(np.uint8)
+    light = cw.copy()
+    light[[7, 700, 3000]] ^= 1
+    weight = int(syndrome(code, bad).sum())
+    offsets = [120, -3, 3, -6, 6, -9, 9, -12, 12]
+
+    def run(budget, wide, widest, enterprise=True, retries=0, flags=0, word=bad, step=5):
+        config = seqmodel.PageConfig(offsets=offsets, wide_threshold=wide, soft_step=2,
+                                     widest_threshold=widest, widest_step=step)
+        page = ListPage(code, {}, word)
+        result = seqmodel.predict_read_job(code, {"retries": retries, "budget": budget, "flags": flags,
+                                                  "soft_center": -120}, config, enterprise, page)
+        return result, page
+
+    # width after the hard steps, each rule alone
+    above, level = weight - 1, weight
+    for budget, wide, widest, enterprise, senses in (
+            (16, above, above, True, 15), (15, above, above, True, 7), (14, above, above, True, 7),
+            (16, above, level, True, 7), (16, level, above, True, 15), (15, level, above, True, 3),
+            (14, level, level, True, 3), (16, above, above, False, 3)):
+        result, page = run(budget, wide, widest, enterprise)
+        expect(result.soft is not None and result.soft.senses == senses,
+               f"budget {budget}, wide {wide}, widest {widest}, W {weight}: {senses} senses")
+    result, page = run(16, above, above)
+    expect(page.calls == [120] + mapper.sense_offsets(120, 5, 15), "15-sense group saturates at 127")
+    expect(page.calls[1:6] == [120, 125, 115, 127, 110], "the group's first offsets")
+    expect(len(result.soft.histogram) == 16 and sum(result.soft.histogram) == code.n - code.shorten,
+           "16 region counts")
+    expect(result.status in (seqmodel.ST_UNCORRECTABLE, seqmodel.ST_CHECK_MISMATCH), "the bad word stays bad")
+
+    # retry need
+    for budget, hard in ((16, 1), (17, 2), (20, 5), (14, 7)):
+        result, page = run(budget, above, above, retries=8)
+        expect(result.senses == budget and result.senses - result.soft.senses == hard,
+               f"budget {budget}: {hard} hard reads, got {result.senses - result.soft.senses}")
+    result, _ = run(20, above, seqmodel.WIDEST_THRESHOLD_RESET, retries=8)
+    expect(result.senses - result.soft.senses == 9 and result.soft.senses == 7,
+           "the reset threshold keeps release 1.0")
+
+    # start at soft: no threshold, bit 31 asks for 15 whatever bit 30 holds
+    start, wide_bit, widest_bit = 1 << 29, 1 << 30, 1 << 31
+    for budget, flags, enterprise, senses in (
+            (15, start | widest_bit, True, 15), (31, start | widest_bit | wide_bit, True, 15),
+            (14, start | widest_bit, True, 7), (10, start | wide_bit, True, 7), (6, start | widest_bit, True, 3),
+            (31, start | widest_bit, False, 3), (2, start | widest_bit, True, 0)):
+        result, page = run(budget, seqmodel.WIDEST_THRESHOLD_RESET, seqmodel.WIDEST_THRESHOLD_RESET,
+                           enterprise, flags=flags, word=light)
+        expect(result.senses == senses and len(page.calls) == senses, f"start at soft, budget {budget}: {senses}")
+        if senses == 0:
+            expect(result.status == seqmodel.ST_UNCORRECTABLE and result.best_offset == -120, "no sense")
+        else:
+            expect(result.status == seqmodel.ST_OK and result.best_offset == -120, "start at soft passes")
+    result, page = run(15, 0, 0, flags=start | widest_bit, word=light)
+    expect(page.calls == mapper.sense_offsets(-120, 5, 15) and page.calls[6] == -128, "saturates at -128")
+    expect(np.array_equal(result.payload, cw[code.shorten:code.k]), "15-sense payload")
+
+    # the job's own table
+    table = [3, 5, 7, 9, 11, 13, 15, 15, -3, -5, -7, -9, -11, -13, -15, -15]
+    config = seqmodel.PageConfig(offsets=offsets, widest_step=4, llr_widest=table)
+    soft = seqmodel.soft_read(code, 0, 15, config, ListPage(code, {}, light))
+    index = mapper.regions([light[code.shorten:]] * 15)
+    expect(np.array_equal(soft.llr[code.shorten:], np.array(table)[index]), "LLR_WIDEST lookup")
+    expect(soft.histogram[7] + soft.histogram[15] == code.n - code.shorten, "equal senses give a = 7")
+
+
+@case
+def widest_statistics():
+    def group(model, stream, page, center, step, senses, regions, error=False):
+        offsets = mapper.sense_offsets(center, step, senses)
+        for position, offset in enumerate(offsets):
+            model.sense_request(stream, True, page, offset, position, senses)
+        for position in range(senses):
+            last = position == senses - 1
+            model.sense_done(stream, last, error and last, regions if last else [0] * 16)
+
+    def snap_read(model, addr):
+        model.control(True, False)
+        return model.read(addr)
+
+    counts = [100 + e for e in range(16)]
+    enterprise = stats.Stats(2)
+    group(enterprise, 1, 2, 10, 3, 15, counts)
+    base, widest = 0x600 + 0x80 + 0x40, 0x700 + 0x40 + 0x20
+    expect([snap_read(enterprise, base + 4 * w)[0] for w in range(4)] ==
+           [100 | 101 << 16, 102 | 103 << 16, 108 | 109 << 16, 110 | 111 << 16], "STATS_REGION of 15 senses")
+    expect([snap_read(enterprise, widest + 4 * w)[0] for w in range(4)] ==
+           [104 | 105 << 16, 106 | 107 << 16, 112 | 113 << 16, 114 | 115 << 16], "STATS_REGION_WIDEST")
+    expect(snap_read(enterprise, base + 16) == (13 | 1 << 8 | 15 << 12, False), "offset, recorded, 15 senses")
+
+    # index 8 against 0, not 4, and the step as sensed after saturation
+    counts = [50] + [0] * 3 + [900] + [0] * 3 + [40] + [0] * 7
+    group(enterprise, 0, 1, 120, 20, 15, counts)
+    expect(snap_read(enterprise, 0x600 + 0x20 + 16)[0] == ((113 & 0xFF) | 1 << 8 | 15 << 12),
+           "suggestion 120 - 7 from indices 8 and 0")
+
+    # a 7-sense record replaces it
+    group(enterprise, 1, 2, 10, 3, 7, [7] * 8 + [0] * 8)
+    expect(all(snap_read(enterprise, widest + 4 * w) == (0, False) for w in range(4)), "widest words zero")
+    expect(snap_read(enterprise, base + 16)[0] >> 12 == 7, "7 senses recorded")
+    expect(snap_read(enterprise, 0x780)[1] and snap_read(enterprise, 0x6F4)[1], "beyond two streams refused")
+
+    client = stats.Stats(1)
+    group(client, 0, 0, 4, 2, 3, [1] * 8)
+    expect(snap_read(client, 0x600 + 16)[0] == (4 | 1 << 8), "client word 4 without a sense count")
+    expect(all(snap_read(client, addr)[1] for addr in (0x700, 0x704, 0x73C)), "client refuses the widest words")
+    expect(client.write(0x700, 1), "widest words are read-only")
+
+
+@case
+def widest_plant():
+    from plant import make_page
+    code = CODES["z256"]
+    cw = random_codeword(code, case_rng(44))
+    page = make_page(code, cw, 2, 0.01, 0.5, 9)
+    reads = page.sense_group(mapper.sense_offsets(-120, 3, 15))
+    expect(len(reads) == 15 and np.array_equal(reads[6], reads[8]), "saturated senses repeat")
+    expect(reads[6].sum() <= reads[0].sum() <= reads[1].sum() < reads[0].size // 2, "ones grow with the offset")
+    for offset in (-129, 128):
+        try:
+            page.sense(offset)
+            expect(False, f"offset {offset} accepted")
+        except ValueError:
+            pass
+    try:
+        page.sense_group([0] * 16)
+        expect(False, "a group of 16")
+    except ValueError:
+        pass
 
 
 def main():

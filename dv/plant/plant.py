@@ -13,11 +13,14 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
 from grl_model.code import Code  # noqa: E402
 from grl_model.encoder import random_codeword  # noqa: E402
+from grl_model.mapper import OFFSET_MAX, OFFSET_MIN, PLANT_HALF_GAPS  # noqa: E402
 
 BEAT_BITS = 256
+GROUP_MAX = 15
 
-# threshold voltages in offset steps, the erased state (bit 1) below the read reference
-HALF_GAP = {0: 32.0, 1: 28.0, 2: 24.0, 3: 26.0}
+# threshold voltages in offset steps, the erased state (bit 1) below the read reference; the
+# LLR table generator reads the same gaps
+HALF_GAP = dict(enumerate(PLANT_HALF_GAPS))
 # mean loss per unit of retention, programmed and erased state
 DRIFT = {0: (6.0, 1.0), 1: (6.5, 1.0), 2: (7.0, 1.5), 3: (6.5, 1.2)}
 SIGMA_GROWTH = 0.05
@@ -64,9 +67,19 @@ class Page:
     def sense(self, offset):
         """N - S sensed bits at reference plus offset steps."""
         offset = int(offset)
+        # the read noise is seeded by the offset's 8 bits, so an offset out of range would
+        # alias another one
+        if not OFFSET_MIN <= offset <= OFFSET_MAX:
+            raise ValueError(f"offset {offset} outside {OFFSET_MIN}..{OFFSET_MAX}")
         rng = np.random.default_rng([self.seed, self.page_type, offset & 0xFF, 0xBEEF])
         noise = self.read_noise * rng.standard_normal(self.bits.size)
         return (self.vt + noise < offset).astype(np.uint8)
+
+    def sense_group(self, offsets):
+        """The senses of one soft read group, in position order."""
+        if not 1 <= len(offsets) <= GROUP_MAX:
+            raise ValueError(f"group of {len(offsets)} senses")
+        return [self.sense(offset) for offset in offsets]
 
     def expected_rber(self, offset):
         sigma = np.hypot(self.sigma, self.read_noise)

@@ -34,6 +34,11 @@ SOFT_STEP = mapper.DEFAULT_SOFT_STEP
 # every aged page is far above a threshold of zero, so the enterprise build reads 7 senses
 WIDE = 0
 SENSES = {"client": 3, "enterprise": 7}
+# the 15-sense flow: SOFT_WIDEST at a threshold of zero and each page type's default step,
+# LLR_WIDEST from the generator's default table of the page type
+WIDEST = 0
+WIDEST_STEPS = mapper.DEFAULT_WIDEST_STEPS
+WIDEST_TABLES = mapper.DEFAULT_WIDEST_TABLES
 
 
 def retention_for(code, page_type):
@@ -78,10 +83,15 @@ def hard_reads(code, cells):
     return cache
 
 
-def run_page(code, spec, cell, cache, enterprise):
-    desc = seqmodel.JobDesc(retries=RETRIES, budget=BUDGET, page_type=spec["page_type"])
-    config = seqmodel.PageConfig(offsets=OFFSETS[spec["page_type"]], wide_threshold=WIDE,
-                                 soft_step=SOFT_STEP, llr_tables=mapper.DEFAULT_TABLES)
+def run_page(code, spec, cell, cache, enterprise, widest=False):
+    page_type = spec["page_type"]
+    desc = seqmodel.JobDesc(retries=RETRIES, budget=BUDGET, page_type=page_type)
+    settings = {}
+    if widest:
+        settings = dict(widest_threshold=WIDEST, widest_step=WIDEST_STEPS[page_type],
+                        llr_widest=WIDEST_TABLES[page_type])
+    config = seqmodel.PageConfig(offsets=OFFSETS[page_type], wide_threshold=WIDE,
+                                 soft_step=SOFT_STEP, llr_tables=mapper.DEFAULT_TABLES, **settings)
     sensed = {}
 
     def sense(offset):
@@ -116,20 +126,30 @@ def model(args):
     cells = [(spec, make_cell(code, spec)[1]) for spec in specs]
     cache = hard_reads(code, cells)
     failed = False
-    for build in ("enterprise", "client"):
+    counts = {}
+    for build in ("enterprise", "client", "widest"):
         recovered = 0
+        groups = dict.fromkeys((3, 7, 15), 0)
         for (spec, cell), cached in zip(cells, cache):
-            result = run_page(code, spec, cell, cached, build == "enterprise")
+            result = run_page(code, spec, cell, cached, build != "client", build == "widest")
+            if result.soft is not None:
+                groups[result.soft.senses] += 1
             if result.status == seqmodel.ST_OK:
                 recovered += 1
             else:
                 print("miss " + build + " " + outcome_line(spec, result.status, result.senses,
                                                           result.final_weight,
                                                           result.offsets_sensed))
+        counts[build] = recovered
         print(figure(build, "model", recovered, len(specs)))
-        if build == "enterprise" and recovered < TARGET * len(specs):
-            print(f"uc3 enterprise: below the target of {100 * TARGET:.0f}%")
+        print(f"uc3 {build}: soft reads of 3, 7 and 15 senses {groups[3]}, {groups[7]}, "
+              f"{groups[15]}")
+        if build != "client" and recovered < TARGET * len(specs):
+            print(f"uc3 {build}: below the target of {100 * TARGET:.0f}%")
             failed = True
+    if counts["widest"] < counts["enterprise"]:
+        print("uc3 widest: fewer pages recovered than the 7-sense flow")
+        failed = True
     return 1 if failed else 0
 
 

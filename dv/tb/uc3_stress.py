@@ -55,7 +55,19 @@ TABLE_RBER = [[0.0061, 0.0088, 0.013, 0.018],
               [0.011, 0.017, 0.024, 0.035],
               [0.0068, 0.0094, 0.013, 0.018]]
 
+# the 15-sense flow: the enterprise build with SOFT_WIDEST at the wide threshold, so every page
+# that read 7 senses reads 15 at the same center after the same 2 retries, which takes 8 senses
+# more of budget
+WIDEST = WIDE
+WIDEST_BUDGET = BUDGET + 8
+WIDEST_STEPS = [mapper.widest_step(p) for p in range(4)]
+# design rates of the LLR_WIDEST tables, those of TABLE_RBER but for page type 1, group 3, which
+# would share its table with page type 0
+TABLE_RBER_WIDEST = [row[:] for row in TABLE_RBER]
+TABLE_RBER_WIDEST[1][3] = 0.0238
+
 KINDS = ("default", "retry", "soft3", "soft7", "soft7_only", "miss", "miscorrect")
+FLOWS = ("enterprise", "client", "widest")
 
 # the CI slice, by the enterprise model's kind of each page (make uc3-stress-model checks it)
 CI_PAGES = {
@@ -143,26 +155,42 @@ def llr_tables(page_type, group):
             for g in mapper.GROUP_SIZES}
 
 
+def widest_table(page_type, group):
+    """The LLR_WIDEST table of a page type and wordline group, from the generator at the group's
+    design rate and the page type's default 15-sense step."""
+    return mapper.widest_table(page_type, rber=TABLE_RBER_WIDEST[page_type][group],
+                               step=WIDEST_STEPS[page_type])
+
+
 def table_clashes():
     clashes = []
-    for g in mapper.GROUP_SIZES:
+    for g in mapper.GROUP_SIZES + (mapper.WIDEST,):
+        def tables_of(page_type, group):
+            if g == mapper.WIDEST:
+                return widest_table(page_type, group)
+            return llr_tables(page_type, group)[g]
+
         for page_type in range(4):
-            tables = {tuple(llr_tables(page_type, group)[g]) for group in range(4)}
+            tables = {tuple(tables_of(page_type, group)) for group in range(4)}
             if len(tables) < 4:
                 clashes.append(f"page type {page_type}, {g} senses: groups share a table")
         for group in range(4):
-            tables = {tuple(llr_tables(page_type, group)[g]) for page_type in range(4)}
+            tables = {tuple(tables_of(page_type, group)) for page_type in range(4)}
             if len(tables) < 4:
                 clashes.append(f"group {group}, {g} senses: page types share a table")
     return clashes
 
 
-def config(spec, enterprise):
+def config(spec, enterprise, widest=False):
     page_type = spec["page_type"]
     group = spec["wl_group"] if enterprise else 0
+    settings = {}
+    if widest:
+        settings = dict(widest_threshold=WIDEST[page_type], widest_step=WIDEST_STEPS[page_type],
+                        llr_widest=widest_table(page_type, group))
     return seqmodel.PageConfig(offsets=OFFSETS[page_type], wide_threshold=WIDE[page_type],
                                soft_step=SOFT_STEPS[page_type],
-                               llr_tables=llr_tables(page_type, group))
+                               llr_tables=llr_tables(page_type, group), **settings)
 
 
 def sensing(cell):
@@ -177,8 +205,9 @@ def sensing(cell):
     return sense
 
 
-def run_page(code, spec, cell, cache, enterprise):
-    desc = seqmodel.JobDesc(retries=RETRIES, budget=BUDGET, page_type=spec["page_type"])
+def run_page(code, spec, cell, cache, enterprise, widest=False):
+    desc = seqmodel.JobDesc(retries=RETRIES, budget=WIDEST_BUDGET if widest else BUDGET,
+                            page_type=spec["page_type"])
 
     def hard_decode(offset, received):
         key = offset & 0xFF
@@ -186,7 +215,7 @@ def run_page(code, spec, cell, cache, enterprise):
             cache[key] = hdec.decode(code, received)
         return cache[key]
 
-    return seqmodel.predict_read_job(code, desc, config(spec, enterprise), enterprise,
+    return seqmodel.predict_read_job(code, desc, config(spec, enterprise, widest), enterprise,
                                      sensing(cell), hard_decode)
 
 
@@ -221,13 +250,57 @@ def shares(counts, total):
                      for kind in KINDS)
 
 
+def widest_flow(code, cells, cache, detail):
+    """The 15-sense flow on the same pages; True when it recovers fewer than the 7-sense flow."""
+    groups = {3: 0, 7: 0, 15: 0}
+    recovered = miscorrect = 0
+    gained, lost = [], []
+    for (spec, cell), cached in zip(cells, cache):
+        result = run_page(code, spec, cell, cached, True, widest=True)
+        hard = len(result.offsets_sensed) - (result.soft.senses if result.soft else 0)
+        hard_results = [cached[o & 0xFF] for o in result.offsets_sensed[:hard]]
+        if result.soft is not None:
+            groups[result.soft.senses] += 1
+        passed = result.status == seqmodel.ST_OK
+        recovered += passed
+        wrong = miscorrected(code, hard_results, result.soft)
+        miscorrect += wrong and not passed
+        before = detail["enterprise"][spec["index"]]["status"] == seqmodel.ST_OK
+        if passed and not before:
+            gained.append(spec["index"])
+        if before and not passed:
+            lost.append(spec["index"])
+        detail["widest"][spec["index"]] = dict(hard=hard, status=result.status,
+                                               senses=result.senses)
+        if not passed:
+            print(("miscorrect" if wrong else "miss") + " widest " + uc3.outcome_line(
+                spec, result.status, result.senses, result.final_weight, result.offsets_sensed)
+                + (" foreign" if spec["foreign"] else ""))
+    total = len(cells)
+    print(uc3.figure("widest", "model", recovered, total, NAME))
+    print(f"{NAME} widest: budget {WIDEST_BUDGET}, 15-sense threshold {WIDEST}, steps "
+          f"{WIDEST_STEPS}; soft reads {sum(groups.values())}, 3 senses {groups[3]}, 7 senses "
+          f"{groups[7]}, 15 senses {groups[15]}; not recovered {total - recovered}, of which "
+          f"{miscorrect} miscorrected")
+    before = sum(d["status"] == seqmodel.ST_OK for d in detail["enterprise"].values())
+    print(f"{NAME} widest against enterprise: {recovered} against {before} recovered, gained "
+          f"{len(gained)} {gained}, lost {len(lost)} {lost}")
+    if recovered < before:
+        print(f"{NAME} widest: fewer pages recovered than the 7-sense flow")
+        return True
+    if groups[15] == 0:
+        print(f"{NAME} widest: no 15-sense read ran")
+        return True
+    return False
+
+
 def model(args):
     indices = list(range(args.first, args.first + args.pages))
     code, specs = page_specs(indices)
     cells = [(spec, make_cell(code, spec)[1]) for spec in specs]
     cache = hard_reads(code, cells)
     kinds = {}
-    detail = {"enterprise": {}, "client": {}}
+    detail = {flow: {} for flow in FLOWS}
     failed = False
     for clash in table_clashes():
         print(f"{NAME}: {clash}")
@@ -269,6 +342,7 @@ def model(args):
             if groups[3] == 0 or groups[7] == 0:
                 print(f"{NAME} enterprise: the wide threshold does not split the soft reads")
                 failed = True
+    failed |= widest_flow(code, cells, cache, detail)
     for kind, listed in CI_PAGES.items():
         for index in listed:
             if index in kinds and kinds[index] != kind:

@@ -25,6 +25,8 @@ STEP_NONE = 15
 RETRY_MAX = 8
 SOFT_NEED_NARROW = 3
 SOFT_NEED_WIDE = 7
+SOFT_NEED_WIDEST = 15
+WIDEST_THRESHOLD_RESET = 8191
 
 
 @dataclass
@@ -36,6 +38,7 @@ class JobDesc:
     start_soft: bool = False
     soft_wide: bool = False
     soft_center: int = 0
+    soft_widest: bool = False
 
 
 @dataclass
@@ -43,8 +46,12 @@ class PageConfig:
     offsets: list
     wide_threshold: int = 0
     soft_step: int = 1
-    # LLR tables of the job's page type and wordline group, by sense count (3 and 7)
+    # LLR tables of the job's page type and wordline group, by sense count (3, 7 and 15)
     llr_tables: dict = None
+    widest_threshold: int = WIDEST_THRESHOLD_RESET
+    widest_step: int = 0
+    # 16-entry table of 15-sense reads, used ahead of llr_tables[15]
+    llr_widest: list = None
 
 
 @dataclass
@@ -82,20 +89,25 @@ def _field(obj, name, default=None):
 
 def _flags(desc):
     flags = _field(desc, "flags", None)
-    names = ("stop_default", "start_soft", "soft_wide")
+    names = ("stop_default", "start_soft", "soft_wide", "soft_widest")
     if flags is None:
         return {n: bool(_field(desc, n, False)) for n in names}
     if isinstance(flags, dict):
         return {n: bool(flags.get(n, False)) for n in names}
     if isinstance(flags, int):
-        # descriptor word 0 bits 28, 29, 30
+        # descriptor word 0 bits 28 to 31
         return {n: bool((flags >> (28 + i)) & 1) for i, n in enumerate(names)}
     return {n: n in flags for n in names}
 
 
-def soft_need(enterprise, best_weight, wide_threshold):
-    if enterprise and best_weight is not None and best_weight > wide_threshold:
-        return SOFT_NEED_WIDE
+def soft_need(enterprise, best_weight, wide_threshold, widest_threshold=WIDEST_THRESHOLD_RESET,
+              left=0):
+    """Senses the soft read needs before a retry, with `left` senses of budget before it."""
+    if enterprise and best_weight is not None:
+        if best_weight > widest_threshold and left >= SOFT_NEED_WIDEST:
+            return SOFT_NEED_WIDEST
+        if best_weight > wide_threshold:
+            return SOFT_NEED_WIDE
     return SOFT_NEED_NARROW
 
 
@@ -104,30 +116,48 @@ def signed8(value):
     return value - 256 if value & 0x80 else value
 
 
-def soft_senses(enterprise, wide, left):
-    """Group size of a soft read with `left` senses of budget."""
+def soft_senses(enterprise, wide, left, widest=False):
+    """Group size of a soft read with `left` senses of budget. Each width is tried alone, so
+    `widest` without the budget for 15 falls to 7 only when `wide` holds too."""
     if left < SOFT_NEED_NARROW:
         return 0
+    if enterprise and widest and left >= SOFT_NEED_WIDEST:
+        return SOFT_NEED_WIDEST
     if enterprise and wide and left >= SOFT_NEED_WIDE:
         return SOFT_NEED_WIDE
     return SOFT_NEED_NARROW
 
 
+def soft_table(page_cfg, senses):
+    """The job's LLR table of a group size."""
+    tables = _field(page_cfg, "llr_tables", None)
+    if senses == SOFT_NEED_WIDEST:
+        table = _field(page_cfg, "llr_widest", None)
+        if table is None and tables is not None:
+            table = tables.get(SOFT_NEED_WIDEST)
+        if table is None:
+            table = mapper.DEFAULT_WIDEST_TABLES[0]
+        return table
+    if tables is None:
+        tables = mapper.DEFAULT_TABLES
+    return tables[senses]
+
+
 def soft_read(code, center, senses, page_cfg, sense) -> SoftRead:
     """One soft read: the group's senses, regions, LLRs, soft decode and check."""
-    step = int(_field(page_cfg, "soft_step", 1))
+    if senses == SOFT_NEED_WIDEST:
+        step = int(_field(page_cfg, "widest_step", 0)) & 0xFF
+    else:
+        step = int(_field(page_cfg, "soft_step", 1))
     offsets = [signed8(o) for o in mapper.sense_offsets(center, step, senses)]
     bits = [np.asarray(sense(o), dtype=np.uint8).reshape(-1) for o in offsets]
     regions = mapper.regions(bits)
-    tables = _field(page_cfg, "llr_tables", None)
-    if tables is None:
-        tables = mapper.DEFAULT_TABLES
-    llr = mapper.map_llr(code, regions, tables[senses])
+    llr = mapper.map_llr(code, regions, soft_table(page_cfg, senses))
     decoded = sdec.decode(code, llr)
     verdict = check(code, decoded.x)
     return SoftRead(center=signed8(center), senses=senses, offsets=offsets,
                     ones=[int(b.sum()) for b in bits],
-                    histogram=[int(v) for v in mapper.histogram(regions)],
+                    histogram=[int(v) for v in mapper.histogram(regions, mapper.region_count(senses))],
                     llr=llr, decode=decoded, check=verdict)
 
 
@@ -159,12 +189,15 @@ def predict_read_job(code, desc, page_cfg, enterprise, sense, hard_decode=None) 
     flags = _flags(desc)
     offsets = [signed8(o) for o in _field(page_cfg, "offsets")]
     wide_threshold = int(_field(page_cfg, "wide_threshold", 0))
+    widest_threshold = int(_field(page_cfg, "widest_threshold", WIDEST_THRESHOLD_RESET))
 
     result = JobResult(status=ST_UNCORRECTABLE, step=STEP_NONE)
     if flags["start_soft"]:
         center = signed8(_field(desc, "soft_center", 0))
         result.best_offset = center
-        senses = soft_senses(enterprise, flags["soft_wide"], budget)
+        # soft widest asks for 15 whatever soft wide holds, and a 15 that does not fit falls to 7
+        asked_wide = flags["soft_wide"] or flags["soft_widest"]
+        senses = soft_senses(enterprise, asked_wide, budget, flags["soft_widest"])
         if senses == 0:
             return result
         return _finish_soft(result, code, soft_read(code, center, senses, page_cfg, sense))
@@ -176,8 +209,9 @@ def predict_read_job(code, desc, page_cfg, enterprise, sense, hard_decode=None) 
         if step > 0:
             if flags["stop_default"]:
                 break
-            need = soft_need(enterprise, best_weight, wide_threshold)
-            if budget - result.senses - 1 < need:
+            left = budget - result.senses
+            need = soft_need(enterprise, best_weight, wide_threshold, widest_threshold, left)
+            if left - 1 < need:
                 break
         offset = offsets[step]
         received = np.asarray(sense(offset), dtype=np.uint8)
@@ -213,7 +247,8 @@ def predict_read_job(code, desc, page_cfg, enterprise, sense, hard_decode=None) 
         return result
     left = budget - result.senses
     wide = best_weight is not None and best_weight > wide_threshold
-    senses = soft_senses(enterprise, wide, left)
+    widest = best_weight is not None and best_weight > widest_threshold
+    senses = soft_senses(enterprise, wide, left, widest)
     if senses == 0:
         return result
     return _finish_soft(result, code, soft_read(code, result.best_offset, senses, page_cfg, sense))

@@ -5,6 +5,8 @@ STATUS_NUM = 10
 BINS = 16
 PAGE_TYPES = 4
 REGIONS = 8
+REGIONS_WIDEST = 16
+WIDEST = 15
 
 ADDR_CTRL = 0x400
 SCALARS = ("jobs", "senses", "corrected", "check_pass", "check_fail")
@@ -14,23 +16,38 @@ ADDR_W0_HIST = 0x480
 ADDR_HARD_ITER = 0x4C0
 ADDR_SOFT_ITER = 0x500
 ADDR_REGION = 0x600
+ADDR_REGION_WIDEST = 0x700
 
 
 def _bin(value):
     return min(value, BINS - 1)
 
 
-def suggested_offset(center, step, regions):
-    if regions[4] > regions[0]:
+def suggested_offset(center, step, regions, senses=None):
+    """Offset after the weakest regions, {h = 1, a = 0} against {h = 0, a = 0}."""
+    below = regions[8] if senses == WIDEST else regions[4]
+    if below > regions[0]:
         return (center + step) & 0xFF
-    if regions[4] < regions[0]:
+    if below < regions[0]:
         return (center - step) & 0xFF
     return center & 0xFF
 
 
+def region_word_index(senses, r):
+    """Region index e of the count r = 4h + a (a = 0..3) of STATS_REGION words 0 to 3."""
+    return 8 * (r // 4) + r % 4 if senses == WIDEST else r
+
+
+def widest_word_index(r):
+    """Region index e of the count r = 4h + a - 4 (a = 4..7) of STATS_REGION_WIDEST."""
+    return 8 * (r // 4) + 4 + r % 4
+
+
 class Stats:
-    def __init__(self, streams):
+    def __init__(self, streams, enterprise=None):
         self.streams = streams
+        # the enterprise build is the one with two streams
+        self.enterprise = streams > 1 if enterprise is None else bool(enterprise)
         self.live = self._zero()
         self.snap = self._zero()
         self.groups = [[] for _ in range(streams)]
@@ -78,15 +95,19 @@ class Stats:
         if position == 1:
             current["step"] = (voffset - current["center"]) & 0xFF
         if position == group_size - 1:
-            self.groups[stream].append((is_soft, page_type, current["center"], current["step"]))
+            self.groups[stream].append((is_soft, page_type, current["center"], current["step"],
+                                        group_size))
 
     def sense_done(self, stream, group_last, error, regions):
+        """End of a sense. `regions` holds 8 or 16 counts; 8 are taken as the first 8 of 16."""
         if not group_last:
             self.error_seen[stream] |= bool(error)
             return
-        is_soft, page_type, center, step = self.groups[stream].pop(0)
+        is_soft, page_type, center, step, senses = self.groups[stream].pop(0)
         if is_soft and not self.error_seen[stream] and not error:
-            self.live["records"][stream][page_type] = (list(regions), suggested_offset(center, step, regions))
+            counts = list(regions) + [0] * (REGIONS_WIDEST - len(regions))
+            self.live["records"][stream][page_type] = (
+                counts, suggested_offset(center, step, counts, senses), senses)
         self.error_seen[stream] = False
 
     # registers
@@ -120,10 +141,22 @@ class Stats:
             record = snap["records"][stream][page]
             if record is None:
                 return 0, False
-            regions, offset = record
+            regions, offset, senses = record
             if word == 4:
-                return offset | (1 << 8), False
-            return regions[2 * word] | (regions[2 * word + 1] << 16), False
+                count = senses << 12 if self.enterprise else 0
+                return offset | (1 << 8) | count, False
+            low, high = (region_word_index(senses, 2 * word + i) for i in (0, 1))
+            return regions[low] | (regions[high] << 16), False
+        if (self.enterprise and ADDR_REGION_WIDEST <= addr < ADDR_REGION_WIDEST + 0x40 * self.streams
+                and addr % 4 == 0):
+            stream = (addr - ADDR_REGION_WIDEST) >> 6
+            page = (addr >> 4) & 3
+            word = (addr >> 2) & 3
+            record = snap["records"][stream][page]
+            if record is None or record[2] != WIDEST:
+                return 0, False
+            low, high = (widest_word_index(2 * word + i) for i in (0, 1))
+            return record[0][low] | (record[0][high] << 16), False
         return 0, True
 
     def write(self, addr, value):

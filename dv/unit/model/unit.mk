@@ -21,3 +21,7 @@ hdec-sweep:
 
 sdec-sweep:
 	$(PYTHON) dv/model/sdec_sweep.py
+
+# the 7- and 15-sense paths alone, at the 7-sense points either side of its crossing
+sdec-sweep-widest:
+	$(PYTHON) dv/model/sdec_sweep.py --paths widest --grid7 3.8,3.9
