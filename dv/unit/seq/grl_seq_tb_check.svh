@@ -1,3 +1,29 @@
+function automatic int signed_offset(logic [VOFFSET_W-1:0] offset);
+  return int'($signed(offset));
+endfunction
+
+function automatic string describe(job_rec_t rec);
+  string weights;
+  weights = "";
+  for (int k = 0; k <= int'(rec.job.retries) && k < READS; k++) begin
+    weights = {weights, $sformatf(" %0d", rec.initial_weight[k])};
+  end
+  return $sformatf(
+      "[plan %0d page %0d budget %0d retries %0d start %0b wide %0b widest %0b center %0d weights%s]",
+      int'(rec.kind),
+      rec.job.page_type,
+      rec.job.budget,
+      rec.job.retries,
+      rec.job.flag_start_soft,
+      rec.job.flag_soft_wide,
+      rec.job.flag_soft_widest,
+      signed_offset(
+          rec.job.soft_center
+      ),
+      weights
+  );
+endfunction
+
 // the sense request fields follow from the job and the expected offset
 function automatic void check_request(int stream, sense_req_t request);
   int tag;
@@ -25,6 +51,7 @@ function automatic void check_request(int stream, sense_req_t request);
            ));
     end else begin
       cover_soft_abort_mid_group++;
+      if (rec.expected_size[k] == SENSES_WIDEST) cover_widest_abort_mid_group++;
     end
   end
   beats = PAGE_BEAT_W'(int'(rec.job.geom.n_cols) * (rec.job.geom.z512 ? 2 : 1)
@@ -41,20 +68,33 @@ function automatic void check_request(int stream, sense_req_t request);
       || request.geom != rec.job.geom
       || request.is_soft != (rec.expected_read[k] == SOFT_READ)) begin
     fail($sformatf(
-         "tag %0d sense %0d on stream %0d: got offset %0d position %0d of %0d beats %0d, want offset %0d position %0d of %0d beats %0d",
+         "tag %0d %s sense %0d on stream %0d: got offset %0d position %0d of %0d beats %0d, want offset %0d position %0d of %0d beats %0d",
          tag,
+         describe(
+             rec
+         ),
          k,
          stream,
-         request.req.voffset,
+         signed_offset(
+             request.req.voffset
+         ),
          request.req.position,
          request.req.group_size,
          request.req.beats,
-         rec.expected_offset[k],
+         signed_offset(
+             rec.expected_offset[k]
+         ),
          rec.expected_pos[k],
          rec.expected_size[k],
          beats
          ));
   end
+  case (rec.expected_clip[k])
+    -1: cover_clip_low++;
+    1: cover_clip_high++;
+    -2, 2: cover_wrap++;
+    default: ;
+  endcase
 endfunction
 
 function automatic string show(cpl_req_t entry);
@@ -105,9 +145,14 @@ function automatic void check_completion(cpl_req_t got);
   // a job cut by a time-out ends there, and one in flight during a fault may have been
   // stopped before its next sense
   if (!rec.aborted && rec.fault_cut) begin
+    int soft_issued;
     want = fault_expected(tag, rec.fault_read);
     fault_form = 1'b1;
     cover_fault_cut++;
+    soft_issued = rec.issued - (rec.expected_senses - rec.soft_size);
+    if (rec.fault_read == SOFT_READ && soft_issued > 0 && soft_issued < rec.soft_size) begin
+      cover_fault_mid_group[rec.soft_size]++;
+    end
   end else if (!rec.aborted && rec.fault_overlap && got != want
                && rec.issued < rec.expected_senses) begin
     want = fault_expected(tag, rec.expected_read[rec.issued]);
@@ -154,7 +199,8 @@ function automatic void check_completion(cpl_req_t got);
            ));
     end
     if (got != want) begin
-      fail($sformatf("tag %0d completion %s, want %s", tag, show(got), show(want)));
+      fail($sformatf("tag %0d %s completion %s, want %s", tag, describe(rec), show(got), show(want)
+           ));
     end
     if (want.status == ST_OK && want.step != STEP_DEFAULT) cover_retry_pass++;
     if (want.status == ST_OK && rec.outcome[0] == MISCORRECT) cover_miscorrect_then_pass++;
@@ -162,13 +208,31 @@ function automatic void check_completion(cpl_req_t got);
     if (rec.job.flag_start_soft) cover_start_soft++;
     if (rec.cut == 7) cover_cut_wide++;
     if (rec.cut == 3) cover_cut_narrow++;
+    if (rec.cut == 15) cover_cut_widest++;
+    cover_plan_checked[rec.kind]++;
+    if (rec.job.flag_start_soft && rec.job.flag_soft_widest) begin
+      cover_start_widest[rec.soft_size]++;
+    end
     if (rec.soft_size != 0) begin
+      int left;
+      left = int'(rec.job.budget) - (rec.expected_senses - rec.soft_size);
       cover_soft_size[rec.soft_size]++;
       cover_soft_status[got.status]++;
       if (rec.job.flag_start_soft) cover_start_soft_size[rec.soft_size]++;
       if (rec.soft_wide_by_weight && rec.soft_size == 7) cover_soft_wide_weight++;
       if (rec.soft_wide_by_weight && rec.soft_size == 3) cover_soft_narrow_budget++;
+      if (rec.soft_widest_by_weight && rec.soft_size == 15) cover_widest_weight++;
+      if (rec.soft_widest_by_weight && rec.soft_size == 7) cover_widest_to_wide++;
+      if (rec.soft_widest_by_weight && rec.soft_size == 3) cover_widest_to_narrow++;
+      if (rec.soft_widest_by_weight && !rec.soft_wide_by_weight && rec.soft_size == 3
+          && left >= SENSES_WIDE) begin
+        cover_between_to_narrow++;
+      end
       if (got.status == ST_NAND_ERROR) cover_soft_nand++;
+      if (rec.soft_size == 15 && got.status == ST_NAND_ERROR && rec.soft_error_pos > 0
+          && rec.soft_error_pos < 14 && rec.issued == rec.expected_senses) begin
+        cover_widest_nand_mid_group++;
+      end
     end else if (rec.job.flag_start_soft) begin
       cover_start_soft_size[0]++;
     end
@@ -204,4 +268,5 @@ function automatic void clear_models();
   abort_passed = 1'b0;
   fault_on = '0;
   fault_on_seen = '0;
+  fault_force = '0;
 endfunction

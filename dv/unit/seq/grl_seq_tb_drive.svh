@@ -88,6 +88,7 @@ always @(posedge clk) begin
         item.cut = 1'b0;
         sensing[stream].push_back(item);
         trigger_abort(tag, STAGE_SENSE, item.read, 3);
+        if (jobs[tag].fault_at_sense == jobs[tag].issued) fault_force[stream] = 1'b1;
         jobs[tag].issued++;
         jobs[tag].outstanding++;
         jobs[tag].busy++;
@@ -288,7 +289,7 @@ always @(posedge clk) begin
     end
 
     // next cycle: new job into a free tag
-    if ((!hif_seq_job_valid || seq_hif_job_ready) && submitted < JOBS && chance(60)) begin
+    if ((!hif_seq_job_valid || seq_hif_job_ready) && submitted < job_total && chance(60)) begin
       int start;
       start = pick(0, TAGS - 1);
       for (int offset = 0; offset < TAGS; offset++) begin
@@ -352,7 +353,10 @@ always @(posedge clk) begin
           fault_on[stream] = 1'b0;
           comb_seq_fault[stream] <= 1'b0;
         end
-      end else if (cycle > 100 && pick(0, sensing[stream].size() != 0 ? 1499 : 7999) == 0) begin
+      end else if (fault_force[stream] || (cycle > 100 && pick(
+              0, sensing[stream].size() != 0 ? 1499 : 7999
+          ) == 0)) begin
+        fault_force[stream] = 1'b0;
         fault_on[stream] = 1'b1;
         fault_since[stream] = cycle;
         cover_fault_entries++;

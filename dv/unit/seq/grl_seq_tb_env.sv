@@ -8,11 +8,11 @@ module grl_seq_tb_env
 );
 
   localparam bit ENTERPRISE = (STREAMS > 1);
+  localparam int unsigned GROUP_MAX = ENTERPRISE ? SENSES_WIDEST : SENSES_NARROW;
   localparam int unsigned READS = RETRY_MAX + 1;
   localparam int unsigned SOFT_READ = READS;
   localparam int unsigned SENSE_SLOTS = 32;
   localparam int unsigned OUTBUFS = 2;
-  localparam int unsigned RESET_AT_JOB = JOBS / 2;
   localparam int unsigned HANG_LIMIT = 20000;
 
   // read outcomes of a script
@@ -23,6 +23,29 @@ module grl_seq_tb_env
     NAND_ERR,
     LIMIT_PASS
   } outcome_e;
+
+  // directed job shapes, ahead of the random jobs
+  typedef enum int {
+    PLAN_RANDOM,
+    PLAN_GRID,
+    PLAN_START,
+    PLAN_SATURATE,
+    PLAN_ABORT,
+    PLAN_NAND,
+    PLAN_TIMEOUT,
+    PLAN_KINDS
+  } plan_e;
+
+  typedef struct {
+    plan_e kind;
+    int page;
+    int budget;
+    int retries;
+    int weight;
+    int asked;
+    bit asked_wide;
+    int center;
+  } plan_t;
 
   typedef enum int {
     STAGE_NONE,
@@ -37,6 +60,7 @@ module grl_seq_tb_env
   typedef struct {
     bit active;
     bit admitted;
+    plan_e kind;
     seq_job_t job;
     // reads 0 to 8 are hard, SOFT_READ is the soft read
     outcome_e outcome[READS+1];
@@ -53,9 +77,14 @@ module grl_seq_tb_env
     int expected_read[SENSE_SLOTS];
     int expected_pos[SENSE_SLOTS];
     int expected_size[SENSE_SLOTS];
+    // -1 or +1 where a 15-sense offset was clipped, -2 or +2 where a 3/7-sense offset wrapped
+    int expected_clip[SENSE_SLOTS];
     int flow[$];
     int soft_size;
     bit soft_wide_by_weight;
+    bit soft_widest_by_weight;
+    // the request that puts its stream into a time-out, -1 for none
+    int fault_at_sense;
     cpl_req_t expected;
     // observed
     int issued;
@@ -181,6 +210,11 @@ module grl_seq_tb_env
   logic [TAG_W-1:0] abort_passed_tag;
   int dropped;
   int ready_percent[STREAMS];
+  plan_t directed[$];
+  int directed_total;
+  int directed_count[PLAN_KINDS];
+  int job_total;
+  int reset_at_job;
 
   longint cycle;
   int submitted;
@@ -203,11 +237,24 @@ module grl_seq_tb_env
   int cover_abort_ignored;
   int cover_retry_pass;
   int cover_miscorrect_then_pass;
-  int cover_soft_size[8];
+  int cover_soft_size[SENSES_MAX+1];
   int cover_soft_status[10];
   int cover_soft_wide_weight;
   int cover_soft_narrow_budget;
-  int cover_start_soft_size[8];
+  int cover_start_soft_size[SENSES_MAX+1];
+  int cover_widest_weight;
+  int cover_widest_to_wide;
+  int cover_widest_to_narrow;
+  int cover_between_to_narrow;
+  int cover_cut_widest;
+  int cover_start_widest[SENSES_MAX+1];
+  int cover_clip_low;
+  int cover_clip_high;
+  int cover_wrap;
+  int cover_widest_abort_mid_group;
+  int cover_widest_nand_mid_group;
+  int cover_fault_mid_group[SENSES_MAX+1];
+  int cover_plan_checked[PLAN_KINDS];
   int cover_soft_nand;
   int cover_soft_abort_stage[7];
   int cover_soft_abort_mid_group;
@@ -221,6 +268,7 @@ module grl_seq_tb_env
   bit [STREAMS-1:0] fault_on;
   bit [STREAMS-1:0] fault_on_seen;
   bit [STREAMS-1:0] done_cut_now;
+  bit [STREAMS-1:0] fault_force;
   longint fault_since[STREAMS];
 
   initial begin
@@ -245,17 +293,29 @@ module grl_seq_tb_env
   endfunction
 
   // page types
+  // page 1 has its widest threshold below the wide one, page 2 keeps the reset value, and
+  // page 3 asks for 15 senses at any weight above zero but never for 7
   initial begin
     for (int unsigned page = 0; page < PAGE_TYPES; page++) begin
       for (int unsigned k = 0; k < READS; k++) begin
         hif_seq_page_cfg[page].offsets[k] = VOFFSET_W'($urandom);
       end
-      hif_seq_page_cfg[page].soft_step = VOFFSET_W'($urandom);
+      hif_seq_page_cfg[page].soft_step   = VOFFSET_W'($urandom);
+      hif_seq_page_cfg[page].widest_step = VOFFSET_W'($urandom);
     end
     hif_seq_page_cfg[0].wide_threshold = SYN_WEIGHT_W'(150);
     hif_seq_page_cfg[1].wide_threshold = SYN_WEIGHT_W'(400);
     hif_seq_page_cfg[2].wide_threshold = SYN_WEIGHT_W'(0);
     hif_seq_page_cfg[3].wide_threshold = SYN_WEIGHT_W'(8191);
+    hif_seq_page_cfg[0].widest_threshold = SYN_WEIGHT_W'(600);
+    hif_seq_page_cfg[1].widest_threshold = SYN_WEIGHT_W'(300);
+    hif_seq_page_cfg[2].widest_threshold = WIDEST_THRESHOLD_RESET;
+    hif_seq_page_cfg[3].widest_threshold = SYN_WEIGHT_W'(0);
+    hif_seq_page_cfg[0].soft_step = VOFFSET_W'(20);
+    hif_seq_page_cfg[0].widest_step = VOFFSET_W'(20);
+    hif_seq_page_cfg[1].soft_step = VOFFSET_W'(255);
+    hif_seq_page_cfg[1].widest_step = VOFFSET_W'(255);
+    hif_seq_page_cfg[2].widest_step = VOFFSET_W'(0);
   end
 
   `include "grl_seq_tb_model.svh"
@@ -273,6 +333,10 @@ module grl_seq_tb_env
 
   initial begin
     finished = 1'b0;
+    make_directed();
+    directed_total = directed.size();
+    job_total = directed_total + JOBS;
+    reset_at_job = directed_total + JOBS / 2;
     cycle = 0;
     submitted = 0;
     completed = 0;
@@ -309,14 +373,14 @@ module grl_seq_tb_env
     rst_n <= 1'b1;
 
     // one reset in mid-traffic, then the rest of the jobs
-    wait (submitted >= RESET_AT_JOB);
+    wait (submitted >= reset_at_job);
     repeat (pick(1, 50)) @(posedge clk);
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     reset_done = 1'b1;
 
-    wait (submitted >= JOBS);
+    wait (submitted >= job_total);
     while (1) begin
       int active;
       @(posedge clk);
@@ -375,6 +439,7 @@ module grl_seq_tb_env
     if (cover_soft_size[3] == 0 || (ENTERPRISE && cover_soft_size[7] == 0))
       fail("a soft group size never seen");
     if (!ENTERPRISE && cover_soft_size[7] != 0) fail("7 senses in the client build");
+    if (!ENTERPRISE && cover_soft_size[15] != 0) fail("15 senses in the client build");
     if (ENTERPRISE && (cover_soft_wide_weight == 0 || cover_soft_narrow_budget == 0)) begin
       fail("the wide rule was not exercised both ways");
     end
@@ -404,6 +469,56 @@ module grl_seq_tb_env
         || cover_fault_refused == 0) begin
       fail("time-out cases not reached");
     end
+
+    // 15-sense read
+    $display(
+        "soft reads of 15 %0d, by weight %0d, widest weight on 7 %0d and on 3 %0d, between on 3 %0d",
+        cover_soft_size[15], cover_widest_weight, cover_widest_to_wide, cover_widest_to_narrow,
+        cover_between_to_narrow);
+    $display("retries cut by the 15-sense need %0d", cover_cut_widest);
+    $display("start at soft asking 15: none %0d, 3 %0d, 7 %0d, 15 %0d", cover_start_widest[0],
+             cover_start_widest[3], cover_start_widest[7], cover_start_widest[15]);
+    $display("15-sense offsets clipped low %0d high %0d, 3/7-sense offsets wrapped %0d",
+             cover_clip_low, cover_clip_high, cover_wrap);
+    $display("15-sense groups: abort mid group %0d, nand error mid group %0d",
+             cover_widest_abort_mid_group, cover_widest_nand_mid_group);
+    $display("time-outs mid group: 3 %0d, 7 %0d, 15 %0d", cover_fault_mid_group[3],
+             cover_fault_mid_group[7], cover_fault_mid_group[15]);
+    $display(
+        "directed jobs checked: grid %0d of %0d, start %0d of %0d, saturate %0d of %0d, nand %0d of %0d, time-out %0d of %0d",
+        cover_plan_checked[PLAN_GRID], directed_count[PLAN_GRID], cover_plan_checked[PLAN_START],
+        directed_count[PLAN_START], cover_plan_checked[PLAN_SATURATE],
+        directed_count[PLAN_SATURATE], cover_plan_checked[PLAN_NAND], directed_count[PLAN_NAND],
+        cover_plan_checked[PLAN_TIMEOUT], directed_count[PLAN_TIMEOUT]);
+    for (int kind = int'(PLAN_GRID); kind < int'(PLAN_KINDS); kind++) begin
+      if (kind != int'(PLAN_ABORT) && cover_plan_checked[kind] != directed_count[kind]) begin
+        fail($sformatf(
+             "directed jobs of kind %0d: %0d of %0d checked",
+             kind,
+             cover_plan_checked[kind],
+             directed_count[kind]
+             ));
+      end
+    end
+    if (cover_start_widest[3] == 0 || cover_start_widest[0] == 0)
+      fail("start at soft asking 15 never fell back");
+    if (cover_wrap == 0) fail("no 3/7-sense offset wrapped");
+    if (cover_fault_mid_group[GROUP_MAX] == 0) begin
+      fail("no time-out in the middle of a group");
+    end
+    if (ENTERPRISE) begin
+      if (cover_widest_weight == 0 || cover_widest_to_wide == 0 || cover_widest_to_narrow == 0
+          || cover_between_to_narrow == 0) begin
+        fail("the 15-sense width choice was not exercised every way");
+      end
+      if (cover_cut_widest == 0) fail("no retry cut by the 15-sense need");
+      if (cover_start_widest[7] == 0 || cover_start_widest[15] == 0)
+        fail("start at soft asking 15 not seen with 7 and 15");
+      if (cover_clip_low == 0 || cover_clip_high == 0) fail("15-sense offsets never clipped");
+      if (cover_widest_abort_mid_group == 0 || cover_widest_nand_mid_group == 0)
+        fail("15-sense group not cut by an abort or a nand error");
+    end
+
     if (!reset_done) fail("no reset in mid-traffic");
     $display("dropped at reset %0d", dropped);
     if (completed + dropped != submitted) fail("jobs lost");

@@ -1,10 +1,112 @@
-// random job with its scripted outcomes
+function automatic plan_t plan_of(plan_e kind, int page, int budget, int retries, int weight,
+                                  int asked, bit asked_wide, int center);
+  plan_t plan;
+  plan.kind = kind;
+  plan.page = page;
+  plan.budget = budget;
+  plan.retries = retries;
+  plan.weight = weight;
+  plan.asked = asked;
+  plan.asked_wide = asked_wide;
+  plan.center = center;
+  return plan;
+endfunction
+
+// directed jobs, shuffled within each kind
+function automatic void make_directed();
+  plan_t list[$];
+  // weights below, at, between and above the two thresholds of pages 0 and 1
+  int weights[2][7] = '{'{0, 150, 151, 400, 600, 601, 8191}, '{0, 300, 301, 350, 400, 401, 8191}};
+  int budgets[11] = '{1, 2, 3, 4, 6, 7, 8, 14, 15, 16, 31};
+  int asks[4] = '{3, 7, 15, 15};
+
+  directed = {};
+  for (int page = 0; page < 2; page++) begin
+    for (int budget = 7; budget <= 24; budget++) begin
+      for (int retries = 0; retries <= RETRY_MAX; retries++) begin
+        foreach (weights[page][index]) begin
+          list.push_back(plan_of(PLAN_GRID, page, budget, retries, weights[page][index], 0, 0, 0));
+        end
+      end
+    end
+  end
+  list.shuffle();
+  directed = {directed, list};
+
+  list = {};
+  for (int page = 0; page < PAGE_TYPES; page++) begin
+    foreach (budgets[index]) begin
+      foreach (asks[ask]) begin
+        list.push_back(
+            plan_of(PLAN_START, page, budgets[index], 0, 0, asks[ask], ask == 3, pick(-128, 127)));
+      end
+    end
+  end
+  list.shuffle();
+  directed = {directed, list};
+
+  // centers and steps that clip at both ends, and the same centers with 3 and 7 senses
+  list = {};
+  foreach (asks[ask]) begin
+    foreach (budgets[index]) begin
+      list.push_back(plan_of(PLAN_SATURATE, 0, budgets[index], 0, 0, asks[ask], ask == 3, 120));
+      list.push_back(plan_of(PLAN_SATURATE, 0, budgets[index], 0, 0, asks[ask], ask == 3, 30));
+      list.push_back(plan_of(PLAN_SATURATE, 1, budgets[index], 0, 0, asks[ask], ask == 3, -128));
+      list.push_back(plan_of(PLAN_SATURATE, 1, budgets[index], 0, 0, asks[ask], ask == 3, 127));
+    end
+  end
+  list.shuffle();
+  directed = {directed, list};
+
+  // 15-sense groups cut by an abort, a nand error or a time-out, after hard steps on page 3
+  // or started at soft
+  list = {};
+  for (int index = 0; index < 40; index++) begin
+    list.push_back(plan_of(PLAN_ABORT, 3, pick(16, 31), pick(0, RETRY_MAX), pick(1, 900), 0, 0, 0));
+    list.push_back(plan_of(PLAN_NAND, 3, pick(16, 31), pick(0, RETRY_MAX), pick(1, 900), 0, 0, 0));
+    list.push_back(plan_of(PLAN_TIMEOUT, 3, pick(16, 31), pick(0, RETRY_MAX), pick(1, 900), 0, 0, 0
+                   ));
+    list.push_back(plan_of(PLAN_ABORT, pick(0, 3), pick(15, 31), 0, 0, 15, 0, pick(-128, 127)));
+    list.push_back(plan_of(PLAN_NAND, pick(0, 3), pick(15, 31), 0, 0, 15, 0, pick(-128, 127)));
+    list.push_back(plan_of(PLAN_TIMEOUT, pick(0, 3), pick(15, 31), 0, 0, 15, 0, pick(-128, 127)));
+  end
+  list.shuffle();
+  directed = {directed, list};
+
+  foreach (directed[index]) directed_count[directed[index].kind]++;
+endfunction
+
+// hard steps that all fail, the lowest initial weight on one of them
+function automatic void script_hard(ref job_rec_t rec, input int weight, input int retries);
+  int best_read;
+  best_read = pick(0, retries);
+  for (int k = 0; k < READS; k++) begin
+    if (k == best_read || chance(20)) begin
+      rec.initial_weight[k] = weight;
+    end else begin
+      rec.initial_weight[k] = (weight + pick(1, 40) > 8191) ? 8191 : weight + pick(1, 40);
+    end
+    rec.outcome[k] = (rec.initial_weight[k] == 0 || chance(20)) ? MISCORRECT : NOT_CONVERGED;
+    rec.iterations[k] = pick(1, 30);
+    rec.final_weight[k] = (rec.outcome[k] == NOT_CONVERGED) ? pick(1, 900) : 0;
+    rec.check_weight[k] = (rec.outcome[k] == MISCORRECT) ? pick(0, 300) : 0;
+  end
+endfunction
+
+// random job with its scripted outcomes, shaped by the next directed plan if any is left
 function automatic void new_job(int tag);
   job_rec_t rec;
+  plan_t plan;
   int profile;
   int eligible[$];
 
+  if (directed.size() != 0) begin
+    plan = directed.pop_front();
+  end else begin
+    plan.kind = PLAN_RANDOM;
+  end
   rec = jobs[tag];
+  rec.kind = plan.kind;
   rec.active = 1'b1;
   rec.admitted = 1'b0;
   rec.job = '0;
@@ -17,6 +119,7 @@ function automatic void new_job(int tag);
   rec.job.flag_stop_default = chance(8);
   rec.job.flag_start_soft = chance(6);
   rec.job.flag_soft_wide = 1'($urandom);
+  rec.job.flag_soft_widest = chance(40);
   rec.job.page_addr = $urandom;
   rec.job.retries = RETRY_W'(pick(0, RETRY_MAX));
   rec.job.budget = BUDGET_W'(chance(50) ? pick(1, 10) : pick(11, 31));
@@ -68,7 +171,7 @@ function automatic void new_job(int tag);
     6, 7, 8: rec.outcome[SOFT_READ] = NOT_CONVERGED;
     default: rec.outcome[SOFT_READ] = LIMIT_PASS;
   endcase
-  rec.soft_error_pos = chance(6) ? pick(0, 6) : -1;
+  rec.soft_error_pos = chance(6) ? pick(0, SENSES_MAX - 1) : -1;
   rec.iterations[SOFT_READ] = pick(1, 50);
   rec.initial_weight[SOFT_READ] = 0;
   rec.final_weight[SOFT_READ] = (rec.outcome[SOFT_READ] inside {PASS, MISCORRECT}) ? 0 :
@@ -89,13 +192,49 @@ function automatic void new_job(int tag);
   rec.fault_cut = 1'b0;
   rec.fault_read = 0;
   rec.fault_overlap = 1'b0;
+  rec.fault_at_sense = -1;
   rec.cpl_offered = 1'b0;
+
+  // directed shape
+  if (plan.kind != PLAN_RANDOM) begin
+    rec.job.stream = STREAM_W'(ENTERPRISE ? $urandom % 2 : 0);
+    rec.job.page_type = PAGE_TYPE_W'(plan.page);
+    rec.job.budget = BUDGET_W'(plan.budget);
+    rec.job.retries = RETRY_W'(plan.retries);
+    rec.job.flag_stop_default = 1'b0;
+    rec.job.flag_start_soft = (plan.asked != 0);
+    rec.job.flag_soft_widest = (plan.asked == SENSES_WIDEST);
+    rec.job.flag_soft_wide = (plan.asked == SENSES_WIDE) || plan.asked_wide;
+    rec.job.soft_center = VOFFSET_W'(plan.center);
+    if (plan.asked != 0) rec.job.flag_stop_default = chance(20);
+    rec.soft_error_pos = -1;
+    rec.write_error = 1'b0;
+    if (plan.asked == 0) script_hard(rec, plan.weight, plan.retries);
+  end
   jobs[tag] = rec;
   policy(tag);
   rec = jobs[tag];
 
+  // a nand error or a time-out inside the soft group, off its ends
+  if (plan.kind inside {PLAN_NAND, PLAN_TIMEOUT} && rec.soft_size != 0) begin
+    int pos;
+    pos = pick(1, rec.soft_size - 2);
+    if (plan.kind == PLAN_NAND) begin
+      rec.soft_error_pos = pos;
+      jobs[tag] = rec;
+      policy(tag);
+      rec = jobs[tag];
+    end else begin
+      rec.fault_at_sense = rec.expected_senses - rec.soft_size + pos;
+    end
+  end
+
   // abort plan on a stage the script reaches, the soft read more often
-  if (chance(16) || (rec.soft_size != 0 && chance(20))) begin
+  if (plan.kind == PLAN_ABORT && rec.soft_size != 0) begin
+    rec.abort_stage = STAGE_SENSE;
+    rec.abort_read  = SOFT_READ;
+    rec.abort_armed = 1'b1;
+  end else if (plan.kind == PLAN_RANDOM && (chance(16) || (rec.soft_size != 0 && chance(20)))) begin
     rec.abort_stage = stage_e'(pick(int'(STAGE_WAIT), int'(STAGE_ANY)));
     foreach (rec.flow[index]) begin
       int k;

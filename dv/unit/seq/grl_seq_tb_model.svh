@@ -1,34 +1,91 @@
 // policy model from the job flow rules
 function automatic void add_sense(ref job_rec_t rec, input int read, input int pos, input int size,
-                                  input logic [VOFFSET_W-1:0] offset);
+                                  input logic [VOFFSET_W-1:0] offset, input int clipped = 0);
   rec.expected_offset[rec.expected_senses] = offset;
   rec.expected_read[rec.expected_senses] = read;
   rec.expected_pos[rec.expected_senses] = pos;
   rec.expected_size[rec.expected_senses] = size;
+  rec.expected_clip[rec.expected_senses] = clipped;
   rec.expected_senses++;
 endfunction
 
-// soft group in position order: the center, then +k and -k soft steps
+// 15-sense offsets clip to the signed range, -1 below it and +1 above
+function automatic int clip_side(int value);
+  if (value < -128) return -1;
+  if (value > 127) return 1;
+  return 0;
+endfunction
+
+// soft group in position order: the center, then +k and -k steps
 function automatic void add_soft_read(ref job_rec_t rec, input logic [VOFFSET_W-1:0] center,
                                       input int size);
   logic [VOFFSET_W-1:0] step;
+  int widest_step;
   step = hif_seq_page_cfg[rec.job.page_type].soft_step;
+  widest_step = int'(hif_seq_page_cfg[rec.job.page_type].widest_step);
   rec.flow.push_back(SOFT_READ);
   rec.soft_size = size;
   for (int pos = 0; pos < size; pos++) begin
     int k;
+    int sign;
+    int value;
     logic [VOFFSET_W-1:0] offset;
     k = (pos + 1) / 2;
-    offset = (pos == 0) ? center : (pos % 2 == 1) ? center + VOFFSET_W'(k * int'(step))
-                                                  : center - VOFFSET_W'(k * int'(step));
-    add_sense(rec, SOFT_READ, pos, size, offset);
+    sign = (pos % 2 == 1) ? 1 : -1;
+    if (size == SENSES_WIDEST) begin
+      value = int'($signed(center)) + sign * k * widest_step;
+      case (clip_side(
+          value
+      ))
+        -1: offset = VOFFSET_W'(-128);
+        1: offset = VOFFSET_W'(127);
+        default: offset = VOFFSET_W'(value);
+      endcase
+      add_sense(rec, SOFT_READ, pos, size, offset, clip_side(value));
+    end else begin
+      value = int'($signed(center)) + sign * k * int'(step);
+      offset = (pos == 0) ? center : (sign > 0) ? center + VOFFSET_W'(k * int'(step))
+                                                : center - VOFFSET_W'(k * int'(step));
+      add_sense(rec, SOFT_READ, pos, size, offset, 2 * clip_side(value));
+    end
   end
 endfunction
 
-function automatic int soft_group(bit wide, int left);
-  if (left < 3) return 0;
-  if (ENTERPRISE && wide && left >= 7) return 7;
-  return 3;
+// width after the hard steps, each rule tried alone in order
+function automatic int soft_group(int weight, int page, int left);
+  if (ENTERPRISE && weight > int'(hif_seq_page_cfg[page].widest_threshold)
+      && left >= SENSES_WIDEST) begin
+    return SENSES_WIDEST;
+  end
+  if (ENTERPRISE && weight > int'(hif_seq_page_cfg[page].wide_threshold) && left >= SENSES_WIDE) begin
+    return SENSES_WIDE;
+  end
+  if (left >= SENSES_NARROW) return SENSES_NARROW;
+  return 0;
+endfunction
+
+// senses a retry must leave for the soft read
+function automatic int retry_need(int weight, int page, int left);
+  if (ENTERPRISE && weight > int'(hif_seq_page_cfg[page].widest_threshold)
+      && left >= SENSES_WIDEST) begin
+    return SENSES_WIDEST;
+  end
+  if (ENTERPRISE && weight > int'(hif_seq_page_cfg[page].wide_threshold)) return SENSES_WIDE;
+  return SENSES_NARROW;
+endfunction
+
+function automatic int soft_asked(seq_job_t job);
+  if (job.flag_soft_widest) return SENSES_WIDEST;
+  if (job.flag_soft_wide) return SENSES_WIDE;
+  return SENSES_NARROW;
+endfunction
+
+// start at soft: no threshold, the request and the budget alone
+function automatic int start_soft_group(int asked, int budget);
+  if (asked == SENSES_WIDEST && ENTERPRISE && budget >= SENSES_WIDEST) return SENSES_WIDEST;
+  if (asked >= SENSES_WIDE && ENTERPRISE && budget >= SENSES_WIDE) return SENSES_WIDE;
+  if (budget >= SENSES_NARROW) return SENSES_NARROW;
+  return 0;
 endfunction
 
 // completion of a soft read that ran to its end
@@ -67,11 +124,13 @@ function automatic void policy(int tag);
   int need;
   int k;
   int size;
+  int page;
   logic [VOFFSET_W-1:0] best_offset;
   logic [VOFFSET_W-1:0] offset;
   cpl_req_t expected;
 
   rec = jobs[tag];
+  page = int'(rec.job.page_type);
   rec.cut = 0;
   expected = '0;
   expected.tag = TAG_W'(tag);
@@ -79,6 +138,7 @@ function automatic void policy(int tag);
   rec.flow = {};
   rec.soft_size = 0;
   rec.soft_wide_by_weight = 1'b0;
+  rec.soft_widest_by_weight = 1'b0;
   used = 0;
   best = 0;
   first = 0;
@@ -94,7 +154,7 @@ function automatic void policy(int tag);
     expected.status = ST_UNCORRECTABLE;
     expected.step = STEP_NONE;
     expected.best_offset = rec.job.soft_center;
-    size = soft_group(rec.job.flag_soft_wide, int'(rec.job.budget));
+    size = start_soft_group(soft_asked(rec.job), int'(rec.job.budget));
     if (size != 0) begin
       add_soft_read(rec, rec.job.soft_center, size);
       finish_soft(rec, expected);
@@ -106,7 +166,7 @@ function automatic void policy(int tag);
   end
 
   forever begin
-    offset = hif_seq_page_cfg[rec.job.page_type].offsets[k];
+    offset = hif_seq_page_cfg[page].offsets[k];
     rec.flow.push_back(k);
     add_sense(rec, k, 0, 1, offset);
     used++;
@@ -143,7 +203,7 @@ function automatic void policy(int tag);
     if (k + 1 > int'(rec.job.retries)) begin
       break;
     end
-    need = (ENTERPRISE && best > int'(hif_seq_page_cfg[rec.job.page_type].wide_threshold)) ? 7 : 3;
+    need = retry_need(best, page, int'(rec.job.budget) - used);
     if (int'(rec.job.budget) - used - 1 < need) begin
       rec.cut = need;
       break;
@@ -158,11 +218,11 @@ function automatic void policy(int tag);
 
   // soft read after the hard steps
   if (soft_next) begin
-    bit wide;
-    wide = best > int'(hif_seq_page_cfg[rec.job.page_type].wide_threshold);
-    size = soft_group(wide, int'(rec.job.budget) - used);
+    size = soft_group(best, page, int'(rec.job.budget) - used);
     if (size != 0) begin
-      rec.soft_wide_by_weight = ENTERPRISE && wide;
+      rec.soft_wide_by_weight = ENTERPRISE && best > int'(hif_seq_page_cfg[page].wide_threshold);
+      rec.soft_widest_by_weight = ENTERPRISE
+          && best > int'(hif_seq_page_cfg[page].widest_threshold);
       add_soft_read(rec, best_offset, size);
       used += size;
       finish_soft(rec, expected);

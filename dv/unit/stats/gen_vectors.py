@@ -13,6 +13,8 @@ from grl_model import stats  # noqa: E402
 
 SETTLE = 3
 SATURATE_JOBS = 65_540
+REGIONS = 16
+WIDEST = 15
 
 
 class Writer:
@@ -48,6 +50,7 @@ class Writer:
         self.line("Q", stream, int(soft), page, voffset & 0xFF, position, size)
 
     def done(self, stream, last, error, regions):
+        regions = list(regions) + [0] * (REGIONS - len(regions))
         self.model.sense_done(stream, last, error, regions)
         self.line("E", stream, int(last), int(error), *regions)
 
@@ -66,21 +69,54 @@ class Writer:
         for addr in range(0x400, 0x800, 4):
             self.read(addr)
 
+    def read_record(self, stream, page):
+        for word in range(5):
+            self.read(0x600 + 0x80 * stream + 0x20 * page + 4 * word)
+        for word in range(4):
+            self.read(0x700 + 0x40 * stream + 0x10 * page + 4 * word)
 
-def soft_group(w, rng, stream, page, errors=False):
-    size = int(rng.choice([3, 7]))
-    center = int(rng.integers(-40, 40))
-    step = int(rng.integers(1, 12))
-    offsets = [center] + [center + sign * k * step for k in range(1, size // 2 + 1) for sign in (1, -1)]
-    for position, offset in enumerate(offsets):
+
+def clip(value):
+    return max(-128, min(127, value))
+
+
+def group_offsets(size, center, step):
+    """Offsets by position: 3 and 7 senses wrap, 15 senses clip to the signed range."""
+    offsets = [center]
+    for k in range(1, size // 2 + 1):
+        for sign in (1, -1):
+            offsets.append(clip(center + sign * k * step) if size == WIDEST else center + sign * k * step)
+    return offsets
+
+
+def region_counts(rng, size):
+    """Counts of the group's region indices, the 8 above a 3/7-sense group's reported as zero."""
+    meaningful = REGIONS if size == WIDEST else 8
+    counts = [int(v) for v in rng.integers(0, 3000, meaningful)] + [0] * (REGIONS - meaningful)
+    draw = rng.random()
+    if size == WIDEST and draw < 0.3:
+        # indices 4 and 8 on opposite sides of index 0, so the wrong one gives the other suggestion
+        counts[0] = 1500
+        counts[4], counts[8] = (2000, 1000) if rng.random() < 0.5 else (1000, 2000)
+    elif draw < 0.5:
+        counts[8 if size == WIDEST else 4] = counts[0]
+    return counts
+
+
+def soft_group(w, rng, stream, page, errors=False, size=None, center=None, step=None, counts=None):
+    if size is None:
+        size = int(rng.choice([3, 7, WIDEST] if w.streams > 1 else [3, 7]))
+    if center is None:
+        center = int(rng.integers(-128, 128)) if size == WIDEST else int(rng.integers(-40, 40))
+    if step is None:
+        step = int(rng.integers(0, 256)) if size == WIDEST else int(rng.integers(1, 12))
+    for position, offset in enumerate(group_offsets(size, center, step)):
         w.request(stream, True, page, offset, position, size)
     error_at = int(rng.integers(0, size)) if errors else -1
     for position in range(size):
-        regions = [0] * 8
+        regions = [0] * REGIONS
         if position == size - 1:
-            regions = [int(v) for v in rng.integers(0, 3000, 8)]
-            if rng.random() < 0.2:
-                regions[4] = regions[0]
+            regions = counts if counts is not None else region_counts(rng, size)
         w.done(stream, position == size - 1, position == error_at, regions)
 
 
@@ -124,6 +160,39 @@ def main():
     w.read_all()
     w.write(0x404, 1)
     w.write(0x7FC, 1)
+    w.write(0x700, 1)
+    w.write(0x73C, 1)
+
+    # each record as a 15-sense read, then as a 7-sense read that clears the new words, with
+    # index 8 above index 0 while index 4 is below it
+    sizes = [WIDEST, 7] if w.streams > 1 else [3, 7]
+    for stream in range(w.streams):
+        for page in range(4):
+            for size in sizes:
+                counts = [int(v) for v in rng.integers(1, 60000, REGIONS)]
+                if size != WIDEST:
+                    counts[8:] = [0] * 8
+                counts[0], counts[4] = 500, 400
+                if size == WIDEST:
+                    counts[8] = 600
+                soft_group(w, rng, stream, page, size=size, center=int(rng.integers(-100, 100)),
+                           step=int(rng.integers(1, 20)), counts=counts)
+                w.write(0x400, 1)
+                for other in range(w.streams):
+                    w.read_record(other, page)
+    # clipped 15-sense offsets give the step as sensed, not the register's
+    if w.streams > 1:
+        for stream, page, center, step in ((0, 0, 120, 20), (1, 1, -128, 255), (0, 2, 30, 20),
+                                           (1, 3, 127, 200)):
+            for above in (True, False):
+                counts = [int(v) for v in rng.integers(0, 3000, REGIONS)]
+                counts[0], counts[8] = (100, 200) if above else (200, 100)
+                soft_group(w, rng, stream, page, size=WIDEST, center=center, step=step, counts=counts)
+                w.write(0x400, 1)
+                w.read_record(stream, page)
+    w.write(0x400, 2)
+    w.write(0x400, 1)
+    w.read_all()
 
     # traffic, snapshot, traffic that the snapshot must not show, then clear
     for _ in range(3):
