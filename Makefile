@@ -68,7 +68,8 @@ formal:
 .PHONY: formal-seq
 formal-seq:
 	FORMAL_DIR=$(BUILD)/formal dv/formal/run.sh seq_job:own seq_job:budget seq_job:timed \
-		seq_job:total seq_job:cover seq_job:cover_timed
+		seq_job:total seq_job:cover seq_job:cover_timed seq_job:own_client seq_job:budget_client \
+		seq_job:timed_client seq_job:total_client seq_job:cover_client seq_job:cover_timed_client
 
 # each deliberate test bug of dv/formal/planted.tsv on a copy, its proof expected to fail
 .PHONY: formal-planted
@@ -146,8 +147,11 @@ synth-%:
 synth-sdec:
 	scripts/synth.sh client grl_sdec
 
-# any other unit alone, for example make synth-unit-grl_comb
+# any other unit alone, for example make synth-unit-grl_comb; SYNTH_BUILD=enterprise takes the
+# enterprise file list and SYNTH_PARAMS the unit's parameters, as in
+# make synth-unit-grl_comb SYNTH_BUILD=enterprise SYNTH_PARAMS="-G WIDEST=1"
+SYNTH_BUILD ?= client
 synth-unit-%:
-	scripts/synth.sh client $*
+	GRL_SYNTH_PARAMS="$(SYNTH_PARAMS)" scripts/synth.sh $(SYNTH_BUILD) $*
 
 include syn/pnr.mk

@@ -1,6 +1,7 @@
 export GRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export GRL_BUILD ?= client
 export GRL_FILES ?= rtl/$(GRL_BUILD).f
+export GRL_SYNTH_PARAMS ?=
 
 export PLATFORM = asap7
 export DESIGN_NAME ?= grl_top
@@ -13,7 +14,7 @@ export SYNTH_HDL_FRONTEND = slang
 # the ram wrappers take every array past 4,096 bits to macros, and the other arrays
 # (the 170x32 descriptor fifo among them) are built as flops rather than inferred memories
 export SYNTH_SLANG_ARGS = -D GRL_RAM_MACROS -f $(GRL_FILES) --unroll-limit 100000 --no-implicit-memories \
-	$(if $(GRL_LAYOUT),$(GRL_LAYOUT_$(DESIGN_NAME)))
+	$(if $(GRL_LAYOUT),$(GRL_LAYOUT_$(DESIGN_NAME))) $(GRL_SYNTH_PARAMS)
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
 export SDC_FILE = $(GRL_ROOT)/syn/constraints.sdc

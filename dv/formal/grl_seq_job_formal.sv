@@ -2,6 +2,9 @@ module grl_seq_job_formal
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
+    // the enterprise build at two streams, of which the second stays idle
+    parameter int unsigned STREAMS = 2,
+
     // largest budget admitted, in senses
     parameter int unsigned BUDGET_MAX = 31,
 
@@ -46,7 +49,7 @@ module grl_seq_job_formal
   // completion time bound
   // each term is one wait on a job's way, the other tags' groups, buffer commands and completions
   // included, so a job of budget b completes within (b + 1) * SENSE_TIME + FINISH_TIME cycles
-  localparam int unsigned GROUP_MAX = 3;
+  localparam int unsigned GROUP_MAX = (STREAMS > 1) ? SENSES_WIDEST : SENSES_NARROW;
   localparam int unsigned SENSE_SLOT = SENSE_WAIT + 1;
   localparam int unsigned SENSE_TIME = (TAGS - 1) * GROUP_MAX * SENSE_SLOT + 2 * SENSE_SLOT
       + NAND_WAIT + DECODE_WAIT + CHECK_WAIT + (TAGS - 1) * (OUTBUF_WAIT + 1) + 8;
@@ -59,18 +62,23 @@ module grl_seq_job_formal
   localparam int unsigned WAIT_W = 4;
 
   // largest sense gap in each step of a job, as the timed task's induction needs them
-  localparam int unsigned GAP_PICK = 22;
+  // the figures are those of 3-sense groups, and a longer group adds the answers of its
+  // further senses to every step after a soft read, and its requests to a pick that waits
+  // behind another job's group
+  localparam int unsigned ANSWERS_EXTRA = (GROUP_MAX - SENSES_NARROW) * (NAND_WAIT + 1);
+  localparam int unsigned REQUESTS_EXTRA = (GROUP_MAX - SENSES_NARROW) * SENSE_SLOT;
+  localparam int unsigned GAP_PICK = 22 + REQUESTS_EXTRA;
   localparam int unsigned GAP_DECODE = 7;
   localparam int unsigned GAP_CHECK = 10;
   localparam int unsigned GAP_DECIDE = 11;
   localparam int unsigned GAP_BUFFER = 13;
-  localparam int unsigned GAP_SOFT_DECODE = 20;
-  localparam int unsigned GAP_SOFT_CHECK = 24;
-  localparam int unsigned GAP_DRAIN_ANSWER = 36;
-  localparam int unsigned GAP_DRAIN_DECODE = 42;
-  localparam int unsigned GAP_DRAIN_CHECK = 46;
-  localparam int unsigned GAP_DRAIN_BUFFER = 52;
-  localparam int unsigned GAP_DRAIN_WRITE = 58;
+  localparam int unsigned GAP_SOFT_DECODE = 20 + ANSWERS_EXTRA;
+  localparam int unsigned GAP_SOFT_CHECK = 24 + ANSWERS_EXTRA;
+  localparam int unsigned GAP_DRAIN_ANSWER = 36 + ANSWERS_EXTRA;
+  localparam int unsigned GAP_DRAIN_DECODE = 42 + ANSWERS_EXTRA;
+  localparam int unsigned GAP_DRAIN_CHECK = 46 + ANSWERS_EXTRA;
+  localparam int unsigned GAP_DRAIN_BUFFER = 52 + ANSWERS_EXTRA;
+  localparam int unsigned GAP_DRAIN_WRITE = 58 + ANSWERS_EXTRA;
 
   function automatic logic [AGE_W-1:0] time_bound(input logic [BUDGET_W-1:0] budget);
     return (AGE_W'(budget) + 1'b1) * AGE_W'(SENSE_TIME) + AGE_W'(FINISH_TIME);
@@ -86,20 +94,37 @@ module grl_seq_job_formal
 
   assign rst_n = started_q;
 
-  logic                    job_ready;
-  logic                    cpl_valid;
-  cpl_req_t                cpl;
-  logic                    sense_valid;
-  sense_req_t              sense;
-  logic                    outbuf_valid;
-  outbuf_cmd_t             outbuf;
-  logic                    disp_abort_valid;
-  logic        [TAG_W-1:0] disp_abort_tag;
-  logic                    hif_fault;
-  logic                    hif_caught;
+  logic                      job_ready;
+  logic                      cpl_valid;
+  cpl_req_t                  cpl;
+  logic                      sense_valid;
+  sense_req_t                sense;
+  logic                      outbuf_valid;
+  outbuf_cmd_t               outbuf;
+  logic                      disp_abort_valid;
+  logic        [  TAG_W-1:0] disp_abort_tag;
+  logic                      hif_fault;
+  logic                      hif_caught;
+
+  // every stream but the first is idle
+  logic        [STREAMS-1:0] streams_sense_valid;
+  sense_req_t  [STREAMS-1:0] streams_sense;
+  logic        [STREAMS-1:0] streams_hif_fault;
+  logic        [STREAMS-1:0] streams_hif_caught;
+  sense_done_t [STREAMS-1:0] streams_done;
+
+  assign sense_valid = streams_sense_valid[0];
+  assign sense = streams_sense[0];
+  assign hif_fault = streams_hif_fault[0];
+  assign hif_caught = streams_hif_caught[0];
+
+  always_comb begin
+    streams_done = '0;
+    streams_done[0] = done;
+  end
 
   grl_seq #(
-      .STREAMS(1)
+      .STREAMS(STREAMS)
   ) u_seq (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -112,15 +137,15 @@ module grl_seq_job_formal
       .seq_hif_cpl          (cpl),
       .hif_seq_cpl_ready    (cpl_ready),
       .hif_seq_page_cfg     (page_cfg),
-      .seq_comb_sense_valid (sense_valid),
-      .seq_comb_sense       (sense),
-      .comb_seq_sense_ready (sense_ready),
-      .comb_seq_done_valid  (done_valid),
-      .comb_seq_done        (done),
-      .comb_seq_fault       (fault),
-      .comb_seq_cutting     (cutting),
-      .seq_hif_fault        (hif_fault),
-      .seq_hif_caught       (hif_caught),
+      .seq_comb_sense_valid (streams_sense_valid),
+      .seq_comb_sense       (streams_sense),
+      .comb_seq_sense_ready (STREAMS'(sense_ready)),
+      .comb_seq_done_valid  (STREAMS'(done_valid)),
+      .comb_seq_done        (streams_done),
+      .comb_seq_fault       (STREAMS'(fault)),
+      .comb_seq_cutting     (STREAMS'(cutting)),
+      .seq_hif_fault        (streams_hif_fault),
+      .seq_hif_caught       (streams_hif_caught),
       .disp_seq_decode_valid(decode_valid),
       .disp_seq_decode      (decode),
       .disp_seq_check_valid (check_valid),
@@ -445,6 +470,16 @@ module grl_seq_job_formal
   end
 
   // invariants that make the job properties inductive
+  for (genvar stream = 1; stream < STREAMS; stream++) begin : g_invariants_idle
+    always_comb begin
+      if (rst_n) begin
+        idle_pick : assert (!u_seq.g_sense[stream].u_sense.pick_valid_s1);
+        idle_request : assert (!u_seq.g_sense[stream].u_sense.sense_valid_s2);
+        idle_answers : assert (!u_seq.done_valid_s1[stream] && !u_seq.fault_s1[stream]);
+      end
+    end
+  end
+
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_invariants
     seq_entry_t entry;
     logic quiet;
@@ -475,7 +510,9 @@ module grl_seq_job_formal
         assert (job_staged[tag] || !in_flight_q[tag] || 32'(entry.outstanding) == in_table[tag]);
         picks_in_group : assert (in_pipe[tag] <= (OUTSTANDING_W + 1)'(entry.picked));
         group_legal :
-        assert (entry.phase == PHASE_FREE || (entry.is_soft ? entry.group_size == GROUP_NARROW
+        assert (entry.phase == PHASE_FREE || (entry.is_soft
+            ? (entry.group_size == GROUP_NARROW
+               || (STREAMS > 1) && entry.group_size inside {GROUP_WIDE, GROUP_WIDEST})
             : entry.group_size == GROUP_HARD));
         sensing : assert (entry.phase != PHASE_SENSE || entry.picked < entry.group_size);
         no_picks :
@@ -603,15 +640,35 @@ module grl_seq_job_formal
         && entry.phase inside {PHASE_SENSE, PHASE_DECODE, PHASE_CHECK, PHASE_DECIDE};
     assign draining = in_flight_q[tag] && !job_staged[tag] && entry.phase == PHASE_DRAIN;
 
+    // senses of other jobs that go first, their groups under way and their picks
+    int unsigned others_ahead;
+
+    always_comb begin
+      others_ahead = 0;
+      for (int unsigned other = 0; other < TAGS; other++) begin
+        if (other != tag) begin
+          others_ahead += 32'(in_pipe[other]);
+          if (u_seq.entry[other].phase == PHASE_SENSE && u_seq.entry[other].picked != '0) begin
+            others_ahead += 32'(u_seq.entry[other].group_size - u_seq.entry[other].picked);
+          end
+        end
+      end
+    end
+
     always_comb begin
       if (rst_n && TIMED) begin
         gap_of_admit : assert (!job_staged[tag] || gap == '0);
         gap_of_pick :
         assert (!(reading && entry.phase == PHASE_SENSE && entry.picked == '0)
-            || gap <= GAP_W'(GAP_PICK));
+            || 32'(gap) + SENSE_SLOT * others_ahead <= GAP_PICK);
         gap_of_request : assert (!(reading && in_pipe[tag] != '0) || gap <= GAP_W'(SENSE_TIME - 1));
         gap_of_answer :
         assert (!(reading && in_pipe[tag] == '0 && outstanding_q[tag] != '0)
+            || 32'(gap) + 32'(NAND_WAIT) - 32'(nand_wait_q[tag])
+            + (NAND_WAIT + 1) * (32'(outstanding_q[tag]) - 1)
+            < (NAND_WAIT + 1) * 32'(entry.group_size));
+        gap_of_drain_outstanding :
+        assert (!(draining && in_pipe[tag] == '0 && outstanding_q[tag] != '0)
             || 32'(gap) + 32'(NAND_WAIT) - 32'(nand_wait_q[tag])
             + (NAND_WAIT + 1) * (32'(outstanding_q[tag]) - 1)
             < (NAND_WAIT + 1) * 32'(entry.group_size));
@@ -708,6 +765,19 @@ module grl_seq_job_formal
           && budget_q[cpl.tag] > BUDGET_W'(1));
       both_busy : cover (in_flight_q == '1 && outstanding_q[0] != '0 && outstanding_q[1] != '0);
       first_retry : cover (sense_take && u_seq.entry[sense.req.tag].step == STEP_DEFAULT + 1'b1);
+    end
+  end
+
+  if (STREAMS > 1) begin : g_widest_covers
+    always_comb begin
+      if (rst_n) begin
+        widest_whole :
+        cover (sense_take && sense.req.group_size == GROUP_WIDEST
+            && sense.req.position == GROUP_WIDEST - 1'b1);
+        widest_after_hard :
+        cover (sense_take && sense.req.group_size == GROUP_WIDEST && sense.req.position == '0
+            && u_seq.entry[sense.req.tag].last_step != STEP_NONE);
+      end
     end
   end
 

@@ -44,6 +44,8 @@ jobs=(
   "hdec_own prove" "hdec_own cover" "disp_obuf prove" "disp_obuf cover"
   "seq_job own" "seq_job budget" "seq_job timed" "seq_job total"
   "seq_job cover" "seq_job cover_timed"
+  "seq_job own_client" "seq_job budget_client" "seq_job timed_client" "seq_job total_client"
+  "seq_job cover_client" "seq_job cover_timed_client"
 )
 
 # jobs named on the command line, as file:task, replace the list

@@ -13,6 +13,7 @@ module grl_seq_bind;
       .seq_hif_cpl_valid    (seq_hif_cpl_valid),
       .seq_hif_cpl          (seq_hif_cpl),
       .hif_seq_cpl_ready    (hif_seq_cpl_ready),
+      .hif_seq_page_cfg     (hif_seq_page_cfg),
       .seq_comb_sense_valid (seq_comb_sense_valid),
       .seq_comb_sense       (seq_comb_sense),
       .comb_seq_sense_ready (comb_seq_sense_ready),

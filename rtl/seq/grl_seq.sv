@@ -49,6 +49,7 @@ module grl_seq
 );
 
   localparam bit WIDE_SOFT = (STREAMS > 1);
+  localparam bit WIDEST = (STREAMS > 1);
 
   // registered events
   logic job_ready_q;
@@ -188,7 +189,9 @@ module grl_seq
 
   // sense requests, one arbiter per stream
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_sense
-    grl_seq_sense u_sense (
+    grl_seq_sense #(
+        .WIDEST(WIDEST)
+    ) u_sense (
         .clk                 (clk),
         .rst_n               (rst_n),
         .stream_fault        (fault_s1[stream]),
@@ -243,7 +246,8 @@ module grl_seq
   end
 
   grl_seq_table #(
-      .WIDE_SOFT(WIDE_SOFT)
+      .WIDE_SOFT(WIDE_SOFT),
+      .WIDEST   (WIDEST)
   ) u_table (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -34,7 +34,7 @@ module grl_seq_job_sva
 );
 
   // groups of the widest soft read that a stream can merge
-  localparam int unsigned GROUP_MAX = (STREAMS > 1) ? 7 : 3;
+  localparam int unsigned GROUP_MAX = (STREAMS > 1) ? SENSES_WIDEST : SENSES_NARROW;
 
   // each job as its neighbours see it, from its acceptance
   logic [TAGS-1:0] in_flight_q;

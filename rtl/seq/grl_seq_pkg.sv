@@ -14,17 +14,22 @@ package grl_seq_pkg;
     PHASE_CPL    = 3'd6
   } phase_e;
 
-  // room for a 7-sense group and a count that never reaches all ones
-  localparam int unsigned OUTSTANDING_W = 4;
+  // room for a 15-sense group and a count that never reaches all ones
+  localparam int unsigned OUTSTANDING_W = 5;
 
   // senses the soft read keeps in reserve
   localparam logic [BUDGET_W-1:0] NEED_NARROW = BUDGET_W'(SENSES_NARROW);
-  localparam logic [BUDGET_W-1:0] NEED_WIDE = BUDGET_W'(SENSES_MAX);
+  localparam logic [BUDGET_W-1:0] NEED_WIDE = BUDGET_W'(SENSES_WIDE);
+  localparam logic [BUDGET_W-1:0] NEED_WIDEST = BUDGET_W'(SENSES_WIDEST);
 
   // senses of one read
   localparam logic [SENSE_POS_W-1:0] GROUP_HARD = SENSE_POS_W'(1);
   localparam logic [SENSE_POS_W-1:0] GROUP_NARROW = SENSE_POS_W'(SENSES_NARROW);
-  localparam logic [SENSE_POS_W-1:0] GROUP_WIDE = SENSE_POS_W'(SENSES_MAX);
+  localparam logic [SENSE_POS_W-1:0] GROUP_WIDE = SENSE_POS_W'(SENSES_WIDE);
+  localparam logic [SENSE_POS_W-1:0] GROUP_WIDEST = SENSE_POS_W'(SENSES_WIDEST);
+
+  // a 15-sense offset before it is clipped, |o| + 7 * 255 < 2048
+  localparam int unsigned WIDEST_SUM_W = 12;
 
   typedef struct packed {
     phase_e phase;

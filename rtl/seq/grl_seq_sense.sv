@@ -1,7 +1,9 @@
 module grl_seq_sense
   import grl_pkg::*;
   import grl_seq_pkg::*;
-(
+#(
+    parameter bit WIDEST = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,8 +29,10 @@ module grl_seq_sense
     input  logic       comb_seq_sense_ready
 );
 
-  // soft sense pairs above and below the center
-  localparam int unsigned PAIR_W = $clog2((SENSES_MAX - 1) / 2 + 1);
+  // sense pairs of a 3- or 7-sense group, since a 15-sense group steps its offsets one by one
+  localparam int unsigned PAIR_W = $clog2((SENSES_WIDE - 1) / 2 + 1);
+  localparam logic [VOFFSET_W-1:0] VOFFSET_MIN = {1'b1, {(VOFFSET_W - 1) {1'b0}}};
+  localparam logic [VOFFSET_W-1:0] VOFFSET_MAX = {1'b0, {(VOFFSET_W - 1) {1'b1}}};
 
   logic [TAGS-1:0] grant;
   logic [TAG_W-1:0] grant_index;
@@ -57,6 +61,8 @@ module grl_seq_sense
   logic [VOFFSET_W-1:0] soft_step;
   logic [VOFFSET_W-1:0] group_step_s2;
   logic [VOFFSET_W-1:0] built_offset;
+  logic widest_group;
+  logic [VOFFSET_W-1:0] widest_offset;
   // the entry is read only for the fields of this port
   // verilator lint_off UNUSEDSIGNAL
   seq_entry_t picked;
@@ -143,6 +149,8 @@ module grl_seq_sense
       built_offset = retry_offset;
     end else if (position == '0) begin
       built_offset = picked.center;
+    end else if (widest_group) begin
+      built_offset = widest_offset;
     end else if (position[0]) begin
       built_offset = picked.center + distance;
     end else begin
@@ -190,6 +198,54 @@ module grl_seq_sense
     end else if (load_s2 && (position == '0)) begin
       group_step_s2 <= soft_step;
     end
+  end
+
+  // 15-sense offsets
+  // the sums above and below the center advance by one step per sense and are clipped only on
+  // the way out, which relies on the group reaching stage 2 whole and in position order
+  assign widest_group = WIDEST && (picked.group_size == GROUP_WIDEST);
+
+  if (WIDEST) begin : g_widest
+    logic [WIDEST_SUM_W-1:0] upper_s2;
+    logic [WIDEST_SUM_W-1:0] lower_s2;
+    logic [WIDEST_SUM_W-1:0] step_s2;
+    logic [WIDEST_SUM_W-1:0] upper_next;
+    logic [WIDEST_SUM_W-1:0] lower_next;
+    logic load_widest;
+
+    function automatic logic [VOFFSET_W-1:0] clip(input logic [WIDEST_SUM_W-1:0] value);
+      logic [WIDEST_SUM_W-VOFFSET_W:0] high;
+      high = value[WIDEST_SUM_W-1:VOFFSET_W-1];
+      if ((high == '0) || (high == '1)) begin
+        return value[VOFFSET_W-1:0];
+      end
+      return value[WIDEST_SUM_W-1] ? VOFFSET_MIN : VOFFSET_MAX;
+    endfunction
+
+    assign upper_next = upper_s2 + step_s2;
+    assign lower_next = lower_s2 - step_s2;
+    assign widest_offset = position[0] ? clip(upper_next) : clip(lower_next);
+    assign load_widest = load_s2 && widest_group;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        upper_s2 <= '0;
+        lower_s2 <= '0;
+        step_s2  <= '0;
+      end else if (load_widest) begin
+        if (position == '0) begin
+          upper_s2 <= WIDEST_SUM_W'(signed'(picked.center));
+          lower_s2 <= WIDEST_SUM_W'(signed'(picked.center));
+          step_s2  <= WIDEST_SUM_W'(page_cfg[picked.page_type].widest_step);
+        end else if (position[0]) begin
+          upper_s2 <= upper_next;
+        end else begin
+          lower_s2 <= lower_next;
+        end
+      end
+    end
+  end else begin : g_no_widest
+    assign widest_offset = '0;
   end
 
   assign seq_comb_sense_valid = sense_valid_s2;

@@ -16,6 +16,8 @@ module grl_seq_sva
     input cpl_req_t             seq_hif_cpl,
     input logic                 hif_seq_cpl_ready,
 
+    input page_cfg_t [PAGE_TYPES-1:0] hif_seq_page_cfg,
+
     input logic        [STREAMS-1:0] seq_comb_sense_valid,
     input sense_req_t  [STREAMS-1:0] seq_comb_sense,
     input logic        [STREAMS-1:0] comb_seq_sense_ready,
@@ -208,12 +210,15 @@ module grl_seq_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       comb_seq_done_valid[stream] |-> outstanding_q[comb_seq_done[stream].tag] != '0);
 
+    // 7- and 15-sense groups exist only in the enterprise build
     sense_group_shape :
     assert property (@(posedge clk) disable iff (!rst_n)
       seq_comb_sense_valid[stream]
       |-> (seq_comb_sense[stream].is_soft
-           ? (seq_comb_sense[stream].req.group_size inside {3'd3, 3'd7})
-           : (seq_comb_sense[stream].req.group_size == 3'd1))
+           ? ((seq_comb_sense[stream].req.group_size == GROUP_NARROW)
+              || ((STREAMS > 1) && (seq_comb_sense[stream].req.group_size
+                                    inside {GROUP_WIDE, GROUP_WIDEST})))
+           : (seq_comb_sense[stream].req.group_size == GROUP_HARD))
           && (seq_comb_sense[stream].req.position < seq_comb_sense[stream].req.group_size));
 
     // the senses of a group leave back to back in position order
@@ -246,10 +251,77 @@ module grl_seq_sva
                      && seq_comb_sense[stream].req.position == open_next_q)
                   : (seq_comb_sense[stream].req.position == '0)));
 
+    // a job never completes with part of a group requested, unless its stream timed out
+    group_whole :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      seq_hif_cpl_valid && open_q && !seq_hif_fault[stream] |-> seq_hif_cpl.tag != open_tag_q);
+
     done_event_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
       done_valid_s1[stream] |-> entry[done_s1[stream].tag].outstanding != '0
                                 && entry[done_s1[stream].tag].stream == STREAM_W'(stream));
+
+    // 15-sense offsets
+    // the step is the one of the cycle before the center request appears, when the request
+    // stage took it
+    sense_req_t request;
+    logic request_new;
+    logic offered_q;
+    logic taken_q;
+    logic [PAGE_TYPES-1:0][VOFFSET_W-1:0] widest_step_q;
+    logic [VOFFSET_W-1:0] widest_center_q;
+    logic [VOFFSET_W-1:0] widest_group_step_q;
+    logic widest_side;
+    int widest_sum;
+    logic [VOFFSET_W-1:0] widest_expected;
+
+    assign request = seq_comb_sense[stream];
+    assign request_new = seq_comb_sense_valid[stream] && (!offered_q || taken_q);
+    assign widest_side = request.req.position[0];
+
+    always_comb begin
+      int distance;
+      distance = int'((request.req.position + 1'b1) >> 1) * int'(widest_group_step_q);
+      widest_sum = widest_side ? int'(signed'(widest_center_q)) + distance
+                               : int'(signed'(widest_center_q)) - distance;
+      if (widest_sum > 127) begin
+        widest_expected = VOFFSET_W'(127);
+      end else if (widest_sum < -128) begin
+        widest_expected = VOFFSET_W'(-128);
+      end else begin
+        widest_expected = VOFFSET_W'(widest_sum);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        offered_q <= 1'b0;
+        taken_q <= 1'b0;
+        widest_step_q <= '0;
+        widest_center_q <= '0;
+        widest_group_step_q <= '0;
+      end else begin
+        offered_q <= seq_comb_sense_valid[stream];
+        taken_q   <= sense_fire;
+        for (int unsigned page = 0; page < PAGE_TYPES; page++) begin
+          widest_step_q[page] <= hif_seq_page_cfg[page].widest_step;
+        end
+        if (request_new && request.is_soft && (request.req.position == '0)) begin
+          widest_center_q <= request.req.voffset;
+          widest_group_step_q <= widest_step_q[request.req.page_type];
+        end
+      end
+    end
+
+    sense_widest_offset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      request_new && request.is_soft && (request.req.group_size == GROUP_WIDEST)
+      && (request.req.position != '0) |-> request.req.voffset == widest_expected);
+
+    cover_seq_offset_saturated :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      sense_fire && request.is_soft && (request.req.group_size == GROUP_WIDEST)
+      && (request.req.position != '0) && ((widest_sum > 127) || (widest_sum < -128)));
   end
 
   for (genvar tag = 0; tag < TAGS; tag++) begin : g_tag
@@ -266,6 +338,33 @@ module grl_seq_sva
 
     table_outstanding_no_wrap :
     assert property (@(posedge clk) disable iff (!rst_n) entry[tag].outstanding != '1);
+
+    // width of the soft read, after the hard steps or at the start
+    cover_seq_width_widest :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      entry[tag].phase == PHASE_DECIDE
+      ##1 entry[tag].phase == PHASE_SENSE && entry[tag].is_soft
+          && entry[tag].group_size == GROUP_WIDEST);
+
+    cover_seq_width_fallback :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      entry[tag].phase == PHASE_DECIDE
+      && entry[tag].best_weight > hif_seq_page_cfg[entry[tag].page_type].widest_threshold
+      && entry[tag].budget - entry[tag].used < NEED_WIDEST
+      ##1 entry[tag].phase == PHASE_SENSE && entry[tag].is_soft
+          && entry[tag].group_size == GROUP_WIDE);
+
+    cover_seq_start_widest :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid_s1 && job_s1.tag == TAG_W'(tag) && job_s1.flag_start_soft
+      && job_s1.flag_soft_widest
+      ##1 entry[tag].phase == PHASE_SENSE && entry[tag].group_size == GROUP_WIDEST);
+
+    cover_seq_start_fallback :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid_s1 && job_s1.tag == TAG_W'(tag) && job_s1.flag_start_soft
+      && job_s1.flag_soft_widest
+      ##1 entry[tag].phase == PHASE_SENSE && entry[tag].group_size != GROUP_WIDEST);
 
     free_entry_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -448,6 +547,11 @@ module grl_seq_sva
     cover property (@(posedge clk) disable iff (!rst_n)
       seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream]
       && seq_comb_sense[stream].is_soft && seq_comb_sense[stream].req.group_size == 7);
+
+    cover_seq_soft_group_15 :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      seq_comb_sense_valid[stream] && comb_seq_sense_ready[stream]
+      && seq_comb_sense[stream].is_soft && seq_comb_sense[stream].req.group_size == 15);
   end
 
 endmodule

@@ -2,7 +2,8 @@ module grl_seq_table
   import grl_pkg::*;
   import grl_seq_pkg::*;
 #(
-    parameter bit WIDE_SOFT = 1'b0
+    parameter bit WIDE_SOFT = 1'b0,
+    parameter bit WIDEST    = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,12 +43,17 @@ module grl_seq_table
       entry_events_t hit;
       logic stopping;
       logic wide;
+      logic widest;
       logic [BUDGET_W-1:0] remaining;
+      logic widest_fits;
+      logic wide_fits;
       logic room;
       logic retry_ok;
       logic soft_ok;
       logic [SENSE_POS_W-1:0] soft_size;
       logic [SENSE_POS_W-1:0] start_size;
+      logic start_widest;
+      logic start_wide;
       logic [SENSE_POS_W-1:0] picked;
       logic better;
       logic fault_stop;
@@ -56,15 +62,44 @@ module grl_seq_table
       state = state_q[tag];
       hit = events[tag];
 
-      // budget rule for the next retry, both needs compared at once
+      // budget rule for the next retry and width of the soft read
+      // the two thresholds and the budget constants are compared side by side, and the
+      // outcomes are then taken in order of width
       wide = WIDE_SOFT && (state.best_weight > page_cfg[state.page_type].wide_threshold);
+      widest = WIDEST && (state.best_weight > page_cfg[state.page_type].widest_threshold);
       remaining = state.budget - state.used;
-      room = wide ? (remaining > NEED_WIDE) : (remaining > NEED_NARROW);
+      widest_fits = widest && (remaining >= NEED_WIDEST);
+      wide_fits = wide && (remaining >= NEED_WIDE);
+      if (widest_fits) begin
+        room = remaining > NEED_WIDEST;
+      end else if (wide) begin
+        room = remaining > NEED_WIDE;
+      end else begin
+        room = remaining > NEED_NARROW;
+      end
       retry_ok = !state.stop_default && (state.step < state.retries) && room;
+
+      // soft read and its width
+      if (widest_fits) begin
+        soft_size = GROUP_WIDEST;
+      end else if (wide_fits) begin
+        soft_size = GROUP_WIDE;
+      end else begin
+        soft_size = GROUP_NARROW;
+      end
       soft_ok = !state.stop_default && (remaining >= NEED_NARROW);
-      soft_size = (wide && (remaining >= NEED_WIDE)) ? GROUP_WIDE : GROUP_NARROW;
-      start_size = (WIDE_SOFT && job.flag_soft_wide && (job.budget >= NEED_WIDE)) ? GROUP_WIDE
-                                                                                  : GROUP_NARROW;
+
+      // start at soft, no threshold compared
+      start_widest = WIDEST && job.flag_soft_widest && (job.budget >= NEED_WIDEST);
+      start_wide = WIDE_SOFT && (job.flag_soft_wide || (WIDEST && job.flag_soft_widest))
+                   && (job.budget >= NEED_WIDE);
+      if (start_widest) begin
+        start_size = GROUP_WIDEST;
+      end else if (start_wide) begin
+        start_size = GROUP_WIDE;
+      end else begin
+        start_size = GROUP_NARROW;
+      end
       picked = state.picked + SENSE_POS_W'(hit.sense_pick) - SENSE_POS_W'(hit.sense_cancel);
 
       // a time-out stops every job that waits on the stream, and catches those it cut
