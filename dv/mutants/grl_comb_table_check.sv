@@ -48,6 +48,6 @@ bind grl_comb grl_comb_table_check u_table_check (
     .rst_n      (rst_n),
     .table_load (beat_take && head_center && (beat_q == '0)),
     .table_use  (valid_s1 && meta_s1.final_pass && meta_s1.soft_read),
-    .fault      (fault_q),
-    .fault_clear(fault_q && hif_comb_fault_clear)
+    .fault      (stream_fault),
+    .fault_clear(stream_fault && hif_comb_fault_clear)
 );

@@ -1,12 +1,15 @@
 module grl_comb_table_formal
   import grl_pkg::*;
-(
+#(
+    parameter bit WIDEST = 1'b0
+) (
     input logic clk,
 
     input logic       seq_comb_sense_valid,
     input sense_req_t seq_comb_sense,
 
-    input llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+    input llr_table_t        [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+    input llr_table_widest_t [PAGE_TYPES-1:0][     WL_GROUPS-1:0]                hif_comb_llr_widest,
 
     input logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
     input logic                      hif_comb_fault_clear,
@@ -38,7 +41,9 @@ module grl_comb_table_formal
   logic        comb_disp_col_valid;
   comb_col_t   comb_disp_col;
 
-  grl_comb u_comb (
+  grl_comb #(
+      .WIDEST(WIDEST)
+  ) u_comb (
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_comb_sense_valid(seq_comb_sense_valid),
@@ -47,6 +52,7 @@ module grl_comb_table_formal
       .comb_seq_done_valid (comb_seq_done_valid),
       .comb_seq_done       (comb_seq_done),
       .hif_comb_llr        (hif_comb_llr),
+      .hif_comb_llr_widest (hif_comb_llr_widest),
       .hif_comb_timeout    (hif_comb_timeout),
       .hif_comb_fault_clear(hif_comb_fault_clear),
       .comb_seq_fault      (comb_seq_fault),
@@ -118,8 +124,13 @@ module grl_comb_table_formal
   always_comb begin
     if (rst_n && sense_take) begin
       assume (!fault_seen_q);
-      assume (seq_comb_sense.is_soft ? (seq_comb_sense.req.group_size inside {3'd3, 3'd7})
-          : (seq_comb_sense.req.group_size == 3'd1));
+      if (seq_comb_sense.is_soft) begin
+        assume (seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_NARROW)
+            || seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_WIDE)
+            || (WIDEST && seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_WIDEST)));
+      end else begin
+        assume (seq_comb_sense.req.group_size == SENSE_POS_W'(1));
+      end
       assume (seq_comb_sense.req.position < seq_comb_sense.req.group_size);
       if (open_q) begin
         assume (seq_comb_sense.req.tag == open_tag_q);

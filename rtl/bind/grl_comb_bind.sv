@@ -1,7 +1,9 @@
 module grl_comb_bind;
 
   bind grl_comb grl_comb_sva #(
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .WIDEST       (WIDEST),
+      .QUEUE_DEPTH  (QUEUE_DEPTH),
+      .TABLE_ENTRIES(TABLE_ENTRIES)
   ) u_comb_sva (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -33,9 +35,9 @@ module grl_comb_bind;
       .hif_comb_fault_clear(hif_comb_fault_clear),
       .comb_seq_fault      (comb_seq_fault),
       .comb_seq_cutting    (comb_seq_cutting),
-      .stall_count         (stall_count_q),
-      .limit_reached       (limit_reached_q),
-      .req_offered         (req_valid_q),
+      .stall_count         (stall_count),
+      .limit_reached       (limit_reached),
+      .req_offered         (req_offered),
       .cut_fill_take       (cut_fill_take),
       .cut_drop            (cut_drop)
   );

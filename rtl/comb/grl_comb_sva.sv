@@ -5,8 +5,10 @@
 module grl_comb_sva
   import grl_pkg::*;
 #(
+    parameter  bit          WIDEST        = 1'b0,
     parameter  int unsigned QUEUE_DEPTH   = 16,
     parameter  int unsigned DONE_LATENCY  = 6,
+    parameter  int unsigned TABLE_ENTRIES = REGIONS_NARROW,
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic clk,
@@ -27,16 +29,16 @@ module grl_comb_sva
     input comb_col_t   comb_disp_col,
     input logic        disp_comb_col_ready,
 
-    input logic       [QUEUE_COUNT_W-1:0] queue_count,
-    input logic       [        TAG_W-1:0] head_tag,
-    input logic       [  PAGE_BEAT_W-1:0] head_beats,
-    input logic       [  SENSE_POS_W-1:0] head_position,
-    input logic       [  SENSE_POS_W-1:0] head_group_size,
-    input logic       [  PAGE_BEAT_W-1:0] beat_count,
-    input logic                           head_is_soft,
-    input llr_table_t                     table_latched,
-    input logic                           col_push_valid,
-    input logic                           col_push_ready,
+    input logic [QUEUE_COUNT_W-1:0]            queue_count,
+    input logic [        TAG_W-1:0]            head_tag,
+    input logic [  PAGE_BEAT_W-1:0]            head_beats,
+    input logic [  SENSE_POS_W-1:0]            head_position,
+    input logic [  SENSE_POS_W-1:0]            head_group_size,
+    input logic [  PAGE_BEAT_W-1:0]            beat_count,
+    input logic                                head_is_soft,
+    input logic [TABLE_ENTRIES-1:0][LLR_W-1:0] table_latched,
+    input logic                                col_push_valid,
+    input logic                                col_push_ready,
 
     // time-out
     input logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
@@ -56,6 +58,7 @@ module grl_comb_sva
     logic valid;
     logic [TAG_W-1:0] tag;
     logic group_last;
+    logic widest;
     logic error;
     logic [31:0] positions;
   } ended_t;
@@ -65,6 +68,7 @@ module grl_comb_sva
   logic beat_final;
   logic head_center;
   logic head_final;
+  logic head_widest;
   logic beat_fault;
   logic sense_fault_q;
   logic group_fault_q;
@@ -88,6 +92,7 @@ module grl_comb_sva
   assign beat_final = beat_take && (beat_count == head_beats - PAGE_BEAT_W'(1));
   assign head_center = head_is_soft && (head_position == '0);
   assign head_final = !head_is_soft || (head_position == head_group_size - SENSE_POS_W'(1));
+  assign head_widest = head_is_soft && (head_group_size == SENSE_POS_W'(SENSES_WIDEST));
   assign table_latch = beat_take && head_center && (beat_count == '0);
   assign cut_end = cut_drop || (cut_fill_take && (beat_count == head_beats - PAGE_BEAT_W'(1)));
 
@@ -138,6 +143,7 @@ module grl_comb_sva
           valid: beat_final || cut_end,
           tag: head_tag,
           group_last: head_final || (cut_drop && queue_count == QUEUE_COUNT_W'(1)),
+          widest: head_widest,
           error: expected_error || comb_seq_fault,
           positions: (head_is_soft && head_final && !cut_drop) ? 32'(head_beats) * NAND_BEAT_W : '0
       };
@@ -195,7 +201,8 @@ module grl_comb_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_comb_sense_valid && seq_comb_sense.is_soft
     |-> (seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_NARROW)
-         || seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_MAX))
+         || seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_WIDE)
+         || (WIDEST && seq_comb_sense.req.group_size == SENSE_POS_W'(SENSES_WIDEST)))
         && seq_comb_sense.req.position < seq_comb_sense.req.group_size);
 
   // a group may be cut short by an abort, but never interleaved or reordered
@@ -244,6 +251,12 @@ module grl_comb_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     comb_seq_done_valid |-> region_sum == ended[DONE_LATENCY-1].positions);
 
+  // a 3- or 7-sense group has indices 0 to 7 only
+  regions_narrow_upper_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_done_valid && !ended[DONE_LATENCY-1].widest
+    |-> comb_seq_done.regions[REGIONS-1:REGIONS_NARROW] == '0);
+
   done_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(comb_seq_done_valid));
 
@@ -274,6 +287,15 @@ module grl_comb_sva
 
   cover_comb_column_stall :
   cover property (@(posedge clk) disable iff (!rst_n) comb_disp_col_valid && !disp_comb_col_ready);
+
+  cover_comb_group_widest :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_done_valid && comb_seq_done.group_last && !comb_seq_done.error
+    && ended[DONE_LATENCY-1].widest);
+
+  cover_comb_widest_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    comb_seq_done_valid && comb_seq_done.error && ended[DONE_LATENCY-1].widest);
 
   // request handshakes with their withdrawals
   // the request port may drop an offered request only in the cycle its stream enters fault, and

@@ -60,12 +60,12 @@ module grl_top
     output logic                   m_axi_rready,
 
     // nand channel streams
-    output logic       [STREAMS-1:0] nand_req_valid,
-    input  logic       [STREAMS-1:0] nand_req_ready,
+    output logic       [STREAMS-1:0]                 nand_req_valid,
+    input  logic       [STREAMS-1:0]                 nand_req_ready,
     output logic       [STREAMS-1:0][NAND_REQ_W-1:0] nand_req,
-    input  logic       [STREAMS-1:0] nand_data_valid,
-    output logic       [STREAMS-1:0] nand_data_ready,
-    input  nand_data_t [STREAMS-1:0] nand_data,
+    input  logic       [STREAMS-1:0]                 nand_data_valid,
+    output logic       [STREAMS-1:0]                 nand_data_ready,
+    input  nand_data_t [STREAMS-1:0]                 nand_data,
 
     output logic irq
 );
@@ -403,11 +403,17 @@ module grl_top
   nand_req_t [STREAMS-1:0] comb_nand_req;
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    // the client port is the release 1.0 request, whose high bits are always zero there
+    // verilator lint_off UNUSEDSIGNAL
     nand_port_req_wide_t port_req;
+    // verilator lint_on UNUSEDSIGNAL
 
-    // the client port is the release 1.0 request, the enterprise port adds the high bits on top
     assign port_req = nand_req_to_port(comb_nand_req[stream]);
-    assign nand_req[stream] = NAND_REQ_W'(port_req);
+    if (ENTERPRISE) begin : g_request_wide
+      assign nand_req[stream] = port_req;
+    end else begin : g_request_narrow
+      assign nand_req[stream] = port_req.base;
+    end
 
     grl_comb #(
         .WIDEST(ENTERPRISE)
