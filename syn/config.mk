@@ -92,6 +92,8 @@ GRL_LAYOUT_PKG_grl_enc = Z_MAX=64 Z_HALF=32 SHIFT_W=6
 # reduced together, and its test passes at 64 lanes (make pnr-test), where the flow's
 # synthesis gives 20,968 cells
 GRL_LAYOUT_PKG_grl_comb = Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32
+# the 15-sense merge exists only in the enterprise build, so the combiner is built with it
+GRL_LAYOUT_grl_comb = -G WIDEST=1
 
 # the dispatcher writes one half column to each output buffer word and sends each word as
 # one bus beat, so its lanes and its bus width are reduced together, and its test passes at
