@@ -184,11 +184,11 @@ module grl_comb_regs_tb;
       scanned = $fscanf(fd, "%d %d %d %h %h", p, t, g, word0, word1);
       words[p][t][g][0] = word0;
       words[p][t][g][1] = word1;
-      for (int e = 0; e < REGIONS; e++) begin
+      for (int e = 0; e < REGIONS_NARROW; e++) begin
         scanned += $fscanf(fd, "%d", value);
         tables[p][t][g][e] = LLR_W'(value);
       end
-      if (word != "slot" || scanned != 5 + REGIONS) begin
+      if (word != "slot" || scanned != 5 + REGIONS_NARROW) begin
         fail("regs vector file: bad slot line");
         $fatal(1);
       end

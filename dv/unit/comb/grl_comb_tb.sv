@@ -1,4 +1,6 @@
-module grl_comb_tb;
+module grl_comb_tb #(
+    parameter bit WIDEST = 1'b0
+);
   import grl_pkg::*;
 
   localparam int unsigned TIMEOUT_CYCLES = 400000;
@@ -6,9 +8,13 @@ module grl_comb_tb;
   localparam logic [LLR_W-1:0] LLR_ONE = 5'b10001;
   localparam logic [LLR_W-1:0] LLR_ZERO = 5'b01111;
   localparam logic [TAG_W-1:0] TAG_FLIP = 6'h15;
+  // table slots are named by a set: 0 and 1 for the LLR sets of 3 and 7 senses, 2 for LLR_WIDEST
+  localparam int unsigned SET_WIDEST = LLR_SENSE_SETS;
+  localparam int unsigned SETS = LLR_SENSE_SETS + 1;
 
   typedef logic [NAND_BEAT_W*LLR_W-1:0] llr_beat_t;
   typedef llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] llr_tables_t;
+  typedef llr_table_widest_t [PAGE_TYPES-1:0][WL_GROUPS-1:0] llr_widest_tables_t;
 
   typedef struct {
     logic z512;
@@ -34,13 +40,18 @@ module grl_comb_tb;
     int g;
     int page_type;
     int wl_group;
-    llr_table_t entries;
+    llr_table_widest_t entries;
     logic [NAND_BEAT_W-1:0] sense_beat[SENSES_MAX][];
     llr_beat_t llr_beat[];
     int regions[REGIONS];
 
     function int set_index();
-      return (g == SENSES_MAX) ? 1 : 0;
+      if (g == SENSES_WIDEST) return SET_WIDEST;
+      return (g == SENSES_WIDE) ? 1 : 0;
+    endfunction
+
+    function int table_size();
+      return (g == SENSES_WIDEST) ? REGIONS : REGIONS_NARROW;
     endfunction
   endclass
 
@@ -58,6 +69,9 @@ module grl_comb_tb;
     int served;
     bit cut;
     bit cut_last;
+    int unsigned taken_cycle;
+    int unsigned done_cycle;
+    int unsigned last_col_cycle;
 
     function int first_col_index();
       return (int'(sense.geom.shorten) * Z_HALF) / (sense.geom.z512 ? Z_MAX : Z_HALF);
@@ -82,6 +96,7 @@ module grl_comb_tb;
   logic comb_seq_done_valid;
   sense_done_t comb_seq_done;
   llr_tables_t hif_comb_llr = '0;
+  llr_widest_tables_t hif_comb_llr_widest = '0;
   logic nand_req_valid;
   logic nand_req_ready = 1'b0;
   nand_req_t nand_req;
@@ -96,7 +111,9 @@ module grl_comb_tb;
   logic comb_seq_fault;
   logic comb_seq_cutting;
 
-  grl_comb u_dut (
+  grl_comb #(
+      .WIDEST(WIDEST)
+  ) u_dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_comb_sense_valid(seq_comb_sense_valid),
@@ -105,6 +122,7 @@ module grl_comb_tb;
       .comb_seq_done_valid (comb_seq_done_valid),
       .comb_seq_done       (comb_seq_done),
       .hif_comb_llr        (hif_comb_llr),
+      .hif_comb_llr_widest (hif_comb_llr_widest),
       .hif_comb_timeout    (hif_comb_timeout),
       .hif_comb_fault_clear(hif_comb_fault_clear),
       .comb_seq_fault      (comb_seq_fault),
@@ -128,6 +146,8 @@ module grl_comb_tb;
   int unsigned col_ready_pct = 100;
   int unsigned sense_gap_pct = 0;
   int unsigned table_churn_pct = 0;
+  int unsigned write_after_take_pct = 0;
+  int unsigned page_gap_pct = 100;
   bit hold_data_until_full = 1'b0;
   bit in_reset = 1'b1;
 
@@ -148,7 +168,10 @@ module grl_comb_tb;
   int unsigned long_gaps = 0;
 
   group_c groups[$];
+  group_c widest_groups[$];
+  group_c cycle_groups[$];
   int unsigned next_group = 0;
+  int unsigned next_widest = 0;
 
   sense_c plan_q[$];
   sense_c nand_q[$];
@@ -157,11 +180,17 @@ module grl_comb_tb;
   sense_c done_q[$];
 
   int unsigned errors = 0;
+  string test_name = WIDEST ? "test-comb-widest" : "test-comb";
   int unsigned senses_taken = 0;
   int unsigned cols_checked = 0;
   int unsigned soft_cols_checked = 0;
   int unsigned dones_checked = 0;
-  int unsigned soft_groups_checked[2];
+  int unsigned soft_groups_checked[SETS];
+  int unsigned widest_short_checked = 0;
+  int unsigned widest_z256_checked = 0;
+  int unsigned widest_error_groups = 0;
+  int unsigned widest_writes_after_take = 0;
+  int unsigned widest_group_writes = 0;
   int unsigned error_cols_seen = 0;
   int unsigned soft_error_groups = 0;
   int unsigned faults_served[FAULT_KINDS];
@@ -191,11 +220,21 @@ module grl_comb_tb;
     return shape.n_cols * (shape.z512 ? 2 : 1) - shape.shorten;
   endfunction
 
-  function automatic llr_table_t random_table();
-    llr_table_t entries;
+  function automatic llr_table_widest_t random_table();
+    llr_table_widest_t entries;
     for (int e = 0; e < REGIONS; e++) entries[e] = LLR_W'(int'($urandom_range(30)) - 15);
     return entries;
   endfunction
+
+  // a set of 0 or 1 takes the low eight entries
+  task automatic write_table(input int page, input int set, input int group,
+                             input llr_table_widest_t entries);
+    if (set == SET_WIDEST) begin
+      hif_comb_llr_widest[page][group] <= entries;
+    end else begin
+      hif_comb_llr[page][set][group] <= entries[REGIONS_NARROW-1:0];
+    end
+  endtask
 
   `include "grl_comb_tb_plan.svh"
 
@@ -368,16 +407,117 @@ module grl_comb_tb;
     rst_n <= 1'b1;
   endtask
 
-  initial begin
-    string vectors;
-    if (!$value$plusargs("vectors=%s", vectors)) begin
-      $display("FAIL test-comb: no +vectors= file");
+  // one group of the default code at full rate, from its first sense taken to its end
+  task automatic measure_group(input group_c group, output int unsigned cycles);
+    sense_c first;
+    sense_c final_sense;
+    plan_group_of(group, 0, 1'b0);
+    first = plan_q[plan_q.size()-group.g];
+    final_sense = plan_q[plan_q.size()-1];
+    wait_drained($sformatf("cycles of %0d senses", group.g));
+    cycles = final_sense.done_cycle - first.taken_cycle;
+    if (final_sense.last_col_cycle > final_sense.done_cycle) begin
+      cycles = final_sense.last_col_cycle - first.taken_cycle;
+    end
+  endtask
+
+  // the fixed latency is that of the 3-sense group, and the wider groups may add only their beats
+  task automatic run_cycles();
+    int unsigned cycles  [SETS];
+    int unsigned beats;
+    int unsigned latency;
+    req_ready_pct = 100;
+    data_gap_pct = 0;
+    col_ready_pct = 100;
+    sense_gap_pct = 0;
+    table_churn_pct = 0;
+    page_gap_pct = 0;
+    stall_cycles = 0;
+    beats = beats_of(cycle_groups[0].shape);
+    foreach (cycle_groups[i]) begin
+      if (beats_of(cycle_groups[i].shape) != beats) fail("cycle groups of different pages");
+      measure_group(cycle_groups[i], cycles[cycle_groups[i].set_index()]);
+    end
+    if (cycles[0] < SENSES_NARROW * beats) begin
+      fail($sformatf("3-sense group in %0d cycles, fewer than its beats", cycles[0]));
+    end
+    latency = cycles[0] - SENSES_NARROW * beats;
+    $display("comb-cycles: %0d beats a sense, latency %0d cycles (3-sense group, %0d cycles)",
+             beats, latency, cycles[0]);
+    $display("comb-cycles: 7-sense group %0d cycles, bound %0d", cycles[1],
+             SENSES_WIDE * beats + latency);
+    $display("comb-cycles: 15-sense group %0d cycles, bound %0d", cycles[SET_WIDEST],
+             SENSES_WIDEST * beats + latency);
+    $display("comb-cycles: data channel stalls %0d", stall_cycles);
+    if (cycles[1] > SENSES_WIDE * beats + latency) fail("7-sense group over its bound");
+    if (cycles[SET_WIDEST] > SENSES_WIDEST * beats + latency) fail("15-sense group over its bound");
+    if (stall_cycles != 0) fail("combiner stalled the data channel");
+    page_gap_pct = 100;
+  endtask
+
+  // every page starts in the cycle after the last beat of the one before
+  task automatic run_gapless();
+    page_gap_pct = 0;
+    req_ready_pct = 100;
+    data_gap_pct = 0;
+    col_ready_pct = 100;
+    sense_gap_pct = 0;
+    table_churn_pct = 20;
+    stall_cycles = 0;
+    foreach (shapes[i]) begin
+      plan_q.push_back(make_sense(shapes[i], FAULT_NONE));
+      plan_q.push_back(make_sense(shapes[(i+3)%shapes.size()], FAULT_NONE));
+    end
+    for (int i = 0; i < 2 * shapes.size(); i++) begin
+      plan_group(0, 1'b0);
+      if (WIDEST) plan_widest(0, 1'b0);
+      plan_q.push_back(make_sense(random_shape(), FAULT_NONE));
+    end
+    wait_drained("gapless");
+    if (stall_cycles != 0) begin
+      fail($sformatf("gapless: data channel stalled for %0d cycles", stall_cycles));
+    end
+
+    col_ready_pct = 40;
+    plan(24, 20, 50);
+    if (WIDEST) for (int i = 0; i < 4; i++) plan_widest(20, 1'b0);
+    wait_drained("gapless with backpressure");
+    page_gap_pct = 100;
+  endtask
+
+  task automatic finish();
+    if (errors != 0) begin
+      $display("FAIL %s: %0d errors", test_name, errors);
       $fatal(1);
     end
-    load_groups(vectors);
+    $display("PASS %s", test_name);
+    $finish;
+  endtask
+
+  initial begin
+    string path;
+    int unsigned expected_faults;
+    void'($value$plusargs("test=%s", test_name));
+    foreach (soft_groups_checked[i]) soft_groups_checked[i] = 0;
+    foreach (faults_served[i]) faults_served[i] = 0;
+    if (!$value$plusargs("vectors=%s", path)) begin
+      $display("FAIL %s: no +vectors= file", test_name);
+      $fatal(1);
+    end
+    load_groups(path, groups);
+    if (WIDEST) begin
+      if (!$value$plusargs("widest=%s", path) || !$value$plusargs("cycles=%s", path)) begin
+        $display("FAIL %s: no +widest= or +cycles= file", test_name);
+        $fatal(1);
+      end
+      void'($value$plusargs("widest=%s", path));
+      load_groups(path, widest_groups);
+      void'($value$plusargs("cycles=%s", path));
+      load_groups(path, cycle_groups);
+    end
     for (int p = 0; p < PAGE_TYPES; p++) begin
-      for (int t = 0; t < LLR_SENSE_SETS; t++) begin
-        for (int g = 0; g < WL_GROUPS; g++) hif_comb_llr[p][t][g] = random_table();
+      for (int t = 0; t < SETS; t++) begin
+        for (int g = 0; g < WL_GROUPS; g++) write_table(p, t, g, random_table());
       end
     end
 
@@ -386,6 +526,25 @@ module grl_comb_tb;
     rst_n <= 1'b1;
     @(posedge clk);
     in_reset = 1'b0;
+
+    if (!$value$plusargs("mode=%s", path)) path = "full";
+    if (path == "cycles" && WIDEST) begin
+      run_cycles();
+      finish();
+    end else if (path == "gapless") begin
+      run_gapless();
+      $display("senses %0d, columns %0d (soft %0d), soft groups of 3: %0d, of 7: %0d, of 15: %0d",
+               senses_taken, cols_checked, soft_cols_checked, soft_groups_checked[0],
+               soft_groups_checked[1], soft_groups_checked[SET_WIDEST]);
+      if (soft_groups_checked[0] == 0 || soft_groups_checked[1] == 0
+          || (WIDEST && soft_groups_checked[SET_WIDEST] == 0)) begin
+        fail("gapless: a group size was not checked");
+      end
+      finish();
+    end else if (path != "full") begin
+      $display("FAIL %s: unknown mode %s", test_name, path);
+      $fatal(1);
+    end
 
     // random traffic with gaps, backpressure and a full sense queue at the start
     req_ready_pct = 70;
@@ -430,6 +589,78 @@ module grl_comb_tb;
     wait_drained("full rate");
     if (stall_cycles != 0) begin
       fail($sformatf("full rate: data channel stalled for %0d cycles", stall_cycles));
+    end
+
+    if (WIDEST) begin
+      // 15-sense groups on every shape between hard reads and narrower groups
+      req_ready_pct = 80;
+      data_gap_pct = 10;
+      col_ready_pct = 80;
+      sense_gap_pct = 10;
+      table_churn_pct = 20;
+      for (int i = 0; i < widest_groups.size(); i++) begin
+        plan_widest(0, 1'b0);
+        if (i % 3 == 0) plan(2, 0, 50);
+      end
+      wait_drained("widest");
+
+      // data channel held back by the column sink, and a slow die
+      col_ready_pct = 10;
+      data_gap_pct  = 40;
+      for (int i = 0; i < 3; i++) plan_widest(0, 1'b0);
+      wait_drained("widest backpressure");
+
+      // an error or channel fault in a middle sense of the group
+      col_ready_pct = 70;
+      data_gap_pct  = 10;
+      for (int i = 0; i < 4; i++) plan_widest(0, 1'b0, 1 + $urandom % (SENSES_WIDEST - 2));
+      for (int i = 0; i < 4; i++) plan_widest(0, 1'b1, 1 + $urandom % (SENSES_WIDEST - 2));
+      plan_widest(0, 1'b0, SENSES_WIDEST - 1);
+      wait_drained("widest faults");
+
+      // LLR_WIDEST written as the center's first beat is taken and during the group
+      table_churn_pct = 50;
+      write_after_take_pct = 100;
+      for (int i = 0; i < 6; i++) plan_widest(0, 1'b0);
+      wait_drained("widest table writes");
+      write_after_take_pct = 0;
+      table_churn_pct = 20;
+      if (widest_writes_after_take == 0 || widest_group_writes == 0) begin
+        fail("no LLR_WIDEST write fell inside a group");
+      end
+
+      // groups of 3, 7 and 15 senses back to back at full rate
+      req_ready_pct = 100;
+      data_gap_pct  = 0;
+      col_ready_pct = 100;
+      sense_gap_pct = 0;
+      stall_cycles  = 0;
+      for (int i = 0; i < 4; i++) begin
+        group_c narrow;
+        group_c wide;
+        narrow = null;
+        wide   = null;
+        foreach (groups[j]) begin
+          if (groups[(j+i)%groups.size()].g == SENSES_NARROW && narrow == null) begin
+            narrow = groups[(j+i)%groups.size()];
+          end
+          if (groups[(j+i)%groups.size()].g == SENSES_WIDE && wide == null) begin
+            wide = groups[(j+i)%groups.size()];
+          end
+        end
+        plan_group_of(narrow, 0, 1'b0);
+        plan_group_of(wide, 0, 1'b0);
+        plan_widest(0, 1'b0);
+        plan_group_of(narrow, 0, 1'b0);
+        plan_widest(0, 1'b0);
+        plan_group_of(wide, 0, 1'b0);
+      end
+      wait_drained("mixed sizes");
+      if (stall_cycles != 0) begin
+        fail($sformatf("mixed sizes: data channel stalled for %0d cycles", stall_cycles));
+      end
+
+      run_cycles();
     end
 
     // reset in mid traffic, then a sense in the first cycle after reset
@@ -490,6 +721,21 @@ module grl_comb_tb;
     col_ready_pct = 100;
     wait_drained("after mid final pass");
 
+    // a 15-sense group cut in its eighth sense, and another in its final sense
+    if (WIDEST) begin
+      plan_widest(0, 1'b0);
+      serve_limit   = 7 * plan_q[0].beat.size() + plan_q[0].beat.size() / 2;
+      col_ready_pct = 60;
+      run_fault("widest mid group");
+      wait_drained("after widest mid group");
+      plan_widest(0, 1'b0);
+      serve_limit = beats_planned(plan_q.size() - 1) + 5;
+      late_beats  = 1'b1;
+      run_fault("widest mid final pass");
+      col_ready_pct = 100;
+      wait_drained("after widest mid final pass");
+    end
+
     // an early last flag and then silence, the beats still counted
     begin
       sense_c s;
@@ -517,9 +763,12 @@ module grl_comb_tb;
     wait_drained("after reset in fault");
     hif_comb_timeout = NAND_TIMEOUT_RESET;
 
+    expected_faults  = WIDEST ? 8 : 6;
     $display("time-outs %0d, senses cut %0d, pages filled %0d, beats dropped in fault %0d",
              faults_checked, cut_senses, cut_fills, late_taken);
-    if (faults_checked != 6 || cut_fills < 2 || late_taken == 0) fail("time-out cases not reached");
+    if (faults_checked != expected_faults || cut_fills < (WIDEST ? 3 : 2) || late_taken == 0) begin
+      fail("time-out cases not reached");
+    end
 
     $display(
         "senses %0d, columns %0d (soft %0d), done events %0d, error columns %0d, deepest queue %0d",
@@ -540,17 +789,24 @@ module grl_comb_tb;
         || faults_served[FAULT_LAST_MISSING] == 0) begin
       fail("a channel fault kind was never served");
     end
-    if (errors != 0) begin
-      $display("FAIL test-comb: %0d errors", errors);
-      $fatal(1);
+    if (WIDEST) begin
+      $display(
+          "15-sense groups %0d (shortened %0d, Z = 256 %0d, with errors %0d), LLR_WIDEST writes inside a group %0d, at the center's first beat %0d",
+          soft_groups_checked[SET_WIDEST], widest_short_checked, widest_z256_checked,
+          widest_error_groups, widest_group_writes, widest_writes_after_take);
+      if (soft_groups_checked[SET_WIDEST] < widest_groups.size() || widest_short_checked == 0
+          || widest_z256_checked == 0 || widest_error_groups == 0) begin
+        fail("15-sense cases not reached");
+      end
+    end else if (soft_groups_checked[SET_WIDEST] != 0) begin
+      fail("15-sense group in the client build");
     end
-    $display("PASS test-comb");
-    $finish;
+    finish();
   end
 
   initial begin
     #(64'd10 * TIMEOUT_CYCLES * 8);
-    $display("FAIL test-comb: global time-out");
+    $display("FAIL %s: global time-out", test_name);
     $fatal(1);
   end
 

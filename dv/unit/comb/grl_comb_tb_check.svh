@@ -66,6 +66,7 @@ task automatic check_column();
   if (error) error_cols_seen++;
   if (s.sense.is_soft) soft_cols_checked++;
   cols_checked++;
+  if (last) s.last_col_cycle = cycle;
   if (last) void'(col_q.pop_front());
   else s.next_col++;
 endtask
@@ -78,17 +79,23 @@ always @(negedge clk) begin
       sense_c s;
       bit error;
       bit regions_ok;
+      int bad_region;
+      int bad_expected;
       s = done_q.pop_front();
       error = s.prior_fault || s.any_fault() || s.cut;
       regions_ok = 1'b1;
+      bad_region = 0;
+      bad_expected = 0;
       for (int e = 0; e < REGIONS; e++) begin
         int expected;
         expected = (s.group != null && s.final_sense) ? s.group.regions[e] : 0;
         // a soft page filled after its cut counts regions of undefined data
         if (s.cut && (s.served == 0 || !s.final_sense)) expected = 0;
         if (int'(comb_seq_done.regions[e]) != expected
-            && !(s.cut && s.served > 0 && s.final_sense)) begin
-          regions_ok = 1'b0;
+            && !(s.cut && s.served > 0 && s.final_sense) && regions_ok) begin
+          regions_ok   = 1'b0;
+          bad_region   = e;
+          bad_expected = expected;
         end
       end
       if (comb_seq_done.tag != s.sense.req.tag
@@ -97,24 +104,30 @@ always @(negedge clk) begin
               s
           ) || !regions_ok) begin
         fail($sformatf(
-             "done of tag %0d position %0d: got group_last %0b error %0b ones %0d regions %p, expected group_last %0b error %0b ones %0d",
+             "done of tag %0d position %0d: got group_last %0b error %0b ones %0d region %0d count %0d, expected group_last %0b error %0b ones %0d region count %0d",
              s.sense.req.tag,
              s.sense.req.position,
              comb_seq_done.group_last,
              comb_seq_done.error,
              comb_seq_done.ones,
-             comb_seq_done.regions,
+             bad_region,
+             comb_seq_done.regions[bad_region],
              s.final_sense,
              error,
              ones_of(
                  s
-             )
+             ),
+             bad_expected
              ));
       end
       if (s.group != null && s.final_sense) begin
         soft_groups_checked[s.group.set_index()]++;
         if (error) soft_error_groups++;
+        if (s.group.g == SENSES_WIDEST && error) widest_error_groups++;
+        if (s.group.g == SENSES_WIDEST && s.group.shape.shorten != 0) widest_short_checked++;
+        if (s.group.g == SENSES_WIDEST && !s.group.shape.z512) widest_z256_checked++;
       end
+      s.done_cycle = cycle;
       dones_checked++;
     end
   end

@@ -32,6 +32,9 @@ always @(posedge clk) begin
     if (sense_full) begin
       full_seen++;
     end
+    if (sense_hs) begin
+      nand_q[nand_q.size()-1].taken_cycle = cycle;
+    end
     if ((!seq_comb_sense_valid || sense_hs) && plan_q.size() > 0 && !chance(sense_gap_pct)) begin
       seq_comb_sense_valid <= 1'b1;
       seq_comb_sense <= plan_q[0].sense;
@@ -67,20 +70,22 @@ always @(posedge clk) begin
     int set;
     int group;
     page  = $urandom % PAGE_TYPES;
-    set   = $urandom % LLR_SENSE_SETS;
+    set   = $urandom % SETS;
     group = $urandom % WL_GROUPS;
     if (!(pin_valid && page == pin_page && set == pin_set && group == pin_group)) begin
-      hif_comb_llr[page][set][group] <= random_table();
+      write_table(page, set, group, random_table());
     end
   end
 end
 
-// nand data channel: serves each request's beats in order
+// nand data channel: serves each request's beats in order, with an idle cycle between pages as
+// often as page_gap_pct asks
 initial begin
+  @(posedge clk);
   forever begin
-    @(posedge clk);
     if (in_reset) begin
       nand_data_valid <= 1'b0;
+      @(posedge clk);
     end else if (fault_seen) begin
       // anything the die sends in fault is taken and dropped
       if (late_beats && chance(50)) begin
@@ -93,12 +98,15 @@ initial begin
       end else begin
         nand_data_valid <= 1'b0;
       end
+      @(posedge clk);
     end else if (serve_q.size() > 0 && serve_limit != 0
                  && (!hold_data_until_full || full_seen >= 3)) begin
       sense_c s;
       int b;
       bit taken;
       bit paused;
+      realtime start;
+      start = $realtime;
       s = serve_q[0];
       b = s.served;
       paused = 1'b0;
@@ -123,11 +131,11 @@ initial begin
             pin_page  = s.group.page_type;
             pin_set   = s.group.set_index();
             pin_group = s.group.wl_group;
-            hif_comb_llr[pin_page][pin_set][pin_group] <= s.group.entries;
+            write_table(pin_page, pin_set, pin_group, s.group.entries);
           end else if (s.group != null && s.write_during && chance(10)) begin
-            hif_comb_llr[s.group.page_type][s.group.set_index()][s.group.wl_group]
-                <= random_table();
+            write_table(s.group.page_type, s.group.set_index(), s.group.wl_group, random_table());
             group_writes++;
+            if (s.group.g == SENSES_WIDEST) widest_group_writes++;
           end
           nand_data_valid <= 1'b1;
           nand_data.tag   <= s.tag_bad[b] ? s.sense.req.tag ^ TAG_FLIP : s.sense.req.tag;
@@ -144,6 +152,12 @@ initial begin
           end while (!taken && !in_reset && !fault_seen);
           pin_valid = 1'b0;
           if (!taken) break;
+          // a write in the cycle the center beat is taken must wait for the next group
+          if (center_first && chance(write_after_take_pct)) begin
+            write_table(s.group.page_type, s.group.set_index(), s.group.wl_group, random_table());
+            group_writes++;
+            if (s.group.g == SENSES_WIDEST) widest_writes_after_take++;
+          end
           s.served = b + 1;
           if (serve_limit > 0) serve_limit--;
           if (s.error[b]) faults_served[FAULT_ERROR_ONE]++;
@@ -153,11 +167,19 @@ initial begin
           b++;
         end
       end
-      nand_data_valid <= 1'b0;
       if (!in_reset && !fault_seen && s.served == s.beat.size()) begin
         void'(serve_q.pop_front());
         outstanding--;
       end
+      // valid is lowered only where no beat follows in the same step, because this simulator
+      // may commit two nonblocking writes of one process in one step out of order
+      if ($realtime == start || chance(page_gap_pct)) begin
+        nand_data_valid <= 1'b0;
+        @(posedge clk);
+      end
+    end else begin
+      nand_data_valid <= 1'b0;
+      @(posedge clk);
     end
   end
 end

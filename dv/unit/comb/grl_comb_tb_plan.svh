@@ -1,5 +1,5 @@
 // vector file
-task automatic load_groups(input string path);
+task automatic load_groups(input string path, ref group_c loaded[$]);
   int fd;
   int r;
   string word;
@@ -14,6 +14,7 @@ task automatic load_groups(input string path);
   forever begin
     group_c group;
     int beats;
+    int entries;
     int fields[6];
     int value;
     int scanned;
@@ -36,8 +37,10 @@ task automatic load_groups(input string path);
     group.g = fields[3];
     group.page_type = fields[4];
     group.wl_group = fields[5];
+    group.entries = '0;
+    entries = group.table_size();
     scanned += $fscanf(fd, "%s", word);
-    for (int e = 0; e < REGIONS; e++) begin
+    for (int e = 0; e < entries; e++) begin
       scanned += $fscanf(fd, "%d", value);
       group.entries[e] = LLR_W'(value);
     end
@@ -59,17 +62,17 @@ task automatic load_groups(input string path);
       scanned += $fscanf(fd, "%d", value);
       group.regions[e] = value;
     end
-    expected = 6 + 1 + REGIONS + (group.g + 1) * beats + 1 + REGIONS;
+    expected = 6 + 1 + entries + (group.g + 1) * beats + 1 + REGIONS;
     if (scanned != expected || word != "regions") begin
       fail($sformatf(
-           "vector file: group %0d scanned %0d of %0d items", groups.size(), scanned, expected));
+           "%s: group %0d scanned %0d of %0d items", path, loaded.size(), scanned, expected));
       $fatal(1);
     end
-    groups.push_back(group);
+    loaded.push_back(group);
   end
   $fclose(fd);
-  if (groups.size() == 0) begin
-    fail("vector file holds no group");
+  if (loaded.size() == 0) begin
+    fail($sformatf("%s holds no group", path));
     $fatal(1);
   end
 endtask
@@ -148,12 +151,12 @@ function automatic sense_c make_sense(shape_t shape, fault_e kind);
   return s;
 endfunction
 
-// a whole group, its senses in position order, each with its own faults
-task automatic plan_group(int unsigned fault_pct, bit channel_only);
-  group_c group = groups[next_group%groups.size()];
+// a whole group, its senses in position order, each with its own faults, and one chosen
+// position that always carries a fault
+task automatic plan_group_of(group_c group, int unsigned fault_pct, bit channel_only,
+                             int fault_position = -1);
   sense_c first;
   bit fault_so_far = 1'b0;
-  next_group++;
   for (int p = 0; p < group.g; p++) begin
     sense_c s = new_sense(group.shape);
     if (p == 0) begin
@@ -174,8 +177,20 @@ task automatic plan_group(int unsigned fault_pct, bit channel_only);
     s.final_sense = (p == group.g - 1);
     s.prior_fault = fault_so_far;
     s.write_during = chance(50);
-    add_faults(s, random_fault(fault_pct, channel_only));
+    if (p == fault_position) add_faults(s, random_fault(100, channel_only));
+    else add_faults(s, random_fault(fault_pct, channel_only));
     fault_so_far = fault_so_far || s.any_fault();
     plan_q.push_back(s);
   end
+endtask
+
+task automatic plan_group(int unsigned fault_pct, bit channel_only);
+  plan_group_of(groups[next_group%groups.size()], fault_pct, channel_only);
+  next_group++;
+endtask
+
+task automatic plan_widest(int unsigned fault_pct, bit channel_only, int fault_position = -1);
+  plan_group_of(widest_groups[next_widest%widest_groups.size()], fault_pct, channel_only,
+                fault_position);
+  next_widest++;
 endtask
