@@ -100,7 +100,7 @@ The payload write client takes a command (``disp_hif_wr_cmd``: tag and beat coun
 
 Admission hands an encode job to the encode path (``grl_hif_enc``) instead, through a queue with one entry per tag, so admission never waits on the encode path. Encode jobs that cannot complete while the completion ring is full back up into this queue and leave the rest of the job slots to other descriptors. The head job reserves an accumulator set on ``hif_enc_job`` (valid/ready) and only then has its payload read with ID 1, one burst every other cycle. The read data is assembled into columns, two beats a column at Z = 512, and passed on ``hif_enc_col`` without waiting, because the encoder takes every column of a job that holds a set. A queue of the issued bursts says which job each beat belongs to. A job whose reads stop for an abort or a read error leaves a stop entry in that queue, and when it reaches the head the read channel is held for one cycle while a drop column ends the job in the encoder. The parity columns leave on ``enc_hif_out`` and are written with ID 3 once the first one is ready: the CRC beat with four byte strobes, then two beats a column at Z = 512. A job that the encoder dropped, or that was aborted before its first parity column reached the write path, is taken without a write. The last parity column is taken from the encoder, and its set freed, in the cycle after its last beat leaves on the AXI write channel, so that ``m_axi_wready`` does not reach the encoder. Per tag, the encode path keeps an in-flight bit, an abort bit and a read-error bit. The status is fixed when its completion is offered. From then on an abort of the tag is ignored and counted. Completions of the sequencer and the encode path take turns into the completion writer.
 
-The unit is split into the register file (``grl_hif_regs``), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``), the encode path (``grl_hif_enc`` with ``grl_hif_enc_rd`` and ``grl_hif_enc_wr``), the AXI read arbiter (``grl_hif_axi_rd``, fetch and encode reads in turn, eight outstanding in all) and the AXI write arbiter (``grl_hif_axi_wr``, payload, completion and encode writes in turn). The write data register of the arbiter has a one-beat skid entry, so the clients' ready signals come from flops and ``m_axi_wready`` goes no further than the arbiter. Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job. A stopped encode job withdraws a read request that the arbiter has not yet granted. A completion entry's address request is withdrawn when a fatal error stops the unit or the completion ring is cleared.
+The unit is split into the register file (``grl_hif_regs``, with the retry, soft and LLR tables in ``grl_hif_tables``, whose accesses take one wait state from a registered address and data), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``), the encode path (``grl_hif_enc`` with ``grl_hif_enc_rd`` and ``grl_hif_enc_wr``), the AXI read arbiter (``grl_hif_axi_rd``, fetch and encode reads in turn, eight outstanding in all) and the AXI write arbiter (``grl_hif_axi_wr``, payload, completion and encode writes in turn). The write data register of the arbiter has a one-beat skid entry, so the clients' ready signals come from flops and ``m_axi_wready`` goes no further than the arbiter. Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job. A stopped encode job withdraws a read request that the arbiter has not yet granted. A completion entry's address request is withdrawn when a fatal error stops the unit or the completion ring is cleared.
 
 Code table
 ----------
@@ -120,7 +120,9 @@ The job table is indexed by tag. Each entry holds the descriptor fields, the cod
 
 Sense requests go to the stream's combiner (``seq_comb_sense``, valid/ready), one arbiter per stream over the jobs ready to sense. Each stream's combiner reports every sense's end (``comb_seq_done``, event, with the error flag). After a decode result (``disp_seq_decode``, event) or a check result (``disp_seq_check``, event) the sequencer chooses the next step by the rules of the interface specification and commands the dispatcher's output buffer (``seq_disp_outbuf``: write to the host or free). It queues the completion only when the job has no sense outstanding and ``disp_seq_tag_busy`` is clear for its tag.
 
-Every read is a group of senses, one for a hard step and 3 or 7 for the soft read. When the hard steps end without a pass, the job goes on to the soft read if the stop-after-default flag is clear and at least 3 senses of the budget are left. The center is the best offset, and the group has 7 senses in the enterprise build when the best weight is above the page type's wide threshold and 7 senses are left. A start-at-soft job enters the soft read at admission, centred on the descriptor's soft center, which is also its best offset. It uses 7 senses when the soft wide flag is set in the enterprise build and the budget is at least 7, and completes without a sense when the budget is below 3. The request pipeline builds each sense's offset, position and group size from the entry. Once the first sense of a group is picked, the stream's arbiter offers only that job until the group's last sense is picked, so no sense of another job comes between them.
+Every read is a group of senses, one for a hard step and 3, 7 or 15 for the soft read. When the hard steps end without a pass, the job goes on to the soft read if the stop-after-default flag is clear and at least 3 senses of the budget are left. The center is the best offset, and the width is chosen in the decide phase from registered state by the rules of the interface specification: the two threshold compares and the two budget compares run side by side and a priority select takes 15, 7 or 3. The retry need uses the same compares. A start-at-soft job enters the soft read at admission, centred on the descriptor's soft center, which is also its best offset, takes the widest group that its request, the build and its budget allow, and completes without a sense when the budget is below 3. The 15-sense read is built only when the sequencer has two streams (``WIDEST``), so the client build keeps the logic of release 1.0.
+
+A 15-sense group's offsets saturate. When its center sense enters the request stage, the stage latches the page type's 15-sense step and loads two 12-bit sums with the center. Each later sense adds the step to the upper sum at odd positions and subtracts it from the lower sum at even positions, and only the offset sent is clipped to -128 to 127. This needs no multiply and relies on a group reaching the stage whole and in position order, which the stream lock gives and the bound checker asserts. 3- and 7-sense groups keep the 8-bit wrapping offsets of release 1.0. The request pipeline builds each sense's offset, position and group size from the entry. Once the first sense of a group is picked, the stream's arbiter offers only that job until the group's last sense is picked, so no sense of another job comes between them.
 
 A soft decode is always checked, and its output buffer is always commanded to be written. The job then completes with step 9, as OK when the check passed, CHECK_MISMATCH when the decode converged and the check failed, and UNCORRECTABLE otherwise.
 
@@ -137,15 +139,17 @@ Combiner
 
 A hard read passes the beat's bits as the hard decisions, with LLRs of +15 and -15.
 
-A soft read merges its senses in a region buffer (``grl_ram_1r1w``, 160 words of 1,024 bits), which holds 4 bits for each page position: the center bit h, the count of agreeing pairs and the bit of the first sense of an open pair. The center sense writes h and clears the count. A sense at an odd position writes its bit as the open pair's, and a sense at an even position adds one to the count where its bit equals that bit. Every pass after the center reads the word when its beat is taken and writes it back one cycle later. This is safe because a page has at least five beats. The last sense of the group is merged the same way without a write back, and its region index {h, count} selects one of the 8 entries of the group's LLR table.
+The unit is split into the request intake and stall counter (``grl_comb_intake``), the merge, mapping and column assembly (``grl_comb_map``) and the ones and region counts (``grl_comb_count``), with the sense queue, the beat position, the fault cut and the table latch in ``grl_comb`` itself. The parameter ``WIDEST`` is set in the enterprise build and builds the 15-sense merge. Without it the logic is that of release 1.0. Inside the block a request carries a 4-bit position and group size in both builds. ``grl_top`` places them on the port as the interface specification gives: the release 1.0 request of 65 bits in the client build, whose high bits are always zero there, and that request with the two high bits above it in the enterprise build.
 
-The tables are flops in ``grl_hif_regs`` and reach every combiner as ``hif_comb_llr``, indexed by page type, sense count and wordline group. The client build stores one table per page type and sense count and presents it for every wordline group. The combiner latches the group's table when the first beat of the center sense is taken, so a register write during a group takes effect at the next group.
+A soft read merges its senses in a region buffer (``grl_ram_1r1w``, 160 words), which holds for each page position the center bit h, the count a of agreeing pairs and the bit of the first sense of an open pair: 4 bits in the client build (1,024-bit words) and 5 in the enterprise build (1,280-bit words), where a counts up to 7. The center sense writes h and clears the count. A sense at an odd position writes its bit as the open pair's, and a sense at an even position adds one to the count where its bit equals that bit. Every pass after the center reads the word when its beat is taken and writes it back one cycle later. This is safe because a page has at least five beats. The last sense of the group is merged the same way without a write back, and its region index {h, a} selects one of the entries of the group's LLR table: 8 entries at 4h + a for 3 and 7 senses, 16 at 8h + a for 15. In the enterprise build the latched table always has 16 entries indexed by {h, a}, and an 8-entry table is placed at entries 8h + a (a = 0 to 3) when it is latched, so the select does not depend on the group size. The select is split so that it runs beside the count's last increment: h picks a half, two 8-to-1 selects by the stored count give the entries for both outcomes of the last pair, and the last sense's compare picks one of them.
+
+The tables are flops in ``grl_hif_tables`` and reach every combiner as ``hif_comb_llr`` (8 entries, by page type, sense count and wordline group) and, in the enterprise build, ``hif_comb_llr_widest`` (16 entries, by page type and wordline group). The client build stores one table per page type and sense count and presents it for every wordline group, and builds no 16-entry table. The combiner latches the group's table when the first beat of the center sense is taken, so a register write during a group takes effect at the next group.
 
 Columns are assembled from the page's beats (two beats per column at Z = 512), from a hard read or from the last pass of a soft group. When S mod 512 is 256 the first column's lower half is filled with hard bit 0 and LLR +15. Shortened columns are not sent, and at Z = 256 lanes 256 and up carry zero. Each column goes to the dispatcher with its tag, code, ``is_soft``, first and last flags, and the hard field holds the center sense's bits for a soft read.
 
 A beat is in error when it carries the error flag, when its echoed tag differs from the queue head's tag, or when its last flag disagrees with the beat count. A column carries ``error`` when one of its beats is in error or an earlier sense of its group had a beat in error, and the last column also carries it when any beat of its pass was in error. The dispatcher then fills the bank and frees it undecoded. The group still runs to its end.
 
-Every sense's end is reported six cycles after its final beat, with the count of ones in its data and an error flag covering the sense and the earlier senses of its group. The last sense of a soft group also reports the number of positions S to N - 1 holding each region index, from eight ``grl_popcount`` instances over the last pass. The region counts are zero for hard reads and for the other senses of a group.
+Every sense's end is reported six cycles after its final beat, with the count of ones in its data and an error flag covering the sense and the earlier senses of its group. The last sense of a soft group also reports the number of positions S to N - 1 holding each region index, from sixteen ``grl_popcount`` instances over the last pass in the enterprise build and eight in the client build, in the same four stages. A 3- or 7-sense group's counts are moved from 8h + a to 4h + a at the done register, so the upper eight report zero. The region counts are zero for hard reads and for the other senses of a group.
 
 Time-out
 ~~~~~~~~
@@ -376,6 +380,8 @@ Statistics
 ----------
 
 ``grl_stats`` listens to the events that already pass between the units: completions as the host interface takes them from the sequencer, decode and check results from the dispatcher, sense requests as each combiner takes them and sense ends. It needs no handshake of its own and never holds anything back. Each event is registered once, its histogram bin is computed there, and the counters take it in the next cycle with a saturating add. Each counter receives at most one event per cycle, because the hard and soft iteration histograms are separate.
+
+A soft read's record keeps 16 region counts and the group's sense count. At the end of a 15-sense group the counts are put into record order, r = 4h + a for a = 0 to 3 first and then a = 4 to 7, so that ``STATS_REGION`` keeps its release 1.0 meaning and the upper words feed ``STATS_REGION_WIDEST``. A 3- or 7-sense record clears the upper words. The offset suggestion compares record entries 4 and 0, which are the regions {h = 1, a = 0} and {h = 0, a = 0} for every group size. The client build has no upper words and no sense count.
 
 A soft read's record needs the center, the soft step and the page type, which the sense end does not carry. Each stream keeps a queue of 32 group descriptions, pushed at the last request of a group (the center from position 0, the step from position 1) and popped at the end of the group's last sense. The combiner holds at most 17 senses, so the queue never fills, and the bound checker says so.
 
