@@ -100,4 +100,38 @@ The time-out of a silent NAND die was reviewed against a die that never accepts,
 
 The remaining cases of the review have their own top-level tests, each in both builds unless named otherwise: a die that accepts and never answers (``test-top-tmo-answer-*``), an early last flag and then silence (``test-top-tmo-early-last-*``), late beats of a cut page, which are taken and discarded (``test-top-tmo-late-*``), a reset during a fault with an access in the first cycle after it (``test-top-tmo-reset-*``), and, in the enterprise build, a fault of one stream while the other runs traffic (``test-top-tmo-other-stream``).
 
-Every test named in the two tables is a target of ``make test``, so it runs in the coverage phase of CI. Each test named by a high-severity row passed in one run of its make target on this release's RTL.
+15-sense soft read
+------------------
+
+The 15-sense read of the enterprise build was reviewed against the architecture with the change and the release 1.0 interface specification, by a reviewer who had no part in the change, working cases through it. The recomputed budgets close: the combiner takes a 15-sense group of the default code in 15 x 144 beats at one beat per cycle, the region buffer is 160 words of 1,280 bits a stream, the sixteen 16-bit region counts and the 16-to-1 select fit the four existing count stages, the register space has room for the new tables, and 1 + 8 + 15 = 24 senses fit the 5-bit budget. Its findings and their fixes follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 32 20
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Release 1.0 firmware on the enterprise build never writes the new widest threshold. Powered up as zero or unknown, every weight is above it, retries are skipped for a 15-sense need, and the read maps through an unwritten 16-entry table, so a page that release 1.0 recovered completes as UNCORRECTABLE.
+     - high
+     - The widest threshold and the 15-sense step sit in ``SOFT_WIDEST``, whose reset value puts the threshold above any syndrome weight and so turns the 15-sense read off.
+     - ``test-top-widest-release10``, ``test-hif`` (reset value), ``test-seq`` (a page type left at the reset value)
+   * - A center of +30 and a step of 20: pairs 5 to 7 of a 15-sense group wrap in the 8-bit offset to (-126, -70), (-106, -90) and (-86, -110). A weak bit near the center reads the same at both senses of those pairs, so it gets a high agreement count and a strong LLR.
+     - high
+     - The 15-sense read has its own step, and its offsets saturate at -128 and +127 instead of wrapping.
+     - ``test-seq`` (centers and steps reaching both ends), ``test-top-widest-saturate``
+   * - A budget of 15, R = 8 and a weight above the widest threshold: after the default read 14 are left, a retry would leave 13, fewer than 15, so no retry runs, and the soft read then cannot afford 15 and runs 7. Budgets of 9 to 15 lose their retries against release 1.0.
+     - medium
+     - The retry need is the width the soft read would choose with the budget left now, and 15 applies only while 15 are left.
+     - ``test-seq`` (budgets 7 to 24 and R = 0 to 8), ``test-top-widest-budgets`` (budgets 16, 15 and 14)
+   * - Widening the position field to 4 bits in both builds moves every field of the client's NAND request, so a release 1.0 channel interface reads a retry offset of -20 as -40. In the enterprise build a 3-bit group size truncates 15 to 7, the group ends at position 6 and eight orphan senses follow.
+     - medium
+     - Position and group size are 4 bits inside the block, and the port carries them by build: the release 1.0 request in the client build, and in the enterprise build the same request with the two high bits above it, so no release 1.0 field moves.
+     - ``test-top-widest-layout-client``, ``test-top-widest-read``, ``test-comb-widest``
+   * - With e = 8h + a the release 1.0 ``STATS_REGION`` words would hold a = 0 to 7 of h = 0, so region 4 changes meaning, and a later 7-sense read leaves stale 15-sense counts in the new words with no field to tell the two apart.
+     - low
+     - The release 1.0 words keep a = 0 to 3 in the order 4h + a, new words hold a = 4 to 7 and read zero after a narrower record, and the record carries its sense count.
+     - ``test-stats``, ``test-top-widest-stats``
+
+Every test named in the three tables is a target of ``make test``, so it runs in the coverage phase of CI. Each test named by a high-severity row passed in one run of its make target on this release's RTL.

@@ -61,8 +61,16 @@ def llr_addr(page_type, sense_set, group, word):
     return 0x200 + 0x40 * page_type + 0x20 * sense_set + 0x8 * group + 4 * word
 
 
+def llr_widest_addr(page_type, group, word):
+    return 0x300 + 0x40 * page_type + 0x10 * group + 4 * word
+
+
+def soft_widest_addr(page_type):
+    return 0x128 + 0x40 * page_type
+
+
 def llr_words(table):
-    words = [0, 0]
+    words = [0] * (len(table) // 4)
     for e, value in enumerate(table):
         assert -15 <= value <= 15
         words[e // 4] |= (value & 0x1F) << (8 * (e % 4))
@@ -70,6 +78,8 @@ def llr_words(table):
 
 
 LLR_WORD_MASK = 0x1F1F_1F1F
+WIDEST_THRESHOLD_RESET = 0x1FFF
+WIDEST = 15
 SOFT_CORES = {False: 1, True: 2}
 
 
@@ -87,10 +97,18 @@ def bits_to_beats(bits):
     return beats
 
 
+def saturate8(value):
+    return max(-128, min(127, value))
+
+
 def group_offsets(center, step, senses):
+    """Offsets of a group in position order. A 15-sense group saturates, the others wrap."""
     offsets = [center]
     for k in range(1, (senses - 1) // 2 + 1):
-        offsets += [signed8(s8(center + k * step)), signed8(s8(center - k * step))]
+        if senses == WIDEST:
+            offsets += [saturate8(center + k * step), saturate8(center - k * step)]
+        else:
+            offsets += [signed8(s8(center + k * step)), signed8(s8(center - k * step))]
     return offsets
 
 
@@ -100,7 +118,7 @@ def soft_outcome(code, sense, center, senses, step, table):
     reads = [np.asarray(sense(o), dtype=np.int64).reshape(-1) for o in offsets]
     agree = sum((reads[2 * k - 1] == reads[2 * k]).astype(np.int64)
                 for k in range(1, (senses - 1) // 2 + 1))
-    region = 4 * reads[0] + agree
+    region = (8 if senses == WIDEST else 4) * reads[0] + agree
     llr = np.full(code.n, 15, dtype=np.int64)
     llr[code.shorten:] = np.asarray(table, dtype=np.int64)[region]
     result = sdec.decode(code, llr)
@@ -120,15 +138,27 @@ def soft_outcome(code, sense, center, senses, step, table):
 
 def predict(code, sense, offsets, retries, budget, stop_default, enterprise, wide,
             start_soft=0, soft_wide=0, soft_center=0, soft_step=1, tables=None,
-            hard_decode=None):
+            hard_decode=None, soft_widest=0, widest=WIDEST_THRESHOLD_RESET, widest_step=0):
     """Second reading of the job flow, used to cross-check the sequence model."""
+
+    def step_of(group):
+        return widest_step if group == WIDEST else soft_step
+
     if start_soft:
         center = signed8(soft_center)
-        group = 0 if budget < 3 else 7 if enterprise and soft_wide and budget >= 7 else 3
+        asked = 15 if soft_widest else 7 if soft_wide else 3
+        if budget < 3:
+            group = 0
+        elif enterprise and asked == 15 and budget >= 15:
+            group = 15
+        elif enterprise and asked >= 7 and budget >= 7:
+            group = 7
+        else:
+            group = 3
         if group == 0:
             return dict(status=UNCORRECTABLE, step=STEP_NONE, iterations=0, senses=0,
                         corrected=0, initial=0, final=0, best=center, payload=None, sensed=0)
-        soft = soft_outcome(code, sense, center, group, soft_step, tables[group])
+        soft = soft_outcome(code, sense, center, group, step_of(group), tables[group])
         return dict(status=soft["status"], step=STEP_SOFT, iterations=soft["iterations"],
                     senses=group, corrected=soft["corrected"], initial=0, final=soft["final"],
                     best=center, payload=soft["payload"], sensed=group)
@@ -140,8 +170,14 @@ def predict(code, sense, offsets, retries, budget, stop_default, enterprise, wid
     steps = [0] if stop_default else list(range(retries + 1))
     for k in steps:
         if k > 0:
-            need = 7 if enterprise and best_weight > wide else 3
-            if budget - used - 1 < need:
+            left = budget - used
+            if enterprise and best_weight > widest and left >= 15:
+                need = 15
+            elif enterprise and best_weight > wide:
+                need = 7
+            else:
+                need = 3
+            if left - 1 < need:
                 break
         offset = signed8(offsets[k])
         result = hard_decode(offset, sense(offset))
@@ -163,8 +199,13 @@ def predict(code, sense, offsets, retries, budget, stop_default, enterprise, wid
     status, step, iterations, final = last
     left = budget - used
     if not stop_default and left >= 3:
-        group = 7 if enterprise and best_weight > wide and left >= 7 else 3
-        soft = soft_outcome(code, sense, best_offset, group, soft_step, tables[group])
+        if enterprise and best_weight > widest and left >= 15:
+            group = 15
+        elif enterprise and best_weight > wide and left >= 7:
+            group = 7
+        else:
+            group = 3
+        soft = soft_outcome(code, sense, best_offset, group, step_of(group), tables[group])
         return dict(status=soft["status"], step=STEP_SOFT, iterations=soft["iterations"],
                     senses=used + group, corrected=soft["corrected"], initial=first_weight,
                     final=soft["final"], best=best_offset, payload=soft["payload"],
@@ -201,6 +242,13 @@ class Scenario:
         groups = 4 if self.enterprise else 1
         self.llr = {(p, t, g): list(mapper.DEFAULT_TABLES[(3, 7)[t]])
                     for p in range(4) for t in range(2) for g in range(groups)}
+        # the 15-sense settings keep their reset values until a scenario writes them
+        self.widest = [WIDEST_THRESHOLD_RESET] * 4
+        self.widest_step = [0] * 4
+        self.llr_widest = {}
+        if self.enterprise:
+            self.llr_widest = {(p, g): list(mapper.DEFAULT_WIDEST_TABLES[p])
+                               for p in range(4) for g in range(groups)}
 
     # script
     def cmd(self, *args):
@@ -235,6 +283,31 @@ class Scenario:
             self.apbw(0x124 + 0x40 * p, self.soft_step[p] | (self.wide[p] << 16))
         for key in sorted(self.llr):
             self.llr_write(*key)
+
+    def widest_tables(self, thresholds=None, steps=None):
+        """Write SOFT_WIDEST and every LLR_WIDEST table of the enterprise build."""
+        if thresholds is not None:
+            self.widest = list(thresholds)
+        if steps is not None:
+            self.widest_step = list(steps)
+        for p in range(4):
+            self.soft_widest_write(p)
+        for key in sorted(self.llr_widest):
+            self.llr_widest_write(*key)
+
+    def soft_widest_write(self, page_type, threshold=None, step=None):
+        if threshold is not None:
+            self.widest[page_type] = threshold
+        if step is not None:
+            self.widest_step[page_type] = step
+        self.apbw(soft_widest_addr(page_type),
+                  self.widest_step[page_type] | (self.widest[page_type] << 16))
+
+    def llr_widest_write(self, page_type, group, table=None):
+        if table is not None:
+            self.llr_widest[(page_type, group)] = list(table)
+        for w, word in enumerate(llr_words(self.llr_widest[(page_type, group)])):
+            self.apbw(llr_widest_addr(page_type, group, w), word)
 
     def llr_write(self, page_type, sense_set, group, table=None):
         """Write one LLR table over APB, and keep it for the jobs modelled after this."""
@@ -321,7 +394,8 @@ class Scenario:
         words = [0] * 8
         words[0] = (job["opcode"] | (job["tag"] << 8) | (job["code"] << 16) | (job["stream"] << 20)
                 | (job["page_type"] << 24) | (job["wl_group"] << 26) | (job["stop_default"] << 28)
-                | (job["start_soft"] << 29) | (job["soft_wide"] << 30))
+                | (job["start_soft"] << 29) | (job["soft_wide"] << 30)
+                | (job["soft_widest"] << 31))
         words[1] = job["page_addr"]
         words[2] = job["retries"] | (job["budget"] << 4) | (s8(job["soft_center"]) << 16)
         words[3] = job["cookie"]
@@ -335,7 +409,7 @@ class Scenario:
         idx = self.next_job
         self.next_job += 1
         job = dict(opcode=1, tag=idx % 64, code=0, stream=0, page_type=0, wl_group=0,
-                   stop_default=0, start_soft=0, soft_wide=0, page_addr=0, retries=0, budget=31,
+                   stop_default=0, start_soft=0, soft_wide=0, soft_widest=0, page_addr=0, retries=0, budget=31,
                    soft_center=0, cookie=0xC0DE_0000 + idx,
                    buf=BUF_BASE + idx * BUF_STRIDE + 32 * int(self.rng.integers(0, 126)),
                    mode=MODE_EXACT, mask=0, fields=ALL_FIELDS, beats=4, pay_start=-1)
@@ -359,7 +433,7 @@ class Scenario:
     def read_job(self, code_name, plan, bank=None, code_index=0, tag=None, stream=None,
                  page_type=None, wl_group=None, retries=None, budget=31, stop_default=0,
                  err=None, aged=None, start_soft=0, soft_wide=0, soft_center=0, fault=None,
-                 word=None, pages=None, cell=None, hard_cache=None):
+                 word=None, pages=None, cell=None, hard_cache=None, soft_widest=0):
         """A read job whose sense at retry entry k returns a page of plan[k]. With
         aged=(rber, retention) the plant's page answers every other offset, soft senses
         included; pages maps further offsets to given images. err=(sense, beat) flags a beat
@@ -397,13 +471,13 @@ class Scenario:
         fields = dict(code=code_index, stream=stream, page_type=page_type, wl_group=wl_group,
                       page_addr=addr, retries=retries, budget=budget, stop_default=stop_default,
                       start_soft=start_soft, soft_wide=soft_wide, soft_center=soft_center,
-                      beats=beats)
+                      soft_widest=soft_widest, beats=beats)
         if tag is not None:
             fields["tag"] = tag
         idx = self.new_job(**fields)
         outcome = self.model_outcome(code, sense, page_type, wl_group, retries, budget,
                                      stop_default, start_soft, soft_wide, soft_center,
-                                     {} if hard_cache is None else hard_cache)
+                                     {} if hard_cache is None else hard_cache, soft_widest)
         sensed = outcome["offsets"]
         assert err is None or err[0] < len(sensed), "an error beat must hit a sense of the job"
         err_at = err[0] if err is not None else None
@@ -445,10 +519,13 @@ class Scenario:
 
     def llr_tables(self, page_type, wl_group):
         group = wl_group if self.enterprise else 0
-        return {3: list(self.llr[(page_type, 0, group)]), 7: list(self.llr[(page_type, 1, group)])}
+        tables = {3: list(self.llr[(page_type, 0, group)]), 7: list(self.llr[(page_type, 1, group)])}
+        if self.enterprise:
+            tables[WIDEST] = list(self.llr_widest[(page_type, group)])
+        return tables
 
     def model_outcome(self, code, sense, page_type, wl_group, retries, budget, stop_default,
-                      start_soft, soft_wide=0, soft_center=0, hard_cache=None):
+                      start_soft, soft_wide=0, soft_center=0, hard_cache=None, soft_widest=0):
         tables = self.llr_tables(page_type, wl_group)
         hard_cache = {} if hard_cache is None else hard_cache
 
@@ -461,10 +538,14 @@ class Scenario:
 
         desc = seqmodel.JobDesc(retries=retries, budget=budget, page_type=page_type,
                                 stop_default=bool(stop_default), start_soft=bool(start_soft),
-                                soft_wide=bool(soft_wide), soft_center=signed8(soft_center))
+                                soft_wide=bool(soft_wide), soft_center=signed8(soft_center),
+                                soft_widest=bool(soft_widest))
         config = seqmodel.PageConfig(offsets=[signed8(o) for o in self.offsets[page_type]],
                                      wide_threshold=self.wide[page_type],
-                                     soft_step=self.soft_step[page_type], llr_tables=tables)
+                                     soft_step=self.soft_step[page_type], llr_tables=tables,
+                                     widest_threshold=self.widest[page_type],
+                                     widest_step=self.widest_step[page_type],
+                                     llr_widest=tables.get(WIDEST))
         result = seqmodel.predict_read_job(code, desc, config, self.enterprise, sense, hard_decode)
         group = result.soft.senses if result.soft is not None else 0
         hard = len(result.offsets_sensed) - group
@@ -479,7 +560,8 @@ class Scenario:
         # a second reading of the flow, which stops the generator when it disagrees
         mine = predict(code, sense, self.offsets[page_type], retries, budget, stop_default,
                        self.enterprise, self.wide[page_type], start_soft, soft_wide,
-                       soft_center, self.soft_step[page_type], tables, hard_decode)
+                       soft_center, self.soft_step[page_type], tables, hard_decode, soft_widest,
+                       self.widest[page_type], self.widest_step[page_type])
         for key in ("status", "step", "iterations", "senses", "corrected", "initial", "final",
                     "best", "sensed"):
             if mine[key] != outcome[key]:
@@ -685,8 +767,9 @@ def sc_miscorrect(sc):
 
 def sc_regs(sc):
     """Register reset values, access rules and every refusal."""
-    id_value = (0x4C44_0100 | int(sc.enterprise) | (SOFT_CORES[sc.enterprise] << 1)
-                | (sc.streams << 4))
+    version = 0x02 if sc.enterprise else 0x01
+    id_value = (0x4C44_0000 | (version << 8) | int(sc.enterprise)
+                | (SOFT_CORES[sc.enterprise] << 1) | (sc.streams << 4))
     sc.apbr(0x000, id_value, 0xFFFF_FF3F)
     for reg in (REG_CTRL, REG_STATUS, REG_INT_STATUS, REG_INT_ENABLE, REG_SQ_BASE_LO,
                 REG_SQ_BASE_HI, REG_SQ_SIZE, REG_SQ_TAIL, REG_SQ_HEAD, REG_CQ_BASE_LO,
@@ -694,11 +777,21 @@ def sc_regs(sc):
                 REG_CT_CTRL, REG_CT_COUNT, REG_CT_ADDR):
         sc.apbr(reg, 0)
     # unmapped
-    unmapped = [0x014, 0x01C, 0x034, 0x054, 0x068, 0x098, 0x0FC, 0x128, 0x13C, 0x300, 0x3FC, 0x800,
-                0xFFC]
+    unmapped = [0x014, 0x01C, 0x034, 0x054, 0x068, 0x098, 0x0FC, 0x12C, 0x13C, 0x800, 0xFFC]
     if not sc.enterprise:
-        # the client build maps the tables of wordline group 0 only
-        unmapped += [0x208, 0x20C, 0x238, 0x2F8, 0x2FC]
+        # the client build maps the tables of wordline group 0 only, and no 15-sense register
+        unmapped += [0x208, 0x20C, 0x238, 0x2F8, 0x2FC, 0x128, 0x300, 0x3FC, 0x700, 0x77C]
+    else:
+        unmapped += [0x780, 0x7FC]
+        for p in range(4):
+            sc.apbr(soft_widest_addr(p), 0x1FFF_0000)
+        sc.apbw(soft_widest_addr(3), 0xFFFF_FFFF)
+        sc.apbr(soft_widest_addr(3), 0x1FFF_00FF)
+        sc.apbw(soft_widest_addr(3), WIDEST_THRESHOLD_RESET << 16)
+        sc.apbw(0x3FC, 0x0F11_1F01)
+        sc.apbr(0x3FC, 0x0F11_1F01)
+        sc.apbw(0x3FC, 0x0110_0101, 1)
+        sc.apbr(0x3FC, 0x0F11_1F01)
     for addr in unmapped:
         sc.apbr(addr, 0, 0, 1)
         sc.apbw(addr, 0x1234_5678, 1)
@@ -1296,6 +1389,7 @@ from sc_edge import EDGE_SCENARIOS  # noqa: E402
 from sc_host import HOST_SCENARIOS  # noqa: E402
 from sc_ring import RING_SCENARIOS  # noqa: E402
 from sc_walk import WALK_SCENARIOS  # noqa: E402
+from sc_widest import WIDEST_SCENARIOS  # noqa: E402
 
 
 def main():
@@ -1306,7 +1400,8 @@ def main():
                         + sorted(CORNER_SCENARIOS) + sorted(MIX_SCENARIOS)
                         + sorted(RULES_SCENARIOS) + sorted(GATE_SCENARIOS)
                         + sorted(EDGE_SCENARIOS) + sorted(HOST_SCENARIOS)
-                        + sorted(RING_SCENARIOS) + sorted(WALK_SCENARIOS))
+                        + sorted(RING_SCENARIOS) + sorted(WALK_SCENARIOS)
+                        + sorted(WIDEST_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1339,6 +1434,8 @@ def main():
         seed = args.seed * 1000 + 250 + sorted(RING_SCENARIOS).index(args.scenario)
     elif args.scenario in WALK_SCENARIOS:
         seed = args.seed * 1000 + 260 + sorted(WALK_SCENARIOS).index(args.scenario)
+    elif args.scenario in WIDEST_SCENARIOS:
+        seed = args.seed * 1000 + 270 + sorted(WIDEST_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
@@ -1347,7 +1444,7 @@ def main():
     {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
      **STRESS_SCENARIOS, **TMO_SCENARIOS, **CORNER_SCENARIOS, **MIX_SCENARIOS,
      **RULES_SCENARIOS, **GATE_SCENARIOS, **EDGE_SCENARIOS, **HOST_SCENARIOS,
-     **RING_SCENARIOS, **WALK_SCENARIOS}[args.scenario](sc)
+     **RING_SCENARIOS, **WALK_SCENARIOS, **WIDEST_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 

@@ -69,8 +69,8 @@ task automatic load_jobs();
       n = $fscanf(fd, "%h %d %d", offset, position, group);
       if (n != 3) fail($sformatf("jobs.txt: job %0d sense %0d is cut short", idx, k));
       jobs[idx].sense_offsets[k] = offset;
-      jobs[idx].sense_positions[k] = 3'(position);
-      jobs[idx].sense_groups[k] = 3'(group);
+      jobs[idx].sense_positions[k] = SENSE_POS_W'(position);
+      jobs[idx].sense_groups[k] = SENSE_POS_W'(group);
     end
     jobs[idx].defined = 1'b1;
     jobs[idx].mode = mode;

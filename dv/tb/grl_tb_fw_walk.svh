@@ -3,8 +3,10 @@ localparam int unsigned WALK_OFFERED = 0;
 localparam int unsigned WALK_ACCEPTED = 1;
 localparam int unsigned WALK_LIMIT = 200000;
 
+// the tag sits in bits 64:59 of the request port in both builds
+
 function automatic bit walk_offers(input int s, input int j);
-  return nand_req_valid[s] && !nand_req_ready[s] && 32'(nand_req[s].tag) == job_tag(j);
+  return nand_req_valid[s] && !nand_req_ready[s] && 32'(nand_req[s][64:59]) == job_tag(j);
 endfunction
 
 // the abort is written while the job's sense n is offered with ready held low (the script
@@ -74,6 +76,6 @@ task automatic walk_abort(input int j, input int s, input int mode, input int ho
          jobs[j].nand_lasts,
          jobs[j].nand_reqs
          ));
-  if (nand_req_valid[s] && 32'(nand_req[s].tag) == job_tag(j))
+  if (nand_req_valid[s] && 32'(nand_req[s][64:59]) == job_tag(j))
     fail($sformatf("job %0d completed with a sense offered", j));
 endtask

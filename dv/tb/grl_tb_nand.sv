@@ -2,19 +2,40 @@ module grl_tb_nand
   import grl_pkg::*;
   import grl_tb_pkg::*;
 #(
-    parameter int unsigned STREAM = 0
+    parameter int unsigned STREAM = 0,
+    parameter bit WIDE = 1'b0,
+    localparam int unsigned REQ_W = WIDE ? NAND_PORT_REQ_WIDE_W : NAND_PORT_REQ_W
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic       req_valid,
-    output logic       req_ready,
-    input  nand_req_t  req,
-    output logic       data_valid,
-    input  logic       data_ready,
-    output nand_data_t data,
-    input  logic       irq
+    input  logic                   req_valid,
+    output logic                   req_ready,
+    input  logic       [REQ_W-1:0] req_port,
+    output logic                   data_valid,
+    input  logic                   data_ready,
+    output nand_data_t             data,
+    input  logic                   irq
 );
+
+  // port request in the block's own field widths, cut at the release 1.0 bit positions with the
+  // enterprise high bits of position and group size above them, not through the package types
+  nand_req_t req;
+
+  always_comb begin
+    req.tag = req_port[64:59];
+    req.page_addr = req_port[58:27];
+    req.page_type = req_port[26:25];
+    req.wl_group = req_port[24:23];
+    req.voffset = req_port[22:15];
+    req.position = {1'b0, req_port[14:12]};
+    req.group_size = {1'b0, req_port[11:9]};
+    req.beats = req_port[8:0];
+    if (WIDE) begin
+      req.position[3]   = req_port[REQ_W-2];
+      req.group_size[3] = req_port[REQ_W-1];
+    end
+  end
 
   typedef struct {
     nand_req_t req;
@@ -243,6 +264,7 @@ module grl_tb_nand
   int outstanding[$];
   bit offered = 1'b0;
   nand_req_t offered_req;
+  logic [REQ_W-1:0] offered_port;
   int masked_run = 0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -268,11 +290,12 @@ module grl_tb_nand
              timeout_stall[STREAM],
              nand_limit
              ));
-      if (offered && req_valid && req !== offered_req)
+      if (offered && req_valid && req_port !== offered_port)
         fail($sformatf("stream %0d request changed while offered", STREAM));
-      if (req_valid && $isunknown(req)) fail($sformatf("stream %0d request unknown", STREAM));
+      if (req_valid && $isunknown(req_port)) fail($sformatf("stream %0d request unknown", STREAM));
       offered = req_valid && !req_ready;
       offered_req = req;
+      offered_port = req_port;
 
       if (timeout_clear[STREAM]) begin
         timeout_clear[STREAM] = 1'b0;

@@ -4,7 +4,7 @@ package grl_tb_pkg;
 
   localparam int unsigned JOBS_MAX = 4096;
   localparam int unsigned PAGE_MEM_BEATS = 1 << 19;
-  localparam int unsigned JOB_SENSES_MAX = 16;
+  localparam int unsigned JOB_SENSES_MAX = 32;
   localparam int unsigned PAYLOAD_MEM_BEATS = 1 << 16;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
@@ -118,8 +118,8 @@ package grl_tb_pkg;
     int payload_beats;
     int senses;
     logic [JOB_SENSES_MAX-1:0][7:0] sense_offsets;
-    logic [JOB_SENSES_MAX-1:0][2:0] sense_positions;
-    logic [JOB_SENSES_MAX-1:0][2:0] sense_groups;
+    logic [JOB_SENSES_MAX-1:0][SENSE_POS_W-1:0] sense_positions;
+    logic [JOB_SENSES_MAX-1:0][SENSE_POS_W-1:0] sense_groups;
     // progress seen at the ports
     bit submitted;
     bit lost;

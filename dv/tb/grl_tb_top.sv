@@ -6,6 +6,7 @@ module grl_tb_top
 );
 
   localparam int unsigned STREAMS = ENTERPRISE ? 2 : 1;
+  localparam int unsigned NAND_REQ_W = ENTERPRISE ? NAND_PORT_REQ_WIDE_W : NAND_PORT_REQ_W;
 
   // register offsets
   localparam logic [11:0] REG_ID = 12'h000;
@@ -82,7 +83,7 @@ module grl_tb_top
 
   logic [STREAMS-1:0] nand_req_valid;
   logic [STREAMS-1:0] nand_req_ready;
-  nand_req_t [STREAMS-1:0] nand_req;
+  logic [STREAMS-1:0][NAND_REQ_W-1:0] nand_req;
   logic [STREAMS-1:0] nand_data_valid;
   logic [STREAMS-1:0] nand_data_ready;
   nand_data_t [STREAMS-1:0] nand_data;
@@ -193,13 +194,14 @@ module grl_tb_top
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_nand
     grl_tb_nand #(
-        .STREAM(s)
+        .STREAM(s),
+        .WIDE  (ENTERPRISE)
     ) u_nand (
         .clk       (clk),
         .rst_n     (rst_n),
         .req_valid (nand_req_valid[s]),
         .req_ready (nand_req_ready[s]),
-        .req       (nand_req[s]),
+        .req_port  (nand_req[s]),
         .data_valid(nand_data_valid[s]),
         .data_ready(nand_data_ready[s]),
         .data      (nand_data[s]),
@@ -280,6 +282,16 @@ module grl_tb_top
     if (rst_n && $isunknown(irq)) fail("irq unknown");
     if (rst_n && apb_psel && apb_penable && apb_pready && $isunknown({apb_prdata, apb_pslverr}))
       fail("apb read data unknown");
+  end
+
+  // request port width, 65 bits a stream in the client build and 67 in the enterprise build
+  localparam int unsigned PORT_REQ_BITS = ENTERPRISE ? 67 : 65;
+
+  initial begin
+    if ($bits(u_dut.nand_req) != STREAMS * PORT_REQ_BITS)
+      fail($sformatf(
+           "nand_req port is %0d bits, expected %0d", $bits(u_dut.nand_req), STREAMS * PORT_REQ_BITS
+           ));
   end
 
   // cover points only the testbench sees
