@@ -65,9 +65,15 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-hif``
      - host interface alone: every PSLVERR rule, ring wraps and phase, CQ full, 64 tags, descriptor checks, abort races, fetch and completion errors, payload bursts across 4 KiB, reset in mid-traffic
    * - ``test-seq``
-     - sequencer alone in both builds: 8,000 jobs each against a policy model, every status, the budget rule, aborts at every stage, same-cycle events
+     - sequencer alone in both builds: 8,000 jobs each against a policy model, every status, the budget rule, aborts at every stage, same-cycle events; the width choice of 15, 7 and 3 senses over budgets 7 to 24 and R = 0 to 8 with weights below, at, between and above both thresholds, start-at-soft requests of every width, offsets saturated at both ends, and 15-sense groups cut by an abort, a NAND error and a time-out, each sense and completion against the model
    * - ``test-comb``
      - combiner: column assembly for every shortening case, flags, ones counts, gaps and backpressure, error flags
+   * - ``test-comb-widest``
+     - the combiner of the enterprise build: the cases of ``test-comb``, then 15-sense groups model-exact in every column, ones count and all 16 region counts, under backpressure, with an error mid-group and in the final sense, a time-out in the 8th and the 15th sense, an ``LLR_WIDEST`` write at the center's first beat and during the group, shortened codes, Z = 256, and 3-, 7- and 15-sense groups back to back; then ``comb-cycles``
+   * - ``test-comb-gapless``, ``test-comb-gapless-widest``
+     - pages with no idle cycle between them in both builds: hard reads and soft groups of every size on every page shape, at full rate and with column backpressure
+   * - ``comb-cycles``
+     - cycles of a default-code group of 3, 7 and 15 senses with no backpressure, each bounded by its senses times 144 beats plus the latency of the 3-sense group, with no stall of the combiner's own
    * - ``test-disp``
      - dispatcher with testbench models of its neighbours: bank grants, routing, output buffer contents, release rules, aborts, error groups
    * - ``test-chk``
@@ -91,7 +97,7 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-comb-regs``
      - LLR table registers, refusals and the tables at the combiner port in both builds
    * - ``test-stats``
-     - statistics unit against the model in both stream counts: every register after random events, snapshot, clear, saturation of the totals
+     - statistics unit against the model in both stream counts: every register after random events, snapshot, clear, saturation of the totals, 15-sense records followed by 7-sense records with the sense count and the ``STATS_REGION_WIDEST`` words, and the refusal of those words at one stream
    * - ``test-top-*``
      - the whole block in both builds, with a firmware model, an AXI host memory model with backpressure and injected errors, and NAND die models serving plant or hand-made page images: traffic on every stream, retries, miscorrection caught by the CRC, registers, ring wraps, 64 tags, descriptor checks, aborts at every stage with tag reuse, NAND errors and data-channel faults, AXI errors, fatal errors, reset in mid-traffic, bank flips; soft reads of 3 and 7 senses model-exact, start-at-soft, LLR table writes during a group, soft miscorrection, aborts at every soft stage; encode jobs of every code with H c = 0, write stalls, aborts, host errors, round trips through a read job; statistics registers against the model after mixed traffic, while jobs complete and after reset
    * - ``test-top-uc3-client``, ``test-top-uc3-enterprise``
@@ -122,6 +128,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - a NAND time-out on stream 0 with 40 hard and soft jobs queued behind the caught one and the host not consuming, so that the completion ring of 8 entries fills as the queued jobs end. Every queued job must end NAND_ERROR, refused or caught at its first sense, the clear must wait for all of them, and in the enterprise build 12 jobs on stream 1 complete model-exact meanwhile. Every tag is then reused, and the jobs of ``test-top-tmo-*`` that need both hard banks, both output buffers and every soft core follow
    * - ``test-top-tags-reset-*``
      - reset with 64 hard, retry, soft and encode jobs submitted, 7 of them in the full completion ring of 8 entries and the other 57 in flight, registers read at their reset values, then a wave of 64 jobs on every tag, model-exact. The testbench fails on any write to the payload buffer of a job from before the reset and on any completion of such a job
+   * - ``test-top-widest-*``
+     - the 15-sense read at the top: end to end model-exact in decisions, iterations and counts (``-read``), 3-, 7- and 15-sense jobs on both streams (``-mixed``), aborts at every point of a 15-sense group (``-abort``), time-outs mid-group with clear and tag reuse (``-tmo``), ``SOFT_WIDEST`` and ``LLR_WIDEST`` writes during a group (``-written``), a 15-sense statistics record followed by a 7- and a 3-sense record (``-stats``), release 1.0 register writes only with the reset value of ``SOFT_WIDEST`` (``-release10``), budgets of 17 to 14 with R = 8 (``-budgets``) and saturated offsets (``-saturate``); in the client build a start-at-soft request of 15 that runs 3 (``-start-client``), PSLVERR at every new address (``-regs-client``) and the release 1.0 request layout (``-layout-client``)
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
