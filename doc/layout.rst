@@ -43,7 +43,7 @@ A whole build is synthesized in parts, because one soft core flattened peaks at 
 
 The whole builds were synthesized before placement with ideal clocks, and their figures are given in the README's measured results. Both builds, like the soft core alone, have -2.3 ps of hold slack at the fast corner there. No hold repair has run on them, because the flow repairs hold after clock tree synthesis, which has run on units alone but not on a whole build. The worst setup paths of both builds are inside the combiner, from its beat counter into the sense queue and error flags. Every register-to-register path outside the combiner has at least +1,151.7 ps in the client build and +1,062.2 ps in the enterprise build, the paths between units included.
 
-Every other unit was synthesized alone with the same flow and constraints (``make synth-unit-<module>``). Where a change moved the worst path, the slack before the change is given as well.
+Every other unit was synthesized alone with the same flow and constraints (``make synth-unit-<module>``, in the client build unless ``SYNTH_BUILD`` and ``SYNTH_PARAMS`` are given). Where a change moved the worst path, the slack before the change is given as well. The four units that the 15-sense read changed were synthesized again on this release at the setting that holds it.
 
 .. list-table::
    :header-rows: 1
@@ -53,23 +53,23 @@ Every other unit was synthesized alone with the same flow and constraints (``mak
      - setup slack
      - worst path and earlier figures
    * - ``grl_comb``
-     - +601.9 ps
-     - with the time-out, +587.0 ps before it
+     - +294.7 ps
+     - at the enterprise setting with the 15-sense merge (``make synth-unit-grl_comb SYNTH_BUILD=enterprise SYNTH_PARAMS="-G WIDEST=1"``, 165,339 cells, 40 macros), from the beat count to the group error flag and the sense queue. +601.9 ps at the client setting before the 15-sense read, +587.0 ps before the time-out
    * - ``grl_enc``
      - +268.7 ps
      -
    * - ``grl_stats``
-     - +686.8 ps
-     -
+     - +647.8 ps
+     - at two streams with the 15-sense records (``SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2"``, 52,358 cells), from the register address to the snapshot. +686.8 ps at one stream before the 15-sense read
    * - ``grl_hif``
-     - +176.6 ps
-     - with the admission stage after the registered code table lookup, from the input ``ct_hif_active_bank`` through the admission decision to the output ``hif_ct_job_start_valid``, +216.6 ps before it
+     - +31.1 ps
+     - in the enterprise build with the 15-sense tables (``SYNTH_BUILD=enterprise``, 136,439 cells), from the encode queue's read pointer to the output ``hif_enc_job`` through the unit, every register-to-register path +996.0 ps or more. +176.6 ps in the client build before the 15-sense read, with the admission stage after the registered code table lookup, from the input ``ct_hif_active_bank`` through the admission decision to the output ``hif_ct_job_start_valid``, +216.6 ps before it
    * - ``grl_disp``
      - +29.1 ps
      -
    * - ``grl_seq``
-     - +218.0 ps
-     - with the time-out, on its path from ``comb_seq_cutting`` to ``seq_hif_caught`` through the unit, whose register-to-register paths keep +1,202.2 ps, +388.5 ps before it
+     - +136.1 ps
+     - at two streams with the 15-sense groups (``SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2"``, 123,212 cells), from the input ``comb_seq_cutting`` to the output ``seq_hif_caught`` through the unit, every register-to-register path +1,127.1 ps or more. +218.0 ps before the 15-sense read, with the time-out, on its path from ``comb_seq_cutting`` to ``seq_hif_caught`` through the unit, whose register-to-register paths keep +1,202.2 ps, +388.5 ps before it
    * - ``grl_code_table``
      - +200.2 ps
      - with the load grant free of the write refusal and the register accesses registered before the RAMs, from the input ``hif_ct_sq_head`` to the output ``ct_hif_active_bank``, both ports with 500 ps left between them by the port budgets. +90.8 ps before, +40.6 ps before the registered record lookup
