@@ -162,6 +162,9 @@ def main():
     w.write(0x7FC, 1)
     w.write(0x700, 1)
     w.write(0x73C, 1)
+    # a first snapshot before any clear, so that nothing counted in reset can hide
+    w.write(0x400, 1)
+    w.read_all()
 
     # each record as a 15-sense read, then as a 7-sense read that clears the new words, with
     # index 8 above index 0 while index 4 is below it
