@@ -139,6 +139,23 @@ $(eval $(call UC3_STRESS_SET,enterprise))
 uc3-stress-model:
 	$(PYTHON) dv/tb/uc3_stress.py model
 
+# the same pages in the 15-sense flow of the enterprise build. Each slice of the whole set is a
+# target of its own, so make -j4 uc3-stress-widest runs four slices at a time.
+$(eval $(call TOP_TEST,test-top-uc3-stress-widest,enterprise,uc3_stress_widest))
+test-top-uc3-stress-widest: export SIM_TIMEOUT := 1200
+
+UC3_WIDEST_RUNS := $(foreach i,$(UC3_SLICES),uc3-stress-widest-$(i))
+
+.PHONY: uc3-stress-widest $(UC3_WIDEST_RUNS)
+$(UC3_WIDEST_RUNS): uc3-stress-widest-%: $(TB_BUILD)/enterprise/Vgrl_tb_top
+	@GEN_ARGS="--uc3-first $$(($* * 100)) --uc3-pages 100" SIM_TIMEOUT=7200 \
+		$(TB_RUN) $@ enterprise uc3_stress_widest_set "$(PYTHON)" "$(TB_BUILD)" \
+		"$(SIM_RUN_FLAGS)" || true
+
+uc3-stress-widest: $(UC3_WIDEST_RUNS)
+	@$(PYTHON) dv/tb/uc3_stress.py collect widest \
+		$(foreach i,$(UC3_SLICES),$(TB_BUILD)/uc3-stress-widest-$(i))
+
 
 
 # lint of the testbench's own files, apart from the design's lint

@@ -178,8 +178,15 @@ def rtl(directory):
                   outcome_line(page, status, senses, final, page["offsets"]))
     source = manifest.get("source", f"rtl, pages {manifest['first']} to "
                           f"{manifest['first'] + len(manifest['pages']) - 1}")
-    print(figure(manifest["build"], source, recovered, len(manifest["pages"]),
-                 manifest.get("set", "uc3")))
+    name = manifest.get("set", "uc3")
+    print(figure(manifest["build"], source, recovered, len(manifest["pages"]), name))
+    if "seven_recovered" in manifest:
+        seven = manifest["seven_recovered"]
+        print(f"{name} {manifest['build']} against the 7-sense flow: {recovered} against {seven} "
+              f"recovered (7-sense flow by the model)")
+        if recovered < seven:
+            print(f"{name} {manifest['build']}: fewer pages recovered than the 7-sense flow")
+            return 1
     return 0
 
 

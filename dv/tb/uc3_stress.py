@@ -361,16 +361,30 @@ def kind_listed(index):
     return next((kind for kind, listed in CI_PAGES.items() if index in listed), None)
 
 
-def scenario(sc, indices, source):
+def outcome_differences(outcome, result):
+    """Fields in which the generator's outcome of a page and a job result of the model differ."""
+    model_fields = dict(status=result.status, senses=result.senses, final=result.final_weight,
+                        offsets=[o & 0xFF for o in result.offsets_sensed])
+    return [f"{key} {outcome[key]}, model {value}" for key, value in model_fields.items()
+            if outcome[key] != value]
+
+
+def scenario(sc, indices, source, widest=False):
     from gen_top import OK, s8, signed8, standard_codes
     from sc_soft import submit_chunks
 
+    if widest and not sc.enterprise:
+        raise RuntimeError("the 15-sense flow runs in the enterprise build only")
     sc.offsets = [[s8(v) for v in row] for row in OFFSETS]
     sc.wide = list(WIDE)
     sc.soft_step = list(SOFT_STEPS)
     for page_type, sense_set, group in sc.llr:
         sc.llr[(page_type, sense_set, group)] = llr_tables(page_type, group)[(3, 7)[sense_set]]
     sc.setup(standard_codes())
+    if widest:
+        for page_type, group in sc.llr_widest:
+            sc.llr_widest[(page_type, group)] = widest_table(page_type, group)
+        sc.widest_tables(WIDEST, WIDEST_STEPS)
     sc.cmd("report_cpl", 1)
     for stream in range(sc.streams):
         sc.cmd("cfg_nand", stream, 20, 0, 100)
@@ -378,14 +392,25 @@ def scenario(sc, indices, source):
     cells = [(spec, make_cell(code, spec)) for spec in specs]
     caches = hard_reads(code, [(spec, cell) for spec, (_, cell) in cells])
     pages = []
+    seven_recovered = 0
     for (spec, (word, cell)), cache in zip(cells, caches):
-        j = sc.read_job("default", [], code_index=2, retries=RETRIES, budget=BUDGET,
+        j = sc.read_job("default", [], code_index=2, retries=RETRIES,
+                        budget=WIDEST_BUDGET if widest else BUDGET,
                         page_type=spec["page_type"], wl_group=spec["wl_group"],
                         stream=spec["index"] % sc.streams, word=word, cell=cell,
                         hard_cache=cache)
         outcome = sc.jobs[j]["outcome"]
         listed = kind_listed(spec["index"])
-        if sc.enterprise and listed is not None:
+        if widest:
+            # the registers written above must give the flow of make uc3-stress-model
+            model_result = run_page(code, spec, cell, cache, True, widest=True)
+            differ = outcome_differences(outcome, model_result)
+            if differ:
+                raise RuntimeError(f"page {spec['index']}: generator and 15-sense model differ: "
+                                   + "; ".join(differ))
+            seven = run_page(code, spec, cell, cache, True)
+            seven_recovered += seven.status == OK
+        elif sc.enterprise and listed is not None:
             hard = [cache[o] for o, g in zip(outcome["offsets"], outcome["groups"]) if g == 1]
             seen = kind_of(code, spec, cell, SimpleNamespace(**outcome), hard, True)
             if seen != listed:
@@ -395,12 +420,19 @@ def scenario(sc, indices, source):
                           kind=listed))
     submit_chunks(sc, 0, sc.next_job - 1, limit=1_500_000)
     sc.wait_all(1_500_000)
-    build = "enterprise" if sc.enterprise else "client"
+    build = "widest" if widest else "enterprise" if sc.enterprise else "client"
+    manifest = dict(set=NAME, build=build, first=indices[0], source=source, pages=pages)
+    if widest:
+        manifest["seven_recovered"] = seven_recovered
     with open(sc.out / "uc3.json", "w") as handle:
-        json.dump(dict(set=NAME, build=build, first=indices[0], source=source, pages=pages),
-                  handle, indent=1)
+        json.dump(manifest, handle, indent=1)
     recovered = sum(page["status"] == OK for page in pages)
     print(f"{NAME} {build}: {recovered}/{len(pages)} recovered by the model")
+    if widest:
+        groups = sum(o["soft"] is not None and o["soft"].senses == 15
+                     for o in (sc.jobs[page["job"]]["outcome"] for page in pages))
+        print(f"{NAME} widest: 15-sense reads {groups}, 7-sense flow {seven_recovered}/"
+              f"{len(pages)} recovered by the model")
 
 
 def sc_uc3_stress(sc):
@@ -415,15 +447,31 @@ def sc_uc3_stress_set(sc):
     scenario(sc, list(range(first, first + count)), f"rtl, pages {first} to {first + count - 1}")
 
 
+def sc_uc3_stress_widest(sc):
+    """The CI slice in the 15-sense flow."""
+    pages = ci_pages()
+    scenario(sc, pages, f"rtl, CI slice of {len(pages)} pages", widest=True)
+
+
+def sc_uc3_stress_widest_set(sc):
+    """A slice of the harder aged pages in the 15-sense flow, by first page and count."""
+    first, count = sc.args.uc3_first, sc.args.uc3_pages
+    scenario(sc, list(range(first, first + count)), f"rtl, pages {first} to {first + count - 1}",
+             widest=True)
+
+
 STRESS_SCENARIOS = {
     "uc3_stress": sc_uc3_stress,
     "uc3_stress_set": sc_uc3_stress_set,
+    "uc3_stress_widest": sc_uc3_stress_widest,
+    "uc3_stress_widest_set": sc_uc3_stress_widest_set,
 }
 
 
 def collect(build, directories):
-    recovered = total = 0
+    recovered = total = seven = 0
     seen = dict.fromkeys((seqmodel.ST_CHECK_MISMATCH, seqmodel.ST_UNCORRECTABLE), 0)
+    missed, unequal = [], []
     for directory in directories:
         manifest = json.loads((Path(directory) / "uc3.json").read_text())
         text = (Path(directory) / "sim.log").read_text()
@@ -432,18 +480,35 @@ def collect(build, directories):
             return 1
         statuses = {int(m.group(1)): int(m.group(2)) for m in
                     re.finditer(r"^CPL job (\d+) tag \d+ status (\d+)", text, re.M)}
+        seven += manifest.get("seven_recovered", 0)
         for page in manifest["pages"]:
             total += 1
             status = statuses.get(page["job"], -1)
             recovered += status == seqmodel.ST_OK
             if status in seen:
                 seen[status] += 1
+            if status != seqmodel.ST_OK:
+                missed.append(page["index"])
+            if status != page["status"]:
+                unequal.append(f"page {page['index']} seed {page['seed']}: model status "
+                               f"{page['status']}, RTL {status}")
     print(uc3.figure(build, f"rtl, {len(directories)} slices", recovered, total, NAME))
     print(f"{NAME} {build}: check mismatch {seen[seqmodel.ST_CHECK_MISMATCH]}, "
-          f"uncorrectable {seen[seqmodel.ST_UNCORRECTABLE]}")
+          f"uncorrectable {seen[seqmodel.ST_UNCORRECTABLE]}, not recovered {missed}")
+    for line in unequal:
+        print(f"{NAME} {build}: {line}")
+    if unequal:
+        return 1
     if total < PAGES:
         print(f"{NAME} {build}: {total} of {PAGES} pages ran")
         return 1
+    print(f"{NAME} {build}: RTL equal to the model on every page")
+    if build == "widest":
+        print(f"{NAME} widest against the 7-sense flow: {recovered} against {seven} recovered "
+              f"(7-sense flow by the model)")
+        if recovered < seven:
+            print(f"{NAME} widest: fewer pages recovered than the 7-sense flow")
+            return 1
     return 0
 
 
