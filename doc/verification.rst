@@ -373,6 +373,15 @@ Read flow and decoders
    * - fixed point within 0.3 dB of the floating-point model
      - model only, ``make sdec-sweep`` outside CI
      - none
+   * - the same on the 15-sense channel, with the gain over the 7-sense path printed
+     - model only, ``make sdec-sweep-widest`` outside CI (8 minutes on two processes): 3.780 dB against 3.682 dB, gap 0.098 dB, and 0.041 dB better than the 7-sense path's 3.822 dB
+     - none
+   * - a 15-sense group of the default code in 15 x 144 beats plus a fixed latency, with no stall of the combiner's own
+     - ``comb-cycles``, also run by ``test-comb-widest``: 2,168 cycles against a bound of 2,168 taken from the 3-sense group's latency of 8, and 0 stalls
+     - ``cover_comb_group_widest``
+   * - every width of the 15-sense read, each fallback and a saturated offset
+     - ``test-seq``, ``test-top-widest-*``
+     - ``cover_seq_width_widest``, ``cover_seq_width_fallback``, ``cover_seq_start_widest``, ``cover_seq_start_fallback``, ``cover_seq_offset_saturated``, ``cover_seq_soft_group_15``, ``cover_comb_widest_error``
    * - recovery of retention-aged pages, at least 99% at 1.0%
      - ``test-top-uc3-client``, ``-enterprise`` run the first 100 pages of the set and compare every page with the model. Each page is one read job with its retries and budget, so the block alone chooses every retry and soft read. The rate is checked over all 1,000 pages by ``make uc3-enterprise`` and ``make uc3-model`` outside CI, in the enterprise build only, because the 3-bit soft input needs the 7-sense read
      - ``cover_seq_soft_ok``
@@ -545,6 +554,33 @@ The figures of the harder set are below. Recovery has no target for this set, be
      - 20 recovered, 3 CHECK_MISMATCH, 15 UNCORRECTABLE, every page equal to the model, 4.6 minutes
      - ``make test-top-uc3-stress-enterprise``, ``make test-top-uc3-stress-client``
 
+The enterprise build's 15-sense flow runs on the same pages (``uc3_stress.WIDEST`` and the scenario ``uc3_stress_widest``). Firmware writes ``SOFT_WIDEST`` with the widest threshold equal to the wide one and 15-sense steps of 3, 3, 2 and 2 by page type, and ``LLR_WIDEST`` with the generator's 16-entry tables of each page type and wordline group at the group's design rate. Each job has a budget of 18 instead of 10, because a 15-sense read needs 15 senses left after its retries. A page that the 7-sense flow reads with 7 senses then reads 15 at the same center after the same retries. The target of the feature is that this flow recovers at least as many pages as the 7-sense flow, with the RTL equal to the model on every page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 24
+
+   * - figure
+     - enterprise, 15-sense flow
+     - make target
+   * - recovered, model
+     - 964 of 1,000 (96.4%), against 958 for the 7-sense flow: 6 pages gained (131, 137, 219, 584, 939, 976) and none lost. 300 of the 833 soft reads use 15 senses
+     - ``make uc3-stress-model``
+   * - recovered, RTL
+     - 964 of 1,000 (96.4%), 16 CHECK_MISMATCH, 20 UNCORRECTABLE, every page equal to the model, the misses printed
+     - ``make uc3-stress-widest``
+   * - RTL run time, shared machine
+     - 11 minutes with three slices at a time (``make -j3 uc3-stress-widest``)
+     - ``make uc3-stress-widest``
+   * - CI slice of 38 pages
+     - 32 recovered, 3 CHECK_MISMATCH, 3 UNCORRECTABLE, every page equal to the model, 56 s, against 30 recovered by the 7-sense flow
+     - ``make test-top-uc3-stress-widest``
+   * - first set, model
+     - 1,000 of 1,000 with the 15-sense read programmed, so the set stays above 99%
+     - ``make uc3-model``
+
+The 7-sense count that the 15-sense run is compared with comes from the model. The 7-sense set was not run again in RTL on this release (73 minutes), but its CI slice and the first 100 pages of the first set passed on this release's RTL (``make test-top-uc3-stress-enterprise``, ``make test-top-uc3-enterprise``).
+
 Coverage
 --------
 
@@ -649,13 +685,13 @@ The coverage phase took 19.0 minutes with five tests side by side (``TEST_PARALL
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 60 deliberate test bugs, half on control lines: 30 drawn once across the units, then rows for each unit or soft-read change when its tests first passed (``dv/mutants/README.rst``). ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. The results of the last run are given in the README's measured results. Six rows are proved equivalent: five loop bounds past the end of an array, and M46. M12, M15 and M18 had left the table when the soft read rewrote their lines, and are back with their original faults.
+``dv/mutants/mutants.tsv`` holds 70 deliberate test bugs, half on control lines: 30 drawn once across the units, then rows for each unit or soft-read change when its tests first passed, and ten drawn from the lines that the 15-sense read added to the combiner, the sequencer, the host interface and the statistics unit (``dv/mutants/README.rst``). ``make mutants`` applies each to its own copy of the repository and runs the test named in its row. The results of the last run are given in the README's measured results. Six rows are proved equivalent: five loop bounds past the end of an array, and M46. M12, M15 and M18 had left the table when the soft read rewrote their lines, and are back with their original faults.
 
 M07 and M27 are waived, with their reasons in ``dv/mutants/waived.tsv``. M07 adds a clear of the hard decoder's corrected-bit total in idle cycles, and the total is read only during a drain, which clears it first. M27 changes the reset value of the checker's load code, which every load start overwrites before it is used.
 
 M13 runs a loop over the job table's tags one past the end. It is proved equivalent, because the extra pass writes nothing.
 
-M46 changes the reset value of the combiner's LLR table, and its sequential proof (``dv/mutants/comb_table.sby``) shows that the value is never read. The proof takes the sequencer's sense order as given, and also the time-out registers' write rules. In that order a group's senses come back to back in position order from its center, and none comes after a fault ends the group. The register rules are a non-zero limit and a clear refused while a caught job remains. The sequencer's bound checker asserts the order in every simulation (``group_contiguous``), and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
+M46 changes the reset value of the combiner's LLR table, and its sequential proof (``dv/mutants/comb_table.sby``) shows that the value is never read, in the client build and, with the 15-sense merge, in the enterprise build (``prove_widest``). The proof takes the sequencer's sense order as given, and also the time-out registers' write rules. In that order a group's senses come back to back in position order from its center, and none comes after a fault ends the group. The register rules are a non-zero limit and a clear refused while a caught job remains. The sequencer's bound checker asserts the order in every simulation (``group_contiguous``), and the register rules are tested at the top level, but no proof covers them. The proof's checker repeats the combiner's table load condition, so the two must be changed together.
 
 Formal
 ------
@@ -1045,6 +1081,8 @@ The test command is ``make ci``, which ``.ci/run`` calls after installing what i
      - frame error rate of the hard decoder model against raw bit error rate
    * - ``make sdec-sweep``
      - fixed-point and floating-point soft decoder models on binary-input AWGN, Eb/N0 at frame error rate 1e-2, about 30 minutes
+   * - ``make sdec-sweep-widest``
+     - the same on the 15-sense channel beside the 7-sense path, about 8 minutes
    * - ``make uc3-model``, ``make uc3-client``, ``make uc3-enterprise``
      - the first recovery set of 1,000 aged plant pages through the model and through the RTL (Recovery sets). The RTL runs take hours
    * - ``make uc3-stress-model``, ``make uc3-stress-client``, ``make uc3-stress-enterprise``

@@ -1,8 +1,8 @@
 # grums-ldpc
 
-grums-ldpc is a QC-LDPC codec and read-recovery subsystem for SSD controllers, written in SystemVerilog. It decodes rate-8/9 4 KiB codewords of run-time loadable codes with 512-bit circulants, walks a failing page from the default read through read-retry to a 3- or 7-sense soft read without firmware in the loop, and encodes payloads in place in host memory. Firmware submits jobs through rings in host memory and configures the block over APB4.
+grums-ldpc is a QC-LDPC codec and read-recovery subsystem for SSD controllers, written in SystemVerilog. It decodes rate-8/9 4 KiB codewords of run-time loadable codes with 512-bit circulants, walks a failing page from the default read through read-retry to a soft read of 3, 7 or 15 senses without firmware in the loop, and encodes payloads in place in host memory. Firmware submits jobs through rings in host memory and configures the block over APB4.
 
-This is release 1.0 of the RTL, its testbench and its documents, in a client and an enterprise build. Every feature of the specification is built and tested at the top level. The layout rule of a release is not yet met in full (see Known issues).
+This is release 1.1 of the RTL, its testbench and its documents, in a client and an enterprise build. It adds the 15-sense (4-bit) soft read to the enterprise build, and the client build keeps the behaviour, ports and register map of release 1.0. Every feature of the specification is built and tested at the top level. The layout rule of a release is not yet met in full (see Known issues).
 
 ```
           APB4               AXI4 256-bit
@@ -38,23 +38,26 @@ One top parameter, `ENTERPRISE`, selects the build.
 |---|---|---|
 | NAND channel streams | 1 | 2 |
 | soft decoder cores | 1 | 2 |
-| soft reads | 3 senses | 3 or 7 senses |
-| LLR tables | by page type and sense count | by page type, sense count and wordline group |
+| soft reads | 3 senses | 3, 7 or 15 senses |
+| LLR tables | by page type and sense count, 8 entries | by page type, sense count and wordline group, 8 entries for 3 and 7 senses and 16 for 15 |
+| NAND request (`nand_req`, per stream) | 65 bits, the release 1.0 layout | 67 bits, the release 1.0 layout in bits 64 to 0 with the high bits of position (bit 65) and group size (bit 66) above it |
+
+Integrators of the enterprise build must widen the NAND channel interface's request to 67 bits. A 15-sense group carries positions 0 to 14 and a group size of 15, which need the two high bits. Every field of the release 1.0 request keeps its place, and both high bits are zero in every request of a hard read or of a 3- or 7-sense soft read, so an interface that decodes bits 64 to 0 as in release 1.0 serves firmware that never turns the 15-sense read on.
 
 ## Features
 
-- Host interface: APB4 registers for the code-table window, retry, soft and LLR tables, statistics and interrupts, submission and completion rings in host memory with a phase bit, 64 jobs in flight by tag completing out of order, refusal completions (tag in use, invalid descriptor, bad code) and abort by tag.
+- Host interface: APB4 registers for the code-table window, retry, soft, widest-soft (`SOFT_WIDEST`) and LLR tables (`LLR`, `LLR_WIDEST`), statistics and interrupts, submission and completion rings in host memory with a phase bit, 64 jobs in flight by tag completing out of order, refusal completions (tag in use, invalid descriptor, bad code) and abort by tag.
 - AXI4 master with 64-bit addresses and 256-bit data, INCR bursts of up to 16 beats that never cross 4 KiB, 8 reads and 8 writes outstanding, fatal status on a fetch or completion-write error and host-error completions on job data errors.
 - Code table of two banks of 8 codes, with bank flips taking effect at the submission tail recorded at the request, per-bank job counts, refusal of writes into a bank in use, and loads into every consumer's local copy.
-- Read-recovery sequencer: default read, up to 8 retries from per-page-type tables, a soft read of 3 or 7 senses centred on the read with the lowest initial syndrome weight, a sense budget, start-at-soft and stop-after-default jobs, and completion only once a job holds no resource.
-- Combiner per stream: sense requests, soft merge of up to 7 senses into region indices, LLR mapping through tables latched per group, ones counts and region histograms, and defined outcomes for data-channel faults.
+- Read-recovery sequencer: default read, up to 8 retries from per-page-type tables, a soft read of 3, 7 or 15 senses centred on the read with the lowest initial syndrome weight and chosen by two thresholds and the budget left, saturating offsets of its own step for 15 senses, a sense budget, start-at-soft and stop-after-default jobs, and completion only once a job holds no resource.
+- Combiner per stream: sense requests, soft merge of up to 15 senses into 3- or 4-bit region indices, LLR mapping through 8- or 16-entry tables latched per group, ones counts and region histograms, and defined outcomes for data-channel faults.
 - NAND channel time-out per stream (`NAND_TIMEOUT`), which withdraws an offered request, cuts the page on the wire, completes the caught jobs once they hold nothing and sets `NAND_FAULT` until a clear.
 - Dispatcher: bank grants for the hard decoder and every soft core, round robin between streams and cores, drain through the checker into two output buffers, and payload writes.
 - Hard decoder: weighted bit flipping over two circulants per cycle (1,024 lanes), flip thresholds by syndrome-weight band and column weight, double-buffered banks, early stop at a zero syndrome and stop on request.
 - Soft decoder core: layered offset min-sum on 512 lanes, one circulant per cycle, 5-bit channel LLRs, 6-bit messages, 8-bit posteriors, per-iteration offsets, two posterior banks, a column scoreboard with forwarding, early termination that squashes the speculative layer, and stop at a layer boundary.
 - Checker: syndrome recomputed from the decisions with its own shifters and edge copies, and CRC-32C over the payload.
 - Encoder: one column per cycle, CRC-32C and dual-diagonal back-substitution, with in-place encode jobs that read the payload and write back the CRC and parity.
-- Statistics: per-status counters, senses and corrected bits, weight and iteration histograms, soft-read records with a suggested reference offset, snapshot and clear.
+- Statistics: per-status counters, senses and corrected bits, weight and iteration histograms, soft-read records of 8 or 16 region counts with their sense count and a suggested reference offset, snapshot and clear.
 - Bound checker modules on every handshake, FIFO, AXI and APB port, and on the decoders' register and code copies.
 
 ## Repository layout
@@ -97,8 +100,11 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | soft decode, default code, five iterations, back to back, at the core's ports | 1,700 cycles | 1,147 cycles | `make sdec-cycles` |
 | soft decode, start-at-soft default-code jobs, five iterations, at the top level | 1,700 cycles per core | 1,147 cycles (client), 1,109.8 cycles per core with both cores busy (enterprise) | `make sdec-top-cycles sdec-top-cycles-enterprise` |
 | fixed point against floating-point layered sum-product, Eb/N0 at frame error rate 1e-2, binary-input AWGN, default code, 20 iterations, 5,000 codewords a point | within 0.3 dB | 3.710 dB against 3.643 dB, gap 0.067 dB, and 3.822 dB on the 7-sense (3-bit) path | `make sdec-sweep` |
-| recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%), the RTL equal to the model on every page, 100 of 100 in CI | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client` |
+| the same on the 15-sense (4-bit) channel, both models fed the same 15 senses, with the gain over the 7-sense path at the same point | within 0.3 dB | 3.780 dB against 3.682 dB, gap 0.098 dB, 0.041 dB better than the 7-sense path (3.822 dB) | `make sdec-sweep-widest` |
+| combiner, 15-sense group of the default code, no backpressure | 15 x 144 beats plus a fixed latency, no stall of its own | 2,168 cycles, 15 x 144 + 8, the latency of the 3-sense group, 0 stalls (7 senses: 1,016 cycles) | `make comb-cycles` |
+| recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%), the RTL equal to the model on every page, 100 of 100 in CI, and 1,000 of 1,000 in the model with 15-sense reads programmed | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client`, `make uc3-model` |
 | recovery of a harder set, most pages aged to a default read of 1.5 to 2.5% | none stated | enterprise 958 of 1,000 (95.8%), client 877 of 1,000 (87.7%), the RTL equal to the model on every page, 38 of 38 model-exact in CI in each build (see Verification, Recovery sets) | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
+| recovery of the harder set with 15-sense reads programmed (enterprise, budget 18) | at least the pages of the 7-sense flow, the RTL equal to the model, misses printed | 964 of 1,000 (96.4%) against 958 by the 7-sense flow, 6 pages gained and none lost, the RTL equal to the model on every page, 32 of 38 in CI against 30 | `make uc3-stress-model`, `make uc3-stress-widest`, `make test-top-uc3-stress-widest` |
 | hard decode, default code, three iterations, back to back, at the decoder's ports | 600 cycles | 504 cycles | `make hdec-cycles` |
 | hard decode, default code, three iterations, back to back, at the top level | 600 cycles | 504 cycles | `make hdec-top-cycles` |
 | hard decoder matches the model at every pass | model-exact | 2,000 of 2,000 codewords | `make test-hdec` |
