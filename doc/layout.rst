@@ -437,6 +437,18 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, in 53 minutes, 15.1 GB at its peak in detailed routing (32 minutes)
      - in the README's table, setup +34.6 ps WC, hold +31.6 ps BC
      - clean
+   * - ``grl_comb``
+     - 2
+     - the enterprise setting with the 15-sense merge (``WIDEST=1``), beside the sequencer's run
+     - finished, in 65 minutes, 12.5 GB at its peak in detailed routing (44 minutes)
+     - in the README's table, setup +412.7 ps WC, hold +17.3 ps BC
+     - clean
+   * - ``grl_seq``
+     - 2
+     - two streams with the 15-sense groups, beside the combiner's run
+     - detailed routing, first pass, stopped at 10.6 GB when the two routers left the machine under 1.5 GB, to let the combiner's finish
+     - after global routing setup +17.8 ps WC and hold +39.1 ps, 33,478 cells after synthesis
+     - stopped
 
 Gate-level runs
 ---------------

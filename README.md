@@ -136,7 +136,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
 | `grl_chk` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 16,364 | 2 | 2,739 | +1,035.8 ps | +68.6 ps | +1,267.7 ps | +10.3 ps | 0 | 0 |
 | `grl_code_table` | whole | 36,010 | 4 | 18,096 | +11.2 ps | +78.1 ps | +270.6 ps | +26.0 ps | 0 | 0 |
-| `grl_comb` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32 | 23,679 | 4 | 4,148 | +571.6 ps | +92.7 ps | +1,008.6 ps | +15.2 ps | 0 | 0 |
+| `grl_comb` | WIDEST=1 Z_MAX=64 Z_HALF=32 SHIFT_W=6 NAND_BEAT_W=32 | 37,406 | 6 | 6,136 | +412.7 ps | +73.1 ps | +941.9 ps | +17.3 ps | 0 | 0 |
 | `grl_cshift` | LANE_W=8 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 11,212 | 0 | 1,375 | +668.1 ps | +47.9 ps | +1,050.1 ps | +51.4 ps | 0 | 0 |
 | `grl_disp` | STREAMS=2 CORES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32 | 30,960 | 4 | 4,830 | +16.8 ps | +46.6 ps | +274.9 ps | +1.1 ps | 0 | 0 |
 | `grl_enc` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 28,508 | 2 | 4,156 | +71.4 ps | +88.6 ps | +301.0 ps | +1.4 ps | 0 | 0 |
@@ -170,7 +170,12 @@ Targets missed or not yet measured:
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
 - `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
-- The synthesis figures, the tests on other seeds, two of the five gate-level top-level runs and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from the previous release, and the RTL changes since (the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them.
+- The synthesis figures of the whole builds and of the soft core, the tests on other seeds, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
+- The gate-level top-level test and `make gl-reset` run the client build, whose units hold none of the 15-sense logic, so no gate-level run of the top covers the 15-sense read (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
+- The top-level tests of the 15-sense read compare LLRs only through what they decide (decisions, iterations, corrected counts, final weights) and through the region counts of the statistics record, because the mapped LLRs do not reach a port (see Verification, Tests). The check is weaker at the top, and `test-comb-widest` compares every LLR of every 15-sense column with the model.
+- The release 1.0 outcome that `test-top-widest-release10` expects comes from the same model with the widest threshold at its reset value, not from a separate implementation of release 1.0 (see Verification, Tests). The check is weaker, and the model's 3- and 7-sense rules are those that the release 1.0 tests still pass.
+- The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries, and its count is compared with the 7-sense flow's count from the model, because the 7-sense set was not run again in RTL on this release (73 minutes) (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and the 7-sense flow's CI slice passed on this release's RTL.
+- The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
 - M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants). The mutant behaves as the design does, so no fault hides behind it.
 - M07 and M27 are waived, because their faults change only values that are overwritten before they are read (see Verification, Mutants). The mutant target allows two waived rows.
