@@ -158,7 +158,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met, so no build may be taped out yet. Every unit but the host interface has finished layout clean, the soft core in ten module runs. The host interface has no finished layout after two runs, because its second router was killed by the machine's memory at 14.3 GB, and its best figures are those after clock tree synthesis, hold +20.0 ps with no setup violation (see Layout, Layout runs). It is a layout figure, not a logic fault.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner routed clean with it (``WIDEST=1``). The sequencer's run with it was stopped in detailed routing to keep the combiner's router within the machine's memory, and its best figures are those after global routing, setup +17.8 ps and hold +39.1 ps. The host interface's clean run predates its 15-sense registers, and the statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, the encoder's layout came before its parity set flops were given a reset, and the sequencer's layout came before its sense stage dropped an aborted job's first sense and latched the soft step (see Layout, Layout runs). The first two changes touch one or two flops each, and the soft core's bank control, which shares the table, routed clean with the fix. The sequencer's change adds one register per stream and a select of the abort flag by the waiting sense's tag, which its layout figures do not include.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
