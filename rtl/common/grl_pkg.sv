@@ -6,7 +6,7 @@ package grl_pkg;
     BUILD_ENTERPRISE = 1'b1
   } build_e;
 
-  // the enterprise build's version names the 15-sense soft read, the client keeps release 1.0
+  // the enterprise build's version tells firmware of the 15-sense soft read
   localparam logic [7:0] VERSION = 8'h01;
   localparam logic [7:0] VERSION_ENTERPRISE = 8'h02;
   localparam logic [15:0] ID_MAGIC = 16'h4C44;
@@ -333,8 +333,8 @@ package grl_pkg;
     logic [PAGE_BEAT_W-1:0] beats;
   } nand_req_t;
 
-  // nand channel request at the port: the client build carries the release 1.0 layout, and the
-  // enterprise build puts the high bits of position and group size above it, so no field moves
+  // nand channel request at the port: the client build's layout, and the enterprise build's with
+  // the high bits of position and group size above it, so that no field of the client's moves
   typedef struct packed {
     logic [TAG_W-1:0] tag;
     logic [PAGE_ADDR_W-1:0] page_addr;

@@ -403,7 +403,7 @@ module grl_top
   nand_req_t [STREAMS-1:0] comb_nand_req;
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
-    // the client port is the release 1.0 request, whose high bits are always zero there
+    // the client port has no high bits, which are always zero in that build
     // verilator lint_off UNUSEDSIGNAL
     nand_port_req_wide_t port_req;
     // verilator lint_on UNUSEDSIGNAL
