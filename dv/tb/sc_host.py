@@ -14,7 +14,7 @@ CODE_NAMES = ["z256", "shortened", "default"]
 
 # every reserved descriptor bit: word 0 bits 15:14, 19, 23:21 and 31, word 2 bits 15:9 and
 # 31:24, words 6 and 7
-RESERVED = [0x80E8_C000, 0, 0xFF00_FE00, 0, 0, 0, 0xFFFF_FFFF, 0xFFFF_FFFF]
+RESERVED = [0x00E8_C000, 0, 0xFF00_FE00, 0, 0, 0, 0xFFFF_FFFF, 0xFFFF_FFFF]
 
 # opcodes other than read and encode, some sharing their low bits
 BAD_OPCODES = [0x00, 0x03, 0x04, 0x05, 0x09, 0x0A, 0x11, 0x12, 0x21, 0x41, 0x42, 0x80, 0x81,

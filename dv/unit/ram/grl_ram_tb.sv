@@ -11,7 +11,7 @@ module grl_ram_tb;
   } shape_t;
 
   // shapes of both builds first, then wide, odd and one-row shapes
-  localparam int unsigned CASES_1R1W = 31;
+  localparam int unsigned CASES_1R1W = 32;
   localparam shape_t SHAPE_1R1W[CASES_1R1W] = '{
       '{7, 72, 1'b0},
       '{8, 72, 1'b0},
@@ -28,6 +28,7 @@ module grl_ram_tb;
       '{512, 80, 1'b0},
       '{512, 80, 1'b1},
       '{1024, 160, 1'b0},
+      '{1280, 160, 1'b0},
       '{1088, 8, 1'b0},
       '{4096, 80, 1'b0},
       '{4608, 72, 1'b0},

@@ -118,7 +118,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests on other seeds | none stated | client 541 of 541 runs, enterprise 390 of 390 runs, no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | lint 0 findings, 195 of 195 tests, 49 of 49 formal tasks and the elaboration of both builds pass, in 19.2 minutes for the whole `.ci/run` | `make ci` |
-| RAM wrappers' macro bodies against the plain bodies | every read equal | 156,000 of 156,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
+| RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.4% (2,412 of 2,427 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 55 of 55 cover points hit | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 60 rows: 52 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns, setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
