@@ -602,4 +602,6 @@ The test, ``test-top-hard-soft-client``, runs one default-code read corrected by
      - 3.2 GB
      - 12 s, pass
 
-On this release (commit b858769, before the sequencer's sense stage change) the groups ``grl_disp``, ``grl_enc`` and ``grl_stats grl_code_table`` were run again and passed, in tests of 4, 7 and 6 s, whole runs of 176, 660 and 301 s and peaks of 1.0, 3.2 and 1.7 GB, with the cell counts of the reset table above. ``make gl-top-planted`` on the checker's netlist failed as before. The other two groups were not run again, because their builds did not fit beside the layout runs in time. The build times were measured with layout runs and other builds on the machine. The test has no encode job, so the encoder's netlist runs idle and through reset only. The soft decoder core (659,184 cells, 12.7 GB when flattened) has not run at gate level in the top, and its unit test runs on its 64-lane netlist instead (above). With a gate on the checker's syndrome weight swapped (``make gl-top-planted GL_UNITS=grl_chk GL_INSTANCE=_109961_``) the test fails on both jobs' status and on a statistics register. With the first XNOR gate of the statistics unit's or the checker's netlist swapped, the default of ``make gl-top-planted``, the test still passes, because its two jobs do not reach those gates.
+On release 1.0 (commit b858769, before the sequencer's sense stage change) the groups ``grl_disp``, ``grl_enc`` and ``grl_stats grl_code_table`` were run again and passed, in tests of 4, 7 and 6 s, whole runs of 176, 660 and 301 s and peaks of 1.0, 3.2 and 1.7 GB, with the cell counts of the reset table above. ``make gl-top-planted`` on the checker's netlist failed as before. The other two groups were not run again, because their builds did not fit beside the layout runs in time. The build times were measured with layout runs and other builds on the machine. The test has no encode job, so the encoder's netlist runs idle and through reset only. The soft decoder core (659,184 cells, 12.7 GB when flattened) has not run at gate level in the top, and its unit test runs on its 64-lane netlist instead (above). With a gate on the checker's syndrome weight swapped (``make gl-top-planted GL_UNITS=grl_chk GL_INSTANCE=_109961_``) the test fails on both jobs' status and on a statistics register. With the first XNOR gate of the statistics unit's or the checker's netlist swapped, the default of ``make gl-top-planted``, the test still passes, because its two jobs do not reach those gates.
+
+On release 1.1 the units that the 15-sense read changed were run again in two groups, ``grl_comb grl_seq`` (113,901 and 92,780 cells) and ``grl_hif grl_stats`` (125,169 and 31,765 cells), and both passed, with tests of 4 and 7 s, whole runs of 1,341 and 1,086 s and peaks of 3.0 and 2.0 GB. These are the client build's netlists, in which the units hold none of the 15-sense logic, so no gate-level run of the top covers it. ``make gl-reset`` passed on the same four full-size netlists, and on the combiner's routed netlist at its enterprise layout setting (``WIDEST=1``, 37,406 cells, its 7 control outputs known in reset and for 32 cycles after it).

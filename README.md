@@ -125,8 +125,8 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup, the least slack +29.1 ps in the dispatcher (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
-| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in five runs, three of them (the dispatcher, the encoder, the statistics unit with the code table) taken again on this release; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-test PNR_UNIT=grl_sdec` |
-| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, taken again on this release before the sequencer's sense stage change | `make gl-reset` |
+| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build, which holds none of the 15-sense logic; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-test PNR_UNIT=grl_sdec` |
+| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge | `make gl-reset` |
 
 ### Unit layout
 
@@ -159,7 +159,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner routed clean with it (``WIDEST=1``). The sequencer's run with it was stopped in detailed routing to keep the combiner's router within the machine's memory, and its best figures are those after global routing, setup +17.8 ps and hold +39.1 ps. The host interface's clean run predates its 15-sense registers, and the statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
-- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, the encoder's layout came before its parity set flops were given a reset, and the sequencer's layout came before its sense stage dropped an aborted job's first sense and latched the soft step (see Layout, Layout runs). The first two changes touch one or two flops each, and the soft core's bank control, which shares the table, routed clean with the fix. The sequencer's change adds one register per stream and a select of the abort flag by the waiting sense's tag, which its layout figures do not include.
+- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, the encoder's layout came before its parity set flops were given a reset, and the sequencer's finished layout came before its sense stage dropped an aborted job's first sense and latched the soft step, and before the 15-sense read (see Layout, Layout runs). The first two changes touch one or two flops each, and the soft core's bank control, which shares the table, routed clean with the fix. The sequencer's change adds one register per stream and a select of the abort flag by the waiting sense's tag, which its layout figures do not include.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
 - The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
