@@ -1106,7 +1106,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of ``.ci/run`` on a clean clone of this release (commit bf07ebd), with an empty HOME and no layout run beside it, took 19.2 minutes (``make ci`` reported 1,140 s). The commits after it change documents and two scenario generators, whose command files were checked to be unchanged. The previous release's run took 61.6 minutes beside two layout runs on a machine that ran out of memory. The phases of this run took:
+One run of ``.ci/run`` on a clean clone of this release (commit 7974ec2), with an empty HOME and no layout run beside it, took 26.1 minutes (``make ci`` reported 1,557 s), against 19.2 minutes on release 1.0 before the 15-sense read's tests, mutants and proofs. Two top-level test runs shared the machine in its first minutes. The phases of this run took:
 
 .. list-table::
    :header-rows: 1
@@ -1119,23 +1119,23 @@ One run of ``.ci/run`` on a clean clone of this release (commit bf07ebd), with a
    * - lint, both builds with either RAM body, and Verible's format
      - ``make lint``
      - 4
-     - 3.5
-   * - formal, 49 tasks
+     - 13.8
+   * - formal, 55 tasks
      - ``make formal``
      - 4
-     - 5.2
+     - 7.2
    * - elaboration, the three cores alone and both builds around them
      - ``make elab``
      - 3
-     - 9.8
-   * - tests with coverage, 195 tests
+     - 11.9
+   * - tests with coverage, 211 tests
      - ``make coverage``
      - 1
-     - 19.0
-   * - mutants, 60 rows
+     - 26.0
+   * - mutants, 70 rows
      - ``make mutants``
      - 2
-     - 12.3
+     - 18.3
 
 The coverage lane was the longest, and within it the recovery slices are the longest tests.
 

@@ -92,7 +92,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release. The other rows were taken again on this release with the make target named, except the synthesis rows, the two rows of tests on other seeds and parts of the gate-level rows, which are from the previous release (see Known issues).
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 7974ec2), with an empty HOME and no layout run beside it. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the two rows of tests on other seeds and the first recovery set's RTL run over 1,000 pages are from earlier releases (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -117,10 +117,10 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests of mixed interactions (`dv/tb/sc_mix.py`) | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass, no RTL fault found | `make test-top-tags-full-client` and the others, `make regress SEEDS="1 2 3"` |
 | top-level tests on other seeds | none stated | client 541 of 541 runs, enterprise 390 of 390 runs, no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | lint 0 findings, 195 of 195 tests, 49 of 49 formal tasks and the elaboration of both builds pass, in 19.2 minutes for the whole `.ci/run` | `make ci` |
+| lint, tests, formal, elaboration | pass | lint 0 findings, 211 of 211 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 26.1 minutes for the whole `.ci/run` | `make ci` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | 99.4% (2,412 of 2,427 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 55 of 55 cover points hit | `make coverage` |
-| deliberate test bugs killed | 30, at most two waived | 60 rows: 52 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
+| line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 63 of 63 cover points hit, the 8 of the 15-sense read among them | `make coverage` |
+| deliberate test bugs killed | 30, at most two waived | 70 rows: 62 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns, setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
