@@ -62,6 +62,8 @@ for name in $phases; do
 done
 for name in $phases; do
   if ! grep -qx '0 [0-9]*' "$logs/$name.rc" 2>/dev/null; then
+    echo "--- $name, failing lines of its log"
+    grep -E -A 15 '^(FAIL|XPASS) ' "$logs/$name.log" | head -n 80
     echo "--- $name, last lines of its log"
     tail -n 25 "$logs/$name.log"
   fi

@@ -1,7 +1,11 @@
 TESTS += test-comb test-comb-widest test-comb-gapless test-comb-gapless-widest
 
+# one folder a target: targets that run side by side never share vectors or a simulator
 COMB_TB_BUILD := $(BUILD)/combchk/comb
 COMB_WIDEST_BUILD := $(BUILD)/combchk/comb_widest
+COMB_GAPLESS_BUILD := $(BUILD)/combchk/comb_gapless
+COMB_GAPLESS_WIDEST_BUILD := $(BUILD)/combchk/comb_gapless_widest
+COMB_CYCLES_BUILD := $(BUILD)/combchk/comb_cycles
 COMB_TB_FILES := -Idv/unit/comb -f rtl/common.f -f rtl/comb/comb.f \
 	rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
 	-f rtl/comb/sva.f dv/unit/comb/grl_comb_tb.sv
@@ -33,17 +37,17 @@ test-comb-widest:
 
 # pages with no idle cycle between them
 test-comb-gapless:
-	$(call comb_tb_build,$(COMB_TB_BUILD),0)
-	$(call comb_tb_run,$(COMB_TB_BUILD),test-comb-gapless,+mode=gapless)
+	$(call comb_tb_build,$(COMB_GAPLESS_BUILD),0)
+	$(call comb_tb_run,$(COMB_GAPLESS_BUILD),test-comb-gapless,+mode=gapless)
 
 test-comb-gapless-widest:
-	$(call comb_tb_build,$(COMB_WIDEST_BUILD),1)
-	$(call comb_tb_run,$(COMB_WIDEST_BUILD),test-comb-gapless-widest,+mode=gapless)
+	$(call comb_tb_build,$(COMB_GAPLESS_WIDEST_BUILD),1)
+	$(call comb_tb_run,$(COMB_GAPLESS_WIDEST_BUILD),test-comb-gapless-widest,+mode=gapless)
 
 # the 15-sense throughput figure alone, also measured inside test-comb-widest
 comb-cycles:
-	$(call comb_tb_build,$(COMB_WIDEST_BUILD),1)
-	$(call comb_tb_run,$(COMB_WIDEST_BUILD),comb-cycles,+mode=cycles)
+	$(call comb_tb_build,$(COMB_CYCLES_BUILD),1)
+	$(call comb_tb_run,$(COMB_CYCLES_BUILD),comb-cycles,+mode=cycles)
 
 TESTS += test-comb-regs
 
