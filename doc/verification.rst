@@ -98,6 +98,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - LLR table registers, refusals and the tables at the combiner port in both builds
    * - ``test-stats``
      - statistics unit against the model in both stream counts: every register after random events, snapshot, clear, saturation of the totals, 15-sense records followed by 7-sense records with the sense count and the ``STATS_REGION_WIDEST`` words, and the refusal of those words at one stream
+   * - ``test-stats-review``
+     - the ``STATS_REGION`` and ``STATS_REGION_WIDEST`` words after 15-, 7- and 3-sense records in both builds, with expected words written from the register map rather than the model: the sense count, the new words zeroed after a narrower record, a saturated position 1, suggestions up, down and equal, and PSLVERR on the words the build does not map
    * - ``test-top-*``
      - the whole block in both builds, with a firmware model, an AXI host memory model with backpressure and injected errors, and NAND die models serving plant or hand-made page images: traffic on every stream, retries, miscorrection caught by the CRC, registers, ring wraps, 64 tags, descriptor checks, aborts at every stage with tag reuse, NAND errors and data-channel faults, AXI errors, fatal errors, reset in mid-traffic, bank flips; soft reads of 3 and 7 senses model-exact, start-at-soft, LLR table writes during a group, soft miscorrection, aborts at every soft stage; encode jobs of every code with H c = 0, write stalls, aborts, host errors, round trips through a read job; statistics registers against the model after mixed traffic, while jobs complete and after reset
    * - ``test-top-uc3-client``, ``test-top-uc3-enterprise``

@@ -23,3 +23,18 @@ test-stats: $(STATS_TB_BUILD)/1/sim $(STATS_TB_BUILD)/2/sim $(STATS_TB_BUILD)/1/
 		test $$status -eq 0 && grep -qx PASS $(STATS_TB_BUILD)/$$streams/test.log || exit 1; \
 	done
 	@echo "PASS test-stats"
+
+# the register words of every record width, expected values written from the register map
+TESTS += test-stats-review
+
+STATS_REVIEW_BUILD := $(BUILD)/stats_review
+
+test-stats-review:
+	mkdir -p $(STATS_REVIEW_BUILD)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module grl_stats_review_tb -Mdir $(STATS_REVIEW_BUILD)/obj -o ../sim \
+		-f rtl/common.f -f rtl/stats/stats.f rtl/common/grl_fifo_sva.sv rtl/bind/grl_common_bind.sv \
+		-f rtl/stats/sva.f dv/unit/stats/grl_stats_review_tb.sv \
+		> $(STATS_REVIEW_BUILD)/build.log 2>&1 || (tail -n 40 $(STATS_REVIEW_BUILD)/build.log; exit 1)
+	$(STATS_REVIEW_BUILD)/sim $(SIM_RUN_FLAGS) > $(STATS_REVIEW_BUILD)/test.log 2>&1; status=$$?; \
+		grep -v '^- ' $(STATS_REVIEW_BUILD)/test.log; \
+		test $$status -eq 0 && grep -qx 'PASS test-stats-review' $(STATS_REVIEW_BUILD)/test.log

@@ -190,6 +190,7 @@ Weaknesses found:
 - A retry's first sense waits for the buffer command of its failed check, up to 63 cycles at 64 tags (see Verification, Formal). The wait is bounded, so it is latency only.
 - A descriptor whose record was read in the bank a flip has just left sends its code again and waits two cycles (see Architecture, Host interface). It is two cycles of latency at a flip point only.
 - An edge-window register read is answered a cycle later, because accesses reach the code table's RAMs a cycle after acceptance (see Layout, Unit settings). It is one APB wait state, which every register may add.
+- An access to the retry, soft and LLR tables takes two APB wait states in both builds, one more than in release 1.0, because the tables sit in their own module behind a registered address and data (see Architecture, Host interface). Every register may add wait states, and the client build's values and refusals are those of release 1.0.
 - The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
 - A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most six senses, and a time-out still ends the group.
 - The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal). The checks are weaker, and the same properties are asserted in every simulation.
