@@ -76,6 +76,17 @@ formal-seq:
 formal-planted:
 	$(PYTHON) dv/formal/planted.py --out $(BUILD)/formal/planted
 
+# the client build against release 1.0, bounded, unit by unit; outside ci because it needs the
+# git history
+.PHONY: equiv-client
+equiv-client:
+	EQUIV_DIR=$(BUILD)/equiv dv/equiv/run.sh
+
+# the combiner beside release 1.0's in simulation, both builds, 400,000 cycles a seed
+.PHONY: lockstep-comb
+lockstep-comb:
+	EQUIV_DIR=$(BUILD)/equiv JOBS=$(JOBS) dv/equiv/lockstep.sh
+
 # the longest tests and the first users of the shared simulator builds start first, the
 # rest in list order; a shared build is made by its first user while the others wait on its lock
 TEST_FIRST := test-top-uc3-stress-enterprise test-top-uc3-stress-client test-sdec test-sdec-b \

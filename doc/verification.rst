@@ -1039,6 +1039,83 @@ Deliberate test bugs
 
 In one run of ``make formal-planted`` each bug failed with the assertion listed, F01 to F04 within 4 to 75 s, F05 at step 8 after 191 s, and F06 to F14 in the soft decoder's own run. In a run of the sequencer's three rows on the harness with the buffer-command wait, F05 failed after 13 s, F15 after 18 s and F16 after 10 s. Each is caught by an invariant of the harness, which fails earlier than the property it supports. F17 failed after 3 s on ``done_stable``.
 
+Client build against release 1.0
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make equiv-client`` checks that the combiner, the statistics unit and the sequencer of the client build behave exactly as in release 1.0, cycle by cycle, for a bounded number of cycles after reset. ``dv/equiv/run.sh`` takes the release 1.0 RTL from the git history (commit ``089e4ed``) into ``build/equiv/old`` at run time and renames its modules and packages from ``grl_`` to ``old_``, so both releases elaborate together. One SymbiYosys job per unit places both copies in a harness (``grl_<unit>_equiv``) that holds reset in the first cycle and gives both the same inputs in every cycle, and ``abc bmc3`` searches for a cycle in which the outputs differ. The target is outside CI because it needs the history. A missing history or tool, a difference, an error or a time-out fails it, and each unit's line gives the cycles checked.
+
+Every valid, ready, fault and status output is compared in every cycle, and a payload in every cycle in which its valid is high. The fields that release 1.0 did not have must be zero in the client build: the high bits of the sense request's position and group size (sequencer and combiner) and the upper eight region counts of the combiner's done record. The inputs that release 1.0 did not have are free: the 16-entry tables of the combiner, the descriptor's 15-sense flag and the page types' 15-sense step and threshold at the sequencer, and the upper eight region counts of a done record at the sequencer and the statistics unit. A 3-bit position or group size is widened with zeros for the current copy, as the client's sequencer drives it. The harness assumes the following of the unit's neighbours.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - unit
+     - assumption
+     - reason
+   * - all
+     - flops and memory words without a reset start at zero in both copies
+     - each copy would otherwise start its payload flops at values of its own, which a compare under valid does not see but which stops the solver after a few cycles
+   * - combiner, statistics unit
+     - a hard read is a group of one sense, a soft read a group of 3 or 7, and the position lies below the group size
+     - request layout of the section "Soft read"
+   * - combiner
+     - every sense has 2 to 160 beats
+     - every code has five beats or more, and shorter pages are admitted so that a whole soft group fits in the cycles checked (the region buffer needs two)
+   * - combiner
+     - a soft group comes whole and in position order, with one tag, page and geometry, and a group cut by a time-out is not resumed
+     - section "Soft read"
+   * - combiner
+     - the fault clear comes only once the cut is over, and the time-out limit is not zero
+     - section "NAND channel time-out" (a clear is refused while a caught job has not completed) and the ``NAND_TIMEOUT`` register
+   * - sequencer
+     - a job's tag is free, decode and check reports and write ends name a tag in use, and the combiner ends only senses it has taken, with at most 16 outstanding
+     - the host interface, dispatcher and combiner
+   * - sequencer
+     - the high bits are compared only for a sense whose position lies below its group size
+     - such a sense arises only from reports the product never sends, and both releases then send garbage
+
+The combiner is checked at 16 of its 256 lanes, on copies of both packages with ``NAND_BEAT_W`` of 16 and ``Z_MAX`` of 32, because at full width the model generation passed 9 GB and was stopped. Every lane runs the same logic, and only the ones and region counts sum across lanes. The statistics unit and the sequencer are checked at full size (one stream, 64 tags).
+
+A cover task on the same harness (``comb_cover`` and ``seq_cover``, ``smtbmc`` with yices) shows that the cycles checked reach what is compared. In the combiner a soft group's first column comes out at cycle 9 and its done record at cycle 14. In the sequencer the first sense request comes out at cycle 6, and no completion is reached within 8 cycles. The statistics unit has no cover task, and its events and register requests are free apart from the request layout. The figures below are from one run of ``make equiv-client`` with its limit of 900 s a job (``EQUIV_TIMEOUT``), on a machine shared with other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 14 10 20
+
+   * - unit
+     - configuration
+     - cycles checked
+     - time
+     - result
+   * - ``grl_comb``
+     - ``WIDEST`` = 0, 16 lanes, pages of 2 to 160 beats
+     - 10 of 15
+     - 900 s
+     - FAIL, time-out with no difference found in cycles 0 to 9
+   * - ``grl_comb`` cover
+     - as above
+     - 15
+     - 21 s
+     - both covers reached
+   * - ``grl_stats``
+     - one stream
+     - 18
+     - 407 s
+     - PASS, no difference in cycles 0 to 17
+   * - ``grl_seq``
+     - one stream, 64 tags
+     - 8
+     - 494 s
+     - PASS, no difference in cycles 0 to 7
+   * - ``grl_seq`` cover
+     - as above
+     - 8
+     - 46 s
+     - cover reached
+
+The solver time roughly doubles with every further cycle, since the two copies share little structure once the field widths differ, and ``smtbmc`` with yices was slower than ``abc bmc3`` on the combiner and the statistics unit. The results are bounded and say nothing beyond the cycles listed. The combiner's check stops before the done record of a soft group, so the region counts of a soft group are never compared, and the sequencer's check stops before any completion. Three differences were found while the harness was built, and each one needs inputs that the neighbours never send. A statistics unit given a soft sense of group size 0 ends the group in release 1.0 (3-bit arithmetic) and not in the current RTL (4-bit). A combiner whose fault is cleared while a cut group still has senses queued finishes that group from region buffer words its dropped senses never wrote, in both releases, and the two copies then read their own start values. A sequencer given reports for tags it does not hold sends a sense at position 7 of a 3-sense group, which today's RTL sends as position 15. The host interface moved its tables into a module of its own with one more APB wait state, so it is not cycle-equal, and no transaction-level check of it has been built.
+
 Elaboration
 -----------
 
