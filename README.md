@@ -118,6 +118,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests on other seeds | none stated | client 541 of 541 runs, enterprise 390 of 390 runs, no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | lint 0 findings, 211 of 211 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 26.1 minutes for the whole `.ci/run` | `make ci` |
+| client build against release 1.0 | the release 1.0 behaviour | the combiner equal to release 1.0's in every cycle of 1.2 million simulated cycles in each build (the enterprise one without 15-sense groups); bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8, the combiner's check timed out at 10 of 15 cycles with no difference | `make lockstep-comb`, `make equiv-client` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 63 of 63 cover points hit, the 8 of the 15-sense read among them | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 70 rows: 62 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
@@ -176,6 +177,7 @@ Targets missed or not yet measured:
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the same model with the widest threshold at its reset value, not from a separate implementation of release 1.0 (see Verification, Tests). The check is weaker, and the model's 3- and 7-sense rules are those that the release 1.0 tests still pass.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries, and its count is compared with the 7-sense flow's count from the model, because the 7-sense set was not run again in RTL on this release (73 minutes) (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and the 7-sense flow's CI slice passed on this release's RTL.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
+- `make equiv-client` fails, because the combiner's bounded check ran out of its 900 s at 10 of 15 cycles, before a soft group's done record, and the sequencer's check reaches 8 cycles, before any completion (see Verification, Client build against release 1.0). The formal check is weak, and no difference was found, and the combiner was equal to release 1.0's in every cycle of `make lockstep-comb`.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
 - M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants). The mutant behaves as the design does, so no fault hides behind it.
 - M07 and M27 are waived, because their faults change only values that are overwritten before they are read (see Verification, Mutants). The mutant target allows two waived rows.
@@ -191,6 +193,7 @@ Weaknesses found:
 - A descriptor whose record was read in the bank a flip has just left sends its code again and waits two cycles (see Architecture, Host interface). It is two cycles of latency at a flip point only.
 - An edge-window register read is answered a cycle later, because accesses reach the code table's RAMs a cycle after acceptance (see Layout, Unit settings). It is one APB wait state, which every register may add.
 - An access to the retry, soft and LLR tables takes two APB wait states in both builds, one more than in release 1.0, because the tables sit in their own module behind a registered address and data (see Architecture, Host interface). Every register may add wait states, and the client build's values and refusals are those of release 1.0.
+- A combiner whose fault is cleared while a group cut by a time-out still has senses queued finishes that group from region buffer words that were never written, in this release as in release 1.0 (see Verification, Client build against release 1.0). The host interface refuses such a clear until every caught job has completed, so the product never does it.
 - The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
 - A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most six senses, and a time-out still ends the group.
 - The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal). The checks are weaker, and the same properties are asserted in every simulation.
