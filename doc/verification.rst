@@ -1116,7 +1116,7 @@ A cover task on the same harness (``comb_cover`` and ``seq_cover``, ``smtbmc`` w
 
 The solver time roughly doubles with every further cycle, since the two copies share little structure once the field widths differ, and ``smtbmc`` with yices was slower than ``abc bmc3`` on the combiner and the statistics unit. The results are bounded and say nothing beyond the cycles listed. The combiner's check stops before the done record of a soft group, so the region counts of a soft group are never compared, and the sequencer's check stops before any completion. Three differences were found while the harness was built, and each one needs inputs that the neighbours never send. A statistics unit given a soft sense of group size 0 ends the group in release 1.0 (3-bit arithmetic) and not in the current RTL (4-bit). A combiner whose fault is cleared while a cut group still has senses queued finishes that group from region buffer words its dropped senses never wrote, in both releases, and the two copies then read their own start values. A sequencer given reports for tags it does not hold sends a sense at position 7 of a 3-sense group, which today's RTL sends as position 15. The host interface moved its tables into a module of its own with one more APB wait state, so it is not cycle-equal, and no transaction-level check of it has been built.
 
-``make lockstep-comb`` runs the combiner of this release beside that of release 1.0 in simulation for 400,000 cycles on each of seeds 1 to 3, with random pages of 2 to 16 beats, 3- and 7-sense groups beside hard reads, data-channel backpressure, error, tag and last-flag faults on the data channel, time-outs with their clears and LLR table writes. Every output of the two copies is compared in every cycle, and the column data of every column without the error flag. ``dv/equiv/lockstep.sh`` takes the release 1.0 package and combiner from the git history as ``dv/equiv/run.sh`` does, so it is outside CI too. The client combiner (``WIDEST`` = 0) and the enterprise combiner given no 15-sense group were equal to release 1.0 in every cycle of the six runs, which held about 33,000 senses and 100,000 columns a run in the client build. On a copy with the region match of ``grl_comb_map`` inverted the first run failed at cycle 70.
+``make lockstep-comb`` runs the combiner of this release beside that of release 1.0 in simulation for 400,000 cycles on each of seeds 1 to 3, with random pages of 5 to 10 columns at either circulant size (3 to 20 beats), 3- and 7-sense groups beside hard reads, data-channel backpressure, error, tag and last-flag faults on the data channel, time-outs with their clears and LLR table writes. Every output of the two copies is compared in every cycle, and the column data of every column without the error flag. ``dv/equiv/lockstep.sh`` takes the release 1.0 package and combiner from the git history as ``dv/equiv/run.sh`` does, so it is outside CI too. The client combiner (``WIDEST`` = 0) and the enterprise combiner given no 15-sense group were equal to release 1.0 in every cycle of the six runs, which held about 33,000 senses and 100,000 columns a run in the client build. On a copy with the region match of ``grl_comb_map`` inverted the first run failed at cycle 70.
 
 Elaboration
 -----------
