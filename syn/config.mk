@@ -108,6 +108,9 @@ GRL_LAYOUT_PKG_grl_disp = Z_MAX=64 Z_HALF=32 SHIFT_W=6 AXI_DATA_W=32
 # client setting (make pnr-test), and the flow's synthesis of the enterprise build gave 39,585
 # cells with a 2-entry encode queue (71,504 at 16 tags with the full fifo)
 GRL_LAYOUT_PKG_grl_hif = TAGS=8 TAG_W=3 DESC_DEPTH=4 AXI_OUTSTANDING=4
+# the 16-entry tables at its ports bring it to 5,830 pins, past the 5,484 places on the edge of a
+# die at 40% utilization, so it is placed at 35%
+GRL_UTILIZATION_grl_hif = 35
 
 # the soft decoder core is laid out one level down, each module at the core's 64-lane setting
 # with the parameters the core passes there, and the paths between them are timed only through
