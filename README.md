@@ -152,15 +152,15 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_sdec_ram` | WIDTH=512 DEPTH=80 SLICE_W=64 HOLD_READ=1 | 10,962 | 8 | 3,399 | +783.8 ps | +56.4 ps | +1,036.5 ps | +11.3 ps | 0 | 0 |
 | `grl_sdec_result` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,280 | 0 | 291 | +976.9 ps | +31.5 ps | +1,264.7 ps | +25.0 ps | 0 | 0 |
 | `grl_sdec_slots` | MSG_SLICES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 19,457 | 0 | 2,787 | +34.0 ps | +68.0 ps | +264.5 ps | +34.4 ps | 0 | 0 |
-| `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 32,190 | 0 | 3,946 | +297.6 ps | +41.7 ps | +969.4 ps | +36.7 ps | 0 | 0 |
+| `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 37,317 | 0 | 4,465 | +18.4 ps | +76.9 ps | +283.5 ps | +36.9 ps | 0 | 0 |
 | `grl_stats` | STREAMS=1 | 37,652 | 0 | 5,061 | +347.3 ps | +73.1 ps | +999.0 ps | +28.9 ps | 0 | 0 |
 
 ## Known issues
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner routed clean with it (``WIDEST=1``). The sequencer's run with it was stopped in detailed routing to keep the combiner's router within the machine's memory, and its best figures are those after global routing, setup +17.8 ps and hold +39.1 ps. The host interface's clean run predates its 15-sense registers, and the statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
-- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, the encoder's layout came before its parity set flops were given a reset, and the sequencer's finished layout came before its sense stage dropped an aborted job's first sense and latched the soft step, and before the 15-sense read (see Layout, Layout runs). The first two changes touch one or two flops each, and the soft core's bank control, which shares the table, routed clean with the fix. The sequencer's change adds one register per stream and a select of the abort flag by the waiting sense's tag, which its layout figures do not include.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``) and the sequencer routed clean with it. The host interface's clean run predates its 15-sense registers, and the statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
+- The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
 - The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
