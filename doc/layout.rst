@@ -604,4 +604,50 @@ The test, ``test-top-hard-soft-client``, runs one default-code read corrected by
 
 On release 1.0 (commit b858769, before the sequencer's sense stage change) the groups ``grl_disp``, ``grl_enc`` and ``grl_stats grl_code_table`` were run again and passed, in tests of 4, 7 and 6 s, whole runs of 176, 660 and 301 s and peaks of 1.0, 3.2 and 1.7 GB, with the cell counts of the reset table above. ``make gl-top-planted`` on the checker's netlist failed as before. The other two groups were not run again, because their builds did not fit beside the layout runs in time. The build times were measured with layout runs and other builds on the machine. The test has no encode job, so the encoder's netlist runs idle and through reset only. The soft decoder core (659,184 cells, 12.7 GB when flattened) has not run at gate level in the top, and its unit test runs on its 64-lane netlist instead (above). With a gate on the checker's syndrome weight swapped (``make gl-top-planted GL_UNITS=grl_chk GL_INSTANCE=_109961_``) the test fails on both jobs' status and on a statistics register. With the first XNOR gate of the statistics unit's or the checker's netlist swapped, the default of ``make gl-top-planted``, the test still passes, because its two jobs do not reach those gates.
 
-On release 1.1 the units that the 15-sense read changed were run again in two groups, ``grl_comb grl_seq`` (113,901 and 92,780 cells) and ``grl_hif grl_stats`` (125,169 and 31,765 cells), and both passed, with tests of 4 and 7 s, whole runs of 1,341 and 1,086 s and peaks of 3.0 and 2.0 GB. These are the client build's netlists, in which the units hold none of the 15-sense logic, so no gate-level run of the top covers it. ``make gl-reset`` passed on the same four full-size netlists, and on the combiner's routed netlist at its enterprise layout setting (``WIDEST=1``, 37,406 cells, its 7 control outputs known in reset and for 32 cycles after it).
+On release 1.1 the units that the 15-sense read changed were run again in two groups, ``grl_comb grl_seq`` (113,901 and 92,780 cells) and ``grl_hif grl_stats`` (125,169 and 31,765 cells), and both passed, with tests of 4 and 7 s, whole runs of 1,341 and 1,086 s and peaks of 3.0 and 2.0 GB. These are the client build's netlists, in which the units hold none of the 15-sense logic, so those runs do not cover it. ``make gl-reset`` passed on the same four full-size netlists, and on the combiner's routed netlist at its enterprise layout setting (``WIDEST=1``, 37,406 cells, its 7 control outputs known in reset and for 32 cycles after it).
+
+The enterprise top runs the same way with ``GL_BUILD=enterprise``, by default on ``test-top-widest-read`` (``GL_TEST`` names another test of the build). That test runs 20 start-at-soft and read jobs of 15 senses on both streams, on four page types and the default code, against the model in status, iterations, senses, weights, corrected count and decisions. Each unit's netlist is the full-size synthesis at the parameters the enterprise top gives the instance beyond ``rtl/enterprise.f``, that is ``make synth-unit-<module> SYNTH_BUILD=enterprise SYNTH_PARAMS="..."`` with the values of the table below. A unit the enterprise top gives the client parameters takes its client netlist. The soft decoder core is refused, because its two instances differ in ``CORE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - unit
+     - ``SYNTH_PARAMS``
+   * - ``grl_comb``
+     - ``-G WIDEST=1``
+   * - ``grl_seq``, ``grl_stats``
+     - ``-G STREAMS=2``
+   * - ``grl_disp``
+     - ``-G STREAMS=2 -G CORES=2``
+   * - ``grl_hif``
+     - none, its ``ENTERPRISE=1`` comes from the file list
+   * - ``grl_chk``, ``grl_code_table``, ``grl_enc``, ``grl_hdec``
+     - the client netlist
+
+The flow keeps no record of the parameters a netlist was built at, so ``make synth-unit-<module>`` writes its ``SYNTH_PARAMS`` to ``parameters.txt`` beside the netlist. A netlist of the enterprise build whose record is missing or differs from the top's values is made again, because the shim's checks of port widths alone would pass a combiner built without ``WIDEST=1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 20 24 12 12
+
+   * - ``GL_UNITS``
+     - build
+     - test
+     - result
+     - wall time
+     - peak memory
+   * - ``grl_comb grl_seq``
+     - enterprise
+     - ``test-top-widest-read``
+     - pass, 165,339 and 123,212 cells
+     - 3,108 s, test 17 s
+     - 5.9 GB
+   * - ``grl_comb``, planted
+     - enterprise
+     - ``test-top-widest-read``
+     - fails as it must, five jobs with status 01 where the model decodes them
+     - 780 s, test 14 s
+     - 4.0 GB
+
+The first run made both netlists again, because their sources had newer file times, so its wall time holds the two syntheses and a simulator build of 1,866 s, about 17 minutes of which the build was stopped to leave memory to a layout run. The peak is that of the Verilator build. That run's testbench also compared the 924 LLR columns of its 22 soft groups with the model at the combiners' outputs, a check that was still uncommitted in the working tree at the time. The planted row is ``make gl-top-planted GL_BUILD=enterprise GL_UNITS=grl_comb GL_INSTANCE=_295305_``, a deliberate test bug on a copy of the netlist. That instance is the AND gate that passes bit 4 of entry 7 of the page type 1, wordline group 3 LLR_WIDEST table to ``table_q[39]``, and swapped for an OR gate it turns that entry's +15 into -1 whenever that table is selected. The default gate of ``make gl-top-planted`` (the first XNOR gate, ``_146877_``, in the merge ahead of the region buffer) was not tried.

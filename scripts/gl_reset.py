@@ -11,6 +11,7 @@ import threading
 import time
 
 import gl_test
+import gl_top
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 RESET_CYCLES = 8
@@ -60,8 +61,35 @@ def stale(netlist):
     return any(path.stat().st_mtime > made for path in sources)
 
 
-def choose(unit):
+def choose_enterprise(unit):
+    # a unit the enterprise top gives its own parameters takes the full-size synthesis at them
+    given = gl_top.top_parameters(unit, "enterprise")
+    if gl_top.netlist_build(unit, "enterprise", given) == "client":
+        return None
+    wanted = gl_top.synth_arguments(unit, "enterprise", given)
+    work = gl_top.synth_folder(unit, "enterprise")
+    netlist = gl_top.netlist_path(unit, "enterprise")
+    recorded = gl_top.recorded_parameters(unit, "enterprise")
+    if not netlist.is_file() or stale(netlist) or recorded != wanted:
+        make = ["make", "--no-print-directory", f"synth-unit-{unit}", "SYNTH_BUILD=enterprise",
+                f"SYNTH_PARAMS={wanted}"]
+        print(f"gl-reset {unit}: netlist missing, older than the sources or at other parameters, "
+              f"running {' '.join(make)}")
+        if subprocess.run(make, cwd=ROOT).returncode or not netlist.is_file():
+            return None, None, f"{' '.join(make)} failed"
+        (work / "parameters.txt").write_text(wanted + "\n")
+        recorded = wanted
+    state = "not recorded by the flow" if recorded is None else f"recorded as '{recorded}'"
+    return netlist, f"synthesized at full size for the enterprise top, '{wanted}' beyond rtl/enterprise.f, " \
+        f"parameters {state}", None
+
+
+def choose(unit, build="client"):
     # the routed netlist of a layout in this checkout, else the flow's synthesis, made if missing or stale
+    if build == "enterprise" and unit not in LAYOUT_SIZE | {"grl_reset_sync"}:
+        chosen = choose_enterprise(unit)
+        if chosen:
+            return chosen
     routed = ROOT / "build" / "pnr" / unit
     netlist = routed / "results" / "asap7" / unit / "base" / "6_final.v"
     if netlist.is_file():
@@ -237,11 +265,12 @@ def planted_copy(text, output, instance):
     return None, None
 
 
-def check(unit, flow, planted, instance):
-    netlist, kind, problem = choose(unit)
+def check(unit, flow, planted, instance, build="client"):
+    netlist, kind, problem = choose(unit, build)
     if netlist is None:
         return fail(unit, f"no netlist, {problem}")
-    work = ROOT / "build" / ("gl_reset_planted" if planted else "gl_reset") / unit
+    work = ROOT / "build" / ("gl_reset_planted" if planted else "gl_reset") / \
+        (unit if build == "client" else f"{build}_{unit}")
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     text = netlist.read_text()
@@ -316,12 +345,14 @@ def main():
                         help="run a copy of the netlist with one flop's reset tied off, which must fail")
     parser.add_argument("--instance", nargs=2, metavar=("OUTPUT", "FLOP"),
                         help="the control output and the flop of its fan-in to plant the fault on")
+    parser.add_argument("--build", choices=["client", "enterprise"], default="client",
+                        help="the top whose parameters the netlists take")
     args = parser.parse_args()
     flow = pathlib.Path(os.environ["FLOW_HOME"])
     results = {}
     for unit in args.units:
         started = time.time()
-        result = check(unit, flow, args.planted, args.instance)
+        result = check(unit, flow, args.planted, args.instance, args.build)
         print(f"gl-reset {unit}: {time.time() - started:.0f} s")
         if args.planted:
             # only unknown control samples count as the fault caught, not a build error

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""The client top-level testbench with units replaced by their full-size synthesized netlists."""
+"""A top-level testbench with units replaced by their full-size synthesized netlists."""
 import argparse
 import os
 import pathlib
@@ -10,8 +10,8 @@ import time
 
 from gl_test import ROOT, copy_tree, expand, flatten, flip, macro_models, ports
 
-TEST = "test-top-hard-soft-client"
-TB_BINARY = "build/tb/client/Vgrl_tb_top"
+# the test of each build: one hard decode and one soft read, and the 15-sense read of the enterprise build
+TESTS = {"client": "test-top-hard-soft-client", "enterprise": "test-top-widest-read"}
 SIM_TIMEOUT = os.environ.get("GL_TIMEOUT", "14400")
 
 
@@ -32,31 +32,94 @@ def unit_folder(unit):
     return found[0]
 
 
-def netlist_path(unit):
-    return ROOT / "build" / "synth" / f"client_{unit}" / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+def synth_folder(unit, build="client"):
+    return ROOT / "build" / "synth" / f"{build}_{unit}"
 
 
-def stale(unit, netlist):
+def netlist_path(unit, build="client"):
+    return synth_folder(unit, build) / "results" / "asap7" / unit / "base" / "1_2_yosys.v"
+
+
+def recorded_parameters(unit, build):
+    # scripts/synth.sh leaves the -G values beside the netlist, and a netlist without them is made
+    # again
+    record = synth_folder(unit, build) / "parameters.txt"
+    return record.read_text().strip() if record.is_file() else None
+
+
+def stale(unit, netlist, build="client", wanted=None):
     # the unit's own files, the common ones and every package of the build
     folder = unit_folder(unit)
-    build = expand(["-f", "rtl/client.f"], ROOT)
-    sources = [ROOT / name for name in build if not name.startswith("-")
+    files = expand(["-f", f"rtl/{build}.f"], ROOT)
+    sources = [ROOT / name for name in files if not name.startswith("-")
                and (name.startswith(f"rtl/{folder.name}/") or name.startswith("rtl/common/")
                     or name.endswith("_pkg.sv"))]
-    sources += [ROOT / "rtl" / "client.f", ROOT / "syn" / "config.mk", ROOT / "syn" / "constraints.sdc"]
+    sources += [ROOT / "rtl" / f"{build}.f", ROOT / "syn" / "config.mk", ROOT / "syn" / "constraints.sdc"]
     if not netlist.is_file():
         return True
     made = netlist.stat().st_mtime
-    return any(path.stat().st_mtime > made for path in sources)
+    if any(path.stat().st_mtime > made for path in sources):
+        return True
+    return wanted is not None and recorded_parameters(unit, build) != wanted
 
 
-def synthesize(unit, log):
-    print(f"gl-top {unit}: synthesis (make synth-unit-{unit}), log {log}", flush=True)
+def synthesize(unit, log, build="client", wanted=None):
+    make = ["make", "--no-print-directory", f"synth-unit-{unit}"]
+    if build != "client":
+        make += [f"SYNTH_BUILD={build}", f"SYNTH_PARAMS={wanted}"]
+    print(f"gl-top {unit}: synthesis ({' '.join(make)}), log {log}", flush=True)
     with open(log, "w") as handle:
-        status = subprocess.run(["make", "--no-print-directory", f"synth-unit-{unit}"], cwd=ROOT,
-                                stdout=handle, stderr=subprocess.STDOUT).returncode
-    if status or not netlist_path(unit).is_file():
+        status = subprocess.run(make, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
+    if status or not netlist_path(unit, build).is_file():
         fail(f"synthesis of {unit} failed, see {log}")
+    if build != "client":
+        (synth_folder(unit, build) / "parameters.txt").write_text(wanted + "\n")
+
+
+def sv_value(expression, names):
+    # a parameter expression of the top: numbers, names, arithmetic, compares and the conditional
+    bases = {"b": 2, "d": 10, "h": 16}
+    text = re.sub(r"\d*'[sS]?([bdh])([0-9a-fA-F_]+)",
+                  lambda match: str(int(match.group(2).replace("_", ""), bases[match.group(1)])), expression)
+    conditional = re.fullmatch(r"(.+?)\?(.+?):(.+)", text, re.S)
+    if conditional:
+        text = f"(({conditional.group(2)}) if ({conditional.group(1)}) else ({conditional.group(3)}))"
+    if not re.fullmatch(r"[\w\s()+\-*<>=!]*", text):
+        raise ValueError(expression)
+    for word in re.findall(r"\b[A-Za-z_]\w*", text):
+        if word not in names and word not in ("if", "else"):
+            raise NameError(word)
+    return int(eval(text, {"__builtins__": {}}, dict(names)))
+
+
+def top_parameters(unit, build):
+    """The parameters the top gives each instance of the unit in the build, one set or a refusal."""
+    enterprise = int(build == "enterprise")
+    text = strip_comments((ROOT / "rtl" / "top" / "grl_top.sv").read_text())
+    names = {"ENTERPRISE": enterprise}
+    for name, expression in re.findall(r"\blocalparam\s+(?:int\s+unsigned\s+|int\s+|bit\s+)?(\w+)\s*=\s*([^;,]+?)\s*[;,)]",
+                                       text):
+        try:
+            names[name] = sv_value(expression, names)
+        except (ValueError, NameError, SyntaxError):
+            pass
+    loops = [(match.start(), match.group(1), match.group(2))
+             for match in re.finditer(r"for\s*\(\s*genvar\s+(\w+)\s*=\s*0\s*;\s*\1\s*<\s*(\w+)\s*;", text)]
+    sets = []
+    for match in re.finditer(rf"^\s*{unit}\s*(#\(.*?\))?\s*u_\w+\s*\(", text, re.M | re.S):
+        overrides = re.findall(r"\.(\w+)\s*\(([^()]*)\)", match.group(1) or "")
+        scope = [{}]
+        for start, genvar, bound in loops:
+            if start < match.start() and any(re.search(rf"\b{genvar}\b", value) for _, value in overrides):
+                scope = [{genvar: value} for value in range(names[bound])]
+        for values in scope:
+            sets.append(tuple((name, sv_value(value, {**names, **values})) for name, value in overrides))
+    if not sets:
+        fail(f"no instance of {unit} in rtl/top/grl_top.sv")
+    if len(set(sets)) > 1:
+        shown = " and ".join(" ".join(f"{name}={value}" for name, value in found) for found in sorted(set(sets)))
+        fail(f"the {build} top has {unit} at {shown}, which one netlist cannot stand for")
+    return list(sets[0])
 
 
 def strip_comments(text):
@@ -99,10 +162,27 @@ def header(unit):
     return text[match.start():finish + 1], parameters, names
 
 
-def built_parameters(parameters):
+def built_parameters(parameters, build="client", given=()):
     # the flow's synthesis of a unit takes the defaults, less the build file list's -G values
-    overrides = dict(re.findall(r"^-G(\w+)=(\S+)$", "\n".join(expand(["-f", "rtl/client.f"], ROOT)), re.M))
+    # and the ones it was given
+    overrides = dict(re.findall(r"^-G(\w+)=(\S+)$", "\n".join(expand(["-f", f"rtl/{build}.f"], ROOT)), re.M))
+    overrides.update((name, str(value)) for name, value in given)
     return [(name, overrides.get(name, value)) for name, value in parameters]
+
+
+def synth_arguments(unit, build, given):
+    # the -G values the top gives beyond the build file list's, in the order of the header
+    _, parameters, _ = header(unit)
+    listed = dict(built_parameters(parameters, build))
+    return " ".join(f"-G {name}={value}" for name, value in given if sv_value(listed[name], {}) != value)
+
+
+def netlist_build(unit, build, given):
+    # a unit whose parameters are those of the client top is the same design in both builds
+    _, parameters, _ = header(unit)
+    client = [(name, sv_value(value, {})) for name, value in built_parameters(parameters, "client")]
+    own = [(name, sv_value(value, {})) for name, value in built_parameters(parameters, build, given)]
+    return "client" if own == client else build
 
 
 def shim(unit, text, parameters, found):
@@ -119,9 +199,9 @@ def shim(unit, text, parameters, found):
     return "\n".join(lines)
 
 
-def gone_modules(tree, units):
+def gone_modules(tree, units, build_name="client"):
     """Modules of the replaced units that no rtl kept in the build instantiates."""
-    build = [name for name in expand(["-f", "rtl/client.f"], tree) if name.endswith(".sv")]
+    build = [name for name in expand(["-f", f"rtl/{build_name}.f"], tree) if name.endswith(".sv")]
     folders = {f"rtl/{unit_folder(unit).name}/" for unit in units}
     kept = "\n".join(strip_comments((tree / name).read_text()) for name in build
                      if not any(name.startswith(folder) for folder in folders))
@@ -174,29 +254,51 @@ def main():
     parser.add_argument("units", nargs="+")
     parser.add_argument("--planted", help="a unit whose netlist copy has one gate swapped, which the test must fail")
     parser.add_argument("--instance", help="the instance to swap, by default the first of a listed cell type")
+    parser.add_argument("--build", choices=sorted(TESTS), default="client")
+    parser.add_argument("--test", help="a top-level test of the build, by default the one TESTS gives")
     args = parser.parse_args()
+    build = args.build
+    test = args.test or TESTS[build]
+    tb_binary = f"build/tb/{build}/Vgrl_tb_top"
     units = sorted(set(args.units))
     known = instances()
     for unit in units:
         if unit not in known:
-            fail(f"{unit} is no unit of the client top, units are {' '.join(known)}")
+            fail(f"{unit} is no unit of the {build} top, units are {' '.join(known)}")
     if args.planted and args.planted not in units:
         fail(f"the planted unit {args.planted} is not among {' '.join(units)}")
+    declared = re.findall(r"^\$\(eval \$\(call (?:TOP|ENC)_TEST,([\w-]+),(\w+),",
+                          (ROOT / "dv" / "tb" / "top.mk").read_text(), re.M)
+    if (test, build) not in declared:
+        fail(f"{test} is no top-level test of the {build} build")
+    # the client netlists take the file list's values, the others the top's own
+    given = {unit: top_parameters(unit, build) if build != "client" else [] for unit in units}
+    netlist_builds = {unit: netlist_build(unit, build, given[unit]) for unit in units}
+    wanted = {unit: synth_arguments(unit, build, given[unit]) if netlist_builds[unit] != "client" else None
+              for unit in units}
     flow = pathlib.Path(os.environ["FLOW_HOME"])
     python = os.environ.get("PYTHON", "python3")
     jobs = os.environ.get("JOBS", "2")
-    # one folder a unit list, so runs of other lists can go on beside it
+    # one folder a build and unit list, so runs of other lists can go on beside it
     work = ROOT / "build" / ("gl_top_planted" if args.planted else "gl_top") / "_".join(
-        unit.removeprefix("grl_") for unit in units)
+        ([build] if build != "client" else []) + [unit.removeprefix("grl_") for unit in units])
     if work.exists():
         subprocess.run(["rm", "-rf", str(work)], check=True)
     work.mkdir(parents=True)
     started = time.time()
 
-    # netlists, made again when a source is newer
+    # netlists, made again when a source is newer or the recorded parameters differ
     for unit in units:
-        if stale(unit, netlist_path(unit)):
-            synthesize(unit, work / f"synth_{unit}.log")
+        source = netlist_builds[unit]
+        if source != build:
+            print(f"gl-top {unit}: the {build} top gives it the client parameters, so it takes the client netlist")
+        elif build != "client":
+            recorded = recorded_parameters(unit, build)
+            state = "not recorded by the flow" if recorded is None else f"recorded as '{recorded}'"
+            print(f"gl-top {unit}: the {build} top gives '{wanted[unit]}' beyond rtl/{build}.f, "
+                  f"the netlist's parameters {state}")
+        if stale(unit, netlist_path(unit, source), source, wanted[unit]):
+            synthesize(unit, work / f"synth_{unit}.log", source, wanted[unit])
 
     tree = work / "tree"
     copy_tree(tree)
@@ -204,7 +306,7 @@ def main():
     models = []
     cells = {}
     for unit in units:
-        netlist = netlist_path(unit)
+        netlist = netlist_path(unit, netlist_builds[unit])
         unit_work = work / unit
         unit_work.mkdir()
         if unit == args.planted:
@@ -219,7 +321,7 @@ def main():
         text, parameters, names = header(unit)
         if not found or sorted(name for _, _, name in found) != sorted(names):
             fail(f"the ports of the {unit} netlist are not those of its rtl")
-        (unit_work / "shim.sv").write_text(shim(unit, text, built_parameters(parameters), found))
+        (unit_work / "shim.sv").write_text(shim(unit, text, built_parameters(parameters, build, given[unit]), found))
         models += [model for model in macro_models(unit, macros) if model not in models]
         listed += [unit_work / "netlist_flat.v", unit_work / "shim.sv"]
 
@@ -233,9 +335,9 @@ def main():
         unit_list.write_text("\n".join(line for line in lines if line != source) + "\n")
 
     (work / "gl.f").write_text("\n".join(str(path) for path in models + listed) + "\n")
-    with open(tree / "rtl" / "client.f", "a") as handle:
+    with open(tree / "rtl" / f"{build}.f", "a") as handle:
         handle.write(f"-f {work / 'gl.f'}\n")
-    gone = gone_modules(tree, units)
+    gone = gone_modules(tree, units, build)
     dropped = drop_binds(tree, gone)
     (work / "binds_dropped.txt").write_text("\n".join(dropped) + "\n")
     for unit in units:
@@ -243,26 +345,26 @@ def main():
             fail(f"no bound checker of {unit} was found to leave out")
     print(f"gl-top: bound checkers left out: {len(dropped)}, into {' '.join(sorted({line.split(': ')[1] for line in dropped}))}")
 
-    # the client testbench build, with its peak memory
+    # the build's testbench, with its peak memory
     make = ["make", "--no-print-directory", "-C", str(tree), f"JOBS={jobs}", f"PYTHON={python}", "OBJCACHE="]
     build_started = time.time()
-    built = subprocess.run(["/usr/bin/time", "-v"] + make + [TB_BINARY], capture_output=True, text=True)
+    built = subprocess.run(["/usr/bin/time", "-v"] + make + [tb_binary], capture_output=True, text=True)
     build_seconds = time.time() - build_started
     (work / "build.log").write_text(built.stdout + built.stderr)
     peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", built.stderr)
     peak_text = f"{int(peak.group(1)) / 1e6:.1f} GB" if peak else "unknown"
-    if built.returncode or not (tree / TB_BINARY).is_file():
+    if built.returncode or not (tree / tb_binary).is_file():
         print((built.stdout + built.stderr)[-3000:])
         fail(f"the testbench did not build, see {work / 'build.log'}")
     print(f"gl-top: testbench built in {build_seconds:.0f} s, peak resident memory {peak_text}", flush=True)
 
     test_started = time.time()
-    result = subprocess.run(make + [TEST], capture_output=True, text=True,
+    result = subprocess.run(make + [test], capture_output=True, text=True,
                             env=dict(os.environ, SIM_TIMEOUT=SIM_TIMEOUT))
     test_seconds = time.time() - test_started
     output = result.stdout + result.stderr
     (work / "test.log").write_text(output)
-    sim_log = tree / "build" / "tb" / TEST / "sim.log"
+    sim_log = tree / "build" / "tb" / test / "sim.log"
     sim_text = sim_log.read_text(errors="replace") if sim_log.is_file() else ""
     size = ", ".join(f"{unit} {cells[unit]:,} cells" for unit in units)
 
@@ -272,19 +374,19 @@ def main():
         if not sim_text:
             fail(f"planted fault: the test did not run, which is no catch, see {work / 'test.log'}")
         if result.returncode == 0:
-            fail(f"planted fault not caught: {TEST} passed on {size}, see {sim_log}")
+            fail(f"planted fault not caught: {test} passed on {size}, see {sim_log}")
         reported = [line for line in sim_text.splitlines() if re.search(r"ERROR|FAIL|Assertion failed", line)]
         if not reported:
-            fail(f"planted fault: {TEST} stopped without a reported failure, see {sim_log}")
+            fail(f"planted fault: {test} stopped without a reported failure, see {sim_log}")
         print("\n".join(reported[:10]))
-        print(f"PASS gl-top planted: {TEST} failed on the swapped gate in {args.planted}, "
+        print(f"PASS gl-top planted: {test} failed on the swapped gate in {args.planted}, "
               f"{test_seconds:.0f} s")
         return
 
-    if result.returncode or f"PASS {TEST}" not in output:
+    if result.returncode or f"PASS {test}" not in output:
         print(output[-3000:])
-        fail(f"{TEST} on {size}: failed after {test_seconds:.0f} s, see {sim_log}")
-    print(f"PASS gl-top: {TEST} on {size}, test {test_seconds:.0f} s, whole run {time.time() - started:.0f} s")
+        fail(f"{test} on {size}: failed after {test_seconds:.0f} s, see {sim_log}")
+    print(f"PASS gl-top: {test} on {size}, test {test_seconds:.0f} s, whole run {time.time() - started:.0f} s")
 
 
 if __name__ == "__main__":

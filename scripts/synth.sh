@@ -41,6 +41,8 @@ netlist() {
 if [ "$design" != grl_top ]; then
   work=build/synth/${build}_$design
   run_flow "$work" synth DESIGN_NAME="$design"
+  # the flow keeps no record of the -G values, which the gate-level runs compare
+  echo "${GRL_SYNTH_PARAMS:-}" >"$work/parameters.txt"
   "${flow[@]}" WORK_HOME="$PWD/$work" DESIGN_NAME="$design" synth-report >>"$work/flow.log" 2>&1
   echo "synth $build $design"
   report_paths "$work" "$design"

@@ -19,6 +19,9 @@ pnr:
 pnr-report:
 	$(PYTHON) scripts/pnr_report.py --readme README.md $(PNR_UNIT)
 
+# the top whose parameters the netlists of the gl-reset and gl-top runs take
+GL_BUILD ?= client
+
 # every unit's reset comes through the top's synchronizer, so it runs with the units
 GL_RESET_UNITS = $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PNR_UNITS) grl_reset_sync)
 
@@ -26,12 +29,13 @@ GL_RESET_UNITS = $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(PN
 # out here, else the flow's synthesis, and the top's control outputs each unit drives
 .PHONY: gl-reset gl-reset-planted
 gl-reset:
-	$(PYTHON) scripts/gl_reset.py $(GL_RESET_UNITS)
+	$(PYTHON) scripts/gl_reset.py $(GL_RESET_UNITS) --build $(GL_BUILD)
 
 # a deliberate test bug: a copy of the netlist with one flop's reset tied off, which must fail
 GL_RESET_PLANTED ?= grl_hif
 gl-reset-planted:
-	$(PYTHON) scripts/gl_reset.py --planted $(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(GL_RESET_PLANTED))
+	$(PYTHON) scripts/gl_reset.py --planted --build $(GL_BUILD) \
+		$(if $(filter command line,$(origin PNR_UNIT)),$(PNR_UNIT),$(GL_RESET_PLANTED))
 
 # the unit's own test at its layout sizes
 .PHONY: pnr-test
@@ -57,16 +61,19 @@ gl-test-planted:
 	@status=0; for unit in $(PNR_UNIT); do $(PYTHON) scripts/gl_test.py $$unit --planted $(GL_NETLIST_ARG) || status=1; \
 	done; exit $$status
 
-# the client top-level test of one hard decode and one soft read, with the listed units replaced
-# by their full-size netlists of make synth-unit-<module>, each made again when a source is newer
+# a top-level test with the listed units replaced by their full-size netlists of make
+# synth-unit-<module>, each made again when a source is newer: the client build's test of one hard
+# decode and one soft read, or with GL_BUILD=enterprise the 15-sense read (GL_TEST picks another)
 GL_UNITS ?= grl_seq grl_chk grl_hif
 GL_PLANTED ?= $(firstword $(GL_UNITS))
+GL_TOP_ARGS = --build $(GL_BUILD) $(if $(GL_TEST),--test $(GL_TEST))
 
 .PHONY: gl-top gl-top-planted
 gl-top:
-	$(PYTHON) scripts/gl_top.py $(GL_UNITS)
+	$(PYTHON) scripts/gl_top.py $(GL_UNITS) $(GL_TOP_ARGS)
 
 # a deliberate test bug: a copy of one unit's netlist with one gate swapped, the first of a listed
 # type or the instance GL_INSTANCE, which the test must fail
 gl-top-planted:
-	$(PYTHON) scripts/gl_top.py $(GL_UNITS) --planted $(GL_PLANTED) $(if $(GL_INSTANCE),--instance $(GL_INSTANCE))
+	$(PYTHON) scripts/gl_top.py $(GL_UNITS) $(GL_TOP_ARGS) --planted $(GL_PLANTED) \
+		$(if $(GL_INSTANCE),--instance $(GL_INSTANCE))

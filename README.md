@@ -126,7 +126,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup, the least slack +29.1 ps in the dispatcher (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
-| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build, which holds none of the 15-sense logic; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-test PNR_UNIT=grl_sdec` |
+| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build; `test-top-widest-read` (15-sense reads of both streams, against the model) passes with the enterprise combiner and sequencer netlists (165,339 and 123,212 cells) and fails with a gate of a 16-entry table swapped; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_comb grl_seq"`, `make gl-test PNR_UNIT=grl_sdec` |
 | netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge | `make gl-reset` |
 
 ### Unit layout
@@ -169,10 +169,10 @@ Targets missed or not yet measured:
 - No whole-build netlist has been simulated, and the top-level test has run with a few units at a time replaced by their full-size netlists, never the soft core, and without delays (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
 - The soft core's gate-level unit test and reset test run on its 64-lane netlist, because its full-size synthesis takes two hours and 12.7 GB (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
-- `make gl-reset` holds every unit input at zero and runs the client build only, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
+- `make gl-reset` holds every unit input at zero, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures of the whole builds and of the soft core, the tests on other seeds, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
-- The gate-level top-level test and `make gl-reset` run the client build, whose units hold none of the 15-sense logic, so no gate-level run of the top covers the 15-sense read (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
+- The gate-level runs of the 15-sense logic are one top-level test with the enterprise combiner and sequencer netlists (`test-top-widest-read`) and `make gl-reset` on the combiner's routed `WIDEST=1` netlist. `make gl-reset GL_BUILD=enterprise` on the full-size enterprise netlists and the enterprise top with the host interface, statistics unit or dispatcher netlists have not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
 - The top-level tests of the 15-sense read compare LLRs only through what they decide (decisions, iterations, corrected counts, final weights) and through the region counts of the statistics record, because the mapped LLRs do not reach a port (see Verification, Tests). The check is weaker at the top, and `test-comb-widest` compares every LLR of every 15-sense column with the model.
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the same model with the widest threshold at its reset value, not from a separate implementation of release 1.0 (see Verification, Tests). The check is weaker, and the model's 3- and 7-sense rules are those that the release 1.0 tests still pass.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries, and its count is compared with the 7-sense flow's count from the model, because the 7-sense set was not run again in RTL on this release (73 minutes) (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and the 7-sense flow's CI slice passed on this release's RTL.
