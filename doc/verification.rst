@@ -131,11 +131,13 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-top-tags-reset-*``
      - reset with 64 hard, retry, soft and encode jobs submitted, 7 of them in the full completion ring of 8 entries and the other 57 in flight, registers read at their reset values, then a wave of 64 jobs on every tag, model-exact. The testbench fails on any write to the payload buffer of a job from before the reset and on any completion of such a job
    * - ``test-top-widest-*``
-     - the 15-sense read at the top: end to end model-exact in decisions, iterations and counts (``-read``), 3-, 7- and 15-sense jobs on both streams (``-mixed``), aborts at every point of a 15-sense group (``-abort``), time-outs mid-group with clear and tag reuse (``-tmo``), ``SOFT_WIDEST`` and ``LLR_WIDEST`` writes during a group (``-written``), a 15-sense statistics record followed by a 7- and a 3-sense record (``-stats``), release 1.0 register writes only with the reset value of ``SOFT_WIDEST`` (``-release10``), budgets of 17 to 14 with R = 8 (``-budgets``) and saturated offsets (``-saturate``); in the client build a start-at-soft request of 15 that runs 3 (``-start-client``), PSLVERR at every new address (``-regs-client``) and the release 1.0 request layout (``-layout-client``)
+     - the 15-sense read at the top: end to end model-exact in channel LLRs, decisions, iterations and counts (``-read``), 3-, 7- and 15-sense jobs on both streams (``-mixed``), aborts at every point of a 15-sense group (``-abort``), time-outs mid-group with clear and tag reuse (``-tmo``), ``SOFT_WIDEST`` and ``LLR_WIDEST`` writes during a group (``-written``), a 15-sense statistics record followed by a 7- and a 3-sense record (``-stats``), release 1.0 register writes only with the reset value of ``SOFT_WIDEST`` (``-release10``), budgets of 17 to 14 with R = 8 (``-budgets``) and saturated offsets (``-saturate``); in the client build a start-at-soft request of 15 that runs 3 (``-start-client``), PSLVERR at every new address (``-regs-client``) and the release 1.0 request layout (``-layout-client``)
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
      - hard decode cycles per default codeword measured at the top level, NAND returning one beat per cycle
+
+The channel LLRs are compared at the combiners' outputs in ``test-top-widest-read``, ``test-top-widest-mixed``, ``test-top-widest-written`` and ``test-top-soft-client``. A monitor in the testbench (``grl_tb_llr_mon``) writes every soft column that the dispatcher accepts, with its tag, bank, code, column, flags, hard bits and LLRs, and ``dv/tb/llr_check.py`` compares them after the run with the columns built from the model's LLRs and center sense: columns from the first unshortened one, positions below S as hard 0 and +15, lanes at or above Z as zero. A missing, extra or different column fails the test, as do a missing or empty dump and a scenario without a checked group. The four tests compare 22, 30, 5 and 29 soft groups, 924, 1,200, 200 and 1,358 columns, and every one was equal to the model. In ``-written`` the group running during the table writes is compared with its latched table, and compared with the new table it gives 200 failing columns.
 
 NAND channel time-out
 ~~~~~~~~~~~~~~~~~~~~~

@@ -15,6 +15,7 @@ sys.path.insert(0, str(ROOT / "dv" / "plant"))
 from grl_model import checker, encoder, hdec, image, mapper, sdec, seqmodel  # noqa: E402
 from grl_model.code import Code  # noqa: E402
 import plant  # noqa: E402
+import llr_check  # noqa: E402
 
 CODES = ROOT / "dv" / "tests" / "cases" / "codes"
 
@@ -246,6 +247,7 @@ class Scenario:
         self.widest = [WIDEST_THRESHOLD_RESET] * 4
         self.widest_step = [0] * 4
         self.llr_widest = {}
+        self.llr_jobs = []
         if self.enterprise:
             self.llr_widest = {(p, g): list(mapper.DEFAULT_WIDEST_TABLES[p])
                                for p in range(4) for g in range(groups)}
@@ -503,6 +505,9 @@ class Scenario:
             self.add_page(stream, addr, key, bits, page_type, wl_group, err_beat, channel)
         self.jobs[idx]["outcome"] = outcome
         self.jobs[idx]["code_obj"] = code
+        self.jobs[idx]["bank"] = bank
+        if outcome["soft"] is not None:
+            self.jobs[idx]["center_bits"] = sense(outcome["soft"].offsets[0])
         self.jobs[idx]["senses"] = list(zip(sensed, outcome["positions"], outcome["groups"]))
         if broken is not None:
             self.jobs[idx]["senses"] = self.jobs[idx]["senses"][:ended]
@@ -618,6 +623,14 @@ class Scenario:
                                  job["outcome"]["groups"]))[:high]
         self.bound(idx, min(o.senses_min for o in outcomes), high)
 
+    def check_llrs(self, first, last=None):
+        """Compare the channel LLRs of the soft groups of these jobs at the combiners' outputs.
+        Every soft group of the test must be among them, because any other is an extra one."""
+        last = self.next_job - 1 if last is None else last
+        for idx in range(first, last + 1):
+            if self.jobs[idx].get("outcome", {}).get("soft") is not None:
+                self.llr_jobs.append(idx)
+
     def never(self, idx):
         """A job that must never complete (its descriptor is lost to a fatal error)."""
         self.jobs[idx]["mask"] = 0
@@ -678,6 +691,21 @@ class Scenario:
         with open(self.out / "payload.hex", "w") as handle:
             for beat in self.payload_beats or [0]:
                 handle.write(f"{beat:064x}\n")
+        if self.llr_jobs:
+            self.write_llrs()
+
+    def write_llrs(self):
+        groups = []
+        for idx in self.llr_jobs:
+            job = self.jobs[idx]
+            code = job["code_obj"]
+            soft = job["outcome"]["soft"]
+            groups.append(dict(job=idx, stream=job["stream"], tag=job["tag"], bank=job["bank"],
+                               code=job["code"], senses=soft.senses,
+                               positions=code.n - code.shorten,
+                               columns=llr_check.group_columns(code, soft.llr,
+                                                               job["center_bits"])))
+        llr_check.write_expect(self.out / llr_check.EXPECT, groups)
 
 
 def standard_codes():

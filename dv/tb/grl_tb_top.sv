@@ -209,6 +209,26 @@ module grl_tb_top
     );
   end
 
+  // columns from each combiner to the dispatcher
+  logic [STREAMS-1:0] comb_col_valid;
+  logic [STREAMS-1:0] comb_col_ready;
+  comb_col_t [STREAMS-1:0] comb_col;
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_comb_tap
+    assign comb_col_valid[s] = u_dut.g_stream[s].u_comb.comb_disp_col_valid;
+    assign comb_col_ready[s] = u_dut.g_stream[s].u_comb.disp_comb_col_ready;
+    assign comb_col[s] = u_dut.g_stream[s].u_comb.comb_disp_col;
+  end
+
+  grl_tb_llr_mon #(
+      .STREAMS(STREAMS)
+  ) u_llr_mon (
+      .clk      (clk),
+      .col_valid(comb_col_valid),
+      .col_ready(comb_col_ready),
+      .col      (comb_col)
+  );
+
   // handshake rules on the block's outputs
   grl_hs_sva #(
       .WIDTH(AXI_ID_W + AXI_ADDR_W + AXI_LEN_W + 3 + 2 + 1 + 4 + 3 + 4)

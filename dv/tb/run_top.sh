@@ -25,6 +25,11 @@ fi
 if [ -n "${SIM_SEED:-}" ]; then
   sim_flags="$(echo "$sim_flags" | sed "s/+verilator+seed+[0-9]*//") +verilator+seed+$SIM_SEED"
 fi
+# a scenario that checks the channel llrs leaves their expected values, and the monitor then
+# writes what the combiners hand on
+if [ -f "$dir/llr_expect.txt" ]; then
+  sim_flags="$sim_flags +llr_dump"
+fi
 timeout "${SIM_TIMEOUT:-300}" "$top/$build/Vgrl_tb_top" $sim_flags +dir="$dir" > "$dir/sim.log" 2>&1
 status=$?
 if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/sim.log"; then
@@ -33,6 +38,12 @@ if [ $status -ne 0 ] || ! grep -q '^TB PASS' "$dir/sim.log"; then
   exit 1
 fi
 grep -E -- '-top-cycles' "$dir/sim.log" || true
+if [ -f "$dir/llr_expect.txt" ]; then
+  $python dv/tb/llr_check.py "$dir" > "$dir/llr_check.log" 2>&1
+  status=$?
+  cat "$dir/llr_check.log"
+  [ $status -eq 0 ] || { echo "FAIL $test: channel LLRs"; exit 1; }
+fi
 if [ -f "$dir/uc3.json" ]; then
   $python dv/tb/uc3.py rtl "$dir" || { echo "FAIL $test: recovery figure"; exit 1; }
 fi

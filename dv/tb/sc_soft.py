@@ -160,6 +160,8 @@ def sc_soft(sc):
     if sc.enterprise:
         after_hard = [g for _, g, i in seen if not sc.jobs[i]["start_soft"]]
         require(3 in after_hard and 7 in after_hard, "the wide threshold choosing 3 and 7")
+    else:
+        sc.check_llrs(0)
 
 
 def sc_soft_start(sc):

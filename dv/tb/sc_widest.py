@@ -197,7 +197,14 @@ def sc_widest_read(sc):
     for stream in range(2):
         cell = new_cell(sc, code, 0, (7e-3, 1.0))
         j = soft_job(sc, stream, code_name="default", cell=cell)
+    # the shortened code's first column is half filled
+    code = sc.banks[sc.active][CODE_INDEX["shortened"]]
+    for stream in range(2):
+        cell = new_cell(sc, code, 2 + stream, (7e-3, 1.0))
+        soft_job(sc, stream, page_type=2 + stream, wl_group=1 + stream, code_name="shortened",
+                 cell=cell)
     finish_jobs(sc, first)
+    sc.check_llrs(first)
 
     fifteen = [j for j in range(first, sc.next_job) if shape(sc, j)[1] == WIDEST]
     passed = [j for j in fifteen if sc.jobs[j]["status"] == OK]
@@ -245,6 +252,7 @@ def sc_widest_mixed(sc):
             # a budget too small for 15 after the hard reads gives 7 or 3
             heavy_read(sc, stream, page_type, retries=1, budget=12, wl_group=wl_group)
     finish_jobs(sc, first)
+    sc.check_llrs(first)
     seen = {(sc.jobs[j]["stream"], shape(sc, j)[1]) for j in range(first, sc.next_job)}
     for stream in range(2):
         for group in (3, 7, WIDEST):
@@ -452,6 +460,8 @@ def sc_widest_written(sc):
     for w, word in enumerate(mapper.table_words(new_table)):
         sc.apbr(llr_widest_addr(page_type, wl_group, w), word)
     sc.apbr(REG_STATUS, 0, 0x7F07)
+    # the group during the writes is checked against its latched step and table
+    sc.check_llrs(0)
 
 
 def sc_widest_stats(sc):

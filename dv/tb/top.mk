@@ -1,5 +1,6 @@
 TB_BUILD := $(BUILD)/tb
-TB_SRC := dv/tb/grl_tb_pkg.sv dv/tb/grl_tb_axi_mem.sv dv/tb/grl_tb_nand.sv dv/tb/grl_tb_top.sv
+TB_SRC := dv/tb/grl_tb_pkg.sv dv/tb/grl_tb_axi_mem.sv dv/tb/grl_tb_nand.sv dv/tb/grl_tb_llr_mon.sv \
+	dv/tb/grl_tb_top.sv
 TB_DEPS := $(TB_SRC) $(wildcard dv/tb/*.svh) $(shell cat rtl/units.f rtl/common.f rtl/*/*.f 2>/dev/null | grep -v '^-' | sort -u)
 TB_GEN := $(PYTHON) dv/tb/gen_top.py
 TB_RUN := dv/tb/run_top.sh

@@ -173,7 +173,6 @@ Targets missed or not yet measured:
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures of the whole builds and of the soft core, the tests on other seeds, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
 - The gate-level runs of the 15-sense logic are one top-level test with the enterprise combiner and sequencer netlists (`test-top-widest-read`) and `make gl-reset` on the combiner's routed `WIDEST=1` netlist. `make gl-reset GL_BUILD=enterprise` on the full-size enterprise netlists and the enterprise top with the host interface, statistics unit or dispatcher netlists have not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
-- The top-level tests of the 15-sense read compare LLRs only through what they decide (decisions, iterations, corrected counts, final weights) and through the region counts of the statistics record, because the mapped LLRs do not reach a port (see Verification, Tests). The check is weaker at the top, and `test-comb-widest` compares every LLR of every 15-sense column with the model.
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the same model with the widest threshold at its reset value, not from a separate implementation of release 1.0 (see Verification, Tests). The check is weaker, and the model's 3- and 7-sense rules are those that the release 1.0 tests still pass.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries, and its count is compared with the 7-sense flow's count from the model, because the 7-sense set was not run again in RTL on this release (73 minutes) (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and the 7-sense flow's CI slice passed on this release's RTL.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
