@@ -606,7 +606,7 @@ On release 1.0 (commit b858769, before the sequencer's sense stage change) the g
 
 On release 1.1 the units that the 15-sense read changed were run again in two groups, ``grl_comb grl_seq`` (113,901 and 92,780 cells) and ``grl_hif grl_stats`` (125,169 and 31,765 cells), and both passed, with tests of 4 and 7 s, whole runs of 1,341 and 1,086 s and peaks of 3.0 and 2.0 GB. These are the client build's netlists, in which the units hold none of the 15-sense logic, so those runs do not cover it. ``make gl-reset`` passed on the same four full-size netlists, and on the combiner's routed netlist at its enterprise layout setting (``WIDEST=1``, 37,406 cells, its 7 control outputs known in reset and for 32 cycles after it).
 
-The enterprise top runs the same way with ``GL_BUILD=enterprise``, by default on ``test-top-widest-read`` (``GL_TEST`` names another test of the build). That test runs 20 start-at-soft and read jobs of 15 senses on both streams, on four page types and the default code, against the model in status, iterations, senses, weights, corrected count and decisions. Each unit's netlist is the full-size synthesis at the parameters the enterprise top gives the instance beyond ``rtl/enterprise.f``, that is ``make synth-unit-<module> SYNTH_BUILD=enterprise SYNTH_PARAMS="..."`` with the values of the table below. A unit the enterprise top gives the client parameters takes its client netlist. The soft decoder core is refused, because its two instances differ in ``CORE``.
+The enterprise top runs the same way with ``GL_BUILD=enterprise``, by default on ``test-top-widest-read`` (``GL_TEST`` names another test of the build). That test runs 22 start-at-soft and read jobs of 15 senses on both streams, on four page types and three codes, the shortened one among them, against the model in status, iterations, senses, weights, corrected count and decisions. Each unit's netlist is the full-size synthesis at the parameters the enterprise top gives the instance beyond ``rtl/enterprise.f``, that is ``make synth-unit-<module> SYNTH_BUILD=enterprise SYNTH_PARAMS="..."`` with the values of the table below. A unit the enterprise top gives the client parameters takes its client netlist. The soft decoder core is refused, because its two instances differ in ``CORE``.
 
 .. list-table::
    :header-rows: 1
