@@ -449,6 +449,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - detailed routing, first pass, stopped at 10.6 GB when the two routers left the machine under 1.5 GB, to let the combiner's finish
      - after global routing setup +17.8 ps WC and hold +39.1 ps, 33,478 cells after synthesis
      - stopped
+   * - ``grl_seq``
+     - 2, resumed
+     - the same run resumed at detailed routing (``PNR_RESUME=1``), beside gate-level and simulator builds
+     - finished, detailed routing in 42 minutes, 11.3 GB at its peak
+     - in the README's table, 37,317 cells, setup +18.4 ps WC, hold +36.9 ps BC
+     - clean
 
 Gate-level runs
 ---------------
