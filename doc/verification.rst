@@ -583,7 +583,7 @@ The enterprise build's 15-sense flow runs on the same pages (``uc3_stress.WIDEST
      - 1,000 of 1,000 with the 15-sense read programmed, so the set stays above 99%
      - ``make uc3-model``
 
-The 7-sense count that the 15-sense run is compared with comes from the model. The 7-sense set was not run again in RTL on this release (73 minutes), but its CI slice and the first 100 pages of the first set passed on this release's RTL (``make test-top-uc3-stress-enterprise``, ``make test-top-uc3-enterprise``).
+The 7-sense set was run again in RTL on this release (``make uc3-stress-enterprise``, ten slices one after another, beside other builds): 958 of 1,000 pages recovered, 16 check mismatches and 26 uncorrectable, the RTL equal to the model on every page, as in release 1.0.
 
 Coverage
 --------

@@ -103,7 +103,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | the same on the 15-sense (4-bit) channel, both models fed the same 15 senses, with the gain over the 7-sense path at the same point | within 0.3 dB | 3.780 dB against 3.682 dB, gap 0.098 dB, 0.041 dB better than the 7-sense path (3.822 dB) | `make sdec-sweep-widest` |
 | combiner, 15-sense group of the default code, no backpressure | 15 x 144 beats plus a fixed latency, no stall of its own | 2,168 cycles, 15 x 144 + 8, the latency of the 3-sense group, 0 stalls (7 senses: 1,016 cycles) | `make comb-cycles` |
 | recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%), the RTL equal to the model on every page, 100 of 100 in CI, and 1,000 of 1,000 in the model with 15-sense reads programmed | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client`, `make uc3-model` |
-| recovery of a harder set, most pages aged to a default read of 1.5 to 2.5% | none stated | enterprise 958 of 1,000 (95.8%), client 877 of 1,000 (87.7%), the RTL equal to the model on every page, 38 of 38 model-exact in CI in each build (see Verification, Recovery sets) | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
+| recovery of a harder set, most pages aged to a default read of 1.5 to 2.5% | none stated | enterprise 958 of 1,000 (95.8%, its RTL run taken again on this release), client 877 of 1,000 (87.7%, RTL run of release 1.0), the RTL equal to the model on every page, 38 of 38 model-exact in CI in each build (see Verification, Recovery sets) | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
 | recovery of the harder set with 15-sense reads programmed (enterprise, budget 18) | at least the pages of the 7-sense flow, the RTL equal to the model, misses printed | 964 of 1,000 (96.4%) against 958 by the 7-sense flow, 6 pages gained and none lost, the RTL equal to the model on every page, 32 of 38 in CI against 30 | `make uc3-stress-model`, `make uc3-stress-widest`, `make test-top-uc3-stress-widest` |
 | hard decode, default code, three iterations, back to back, at the decoder's ports | 600 cycles | 504 cycles | `make hdec-cycles` |
 | hard decode, default code, three iterations, back to back, at the top level | 600 cycles | 504 cycles | `make hdec-top-cycles` |
@@ -174,7 +174,7 @@ Targets missed or not yet measured:
 - The synthesis figures of the whole builds and of the soft core, the tests on other seeds, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
 - The gate-level runs of the 15-sense logic are one top-level test with the enterprise combiner and sequencer netlists (`test-top-widest-read`) and `make gl-reset` on the combiner's routed `WIDEST=1` netlist. `make gl-reset GL_BUILD=enterprise` on the full-size enterprise netlists and the enterprise top with the host interface, statistics unit or dispatcher netlists have not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the same model with the widest threshold at its reset value, not from a separate implementation of release 1.0 (see Verification, Tests). The check is weaker, and the model's 3- and 7-sense rules are those that the release 1.0 tests still pass.
-- The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries, and its count is compared with the 7-sense flow's count from the model, because the 7-sense set was not run again in RTL on this release (73 minutes) (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and the 7-sense flow's CI slice passed on this release's RTL.
+- The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
 - `make equiv-client` fails, because the combiner's bounded check ran out of its 900 s at 10 of 15 cycles, before a soft group's done record, and the sequencer's check reaches 8 cycles, before any completion (see Verification, Client build against release 1.0). The formal check is weak, and no difference was found, and the combiner was equal to release 1.0's in every cycle of `make lockstep-comb`.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
