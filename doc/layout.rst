@@ -449,6 +449,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - detailed routing, first pass, stopped at 10.6 GB when the two routers left the machine under 1.5 GB, to let the combiner's finish
      - after global routing setup +17.8 ps WC and hold +39.1 ps, 33,478 cells after synthesis
      - stopped
+   * - ``grl_hif``
+     - 4
+     - the enterprise setting with the 15-sense registers and tables, at 35% utilization, because its 5,830 pins did not fit on the edge of the die at 40%, beside simulator builds
+     - detailed routing, first optimization pass at 60%, stopped after 37 minutes to leave the machine to the CI run
+     - after global routing setup +4.4 ps WC and hold +28.9 ps BC
+     - stopped
    * - ``grl_seq``
      - 2, resumed
      - the same run resumed at detailed routing (``PNR_RESUME=1``), beside gate-level and simulator builds

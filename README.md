@@ -159,7 +159,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``) and the sequencer routed clean with it. The host interface's clean run predates its 15-sense registers, and the statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``) and the sequencer routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing to leave the machine to the CI run, and its best figures are those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
