@@ -182,6 +182,8 @@ The client build passed these runs of ``make regress``, with every bound checker
 
 Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
 
+On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waits forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain (listed in the README's known issues). The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11.
+
 Test plan
 ---------
 
@@ -1189,7 +1191,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of ``.ci/run`` on a clean clone of this release (commit 7974ec2), with an empty HOME and no layout run beside it, took 26.1 minutes (``make ci`` reported 1,557 s), against 19.2 minutes on release 1.0 before the 15-sense read's tests, mutants and proofs. Two top-level test runs shared the machine in its first minutes. The phases of this run took:
+One run of ``.ci/run`` on a clean clone of this release (commit 637a64f), with an empty HOME and no layout run beside it, took 22.9 minutes (``make ci`` reported 1,368 s), against 19.2 minutes on release 1.0 before the 15-sense read's tests, mutants and proofs. The commits after it change the LLR monitor of the testbench (its first clock edge), the scenario of ``test-top-widest-written`` on other seeds and documents. The phases of this run took:
 
 .. list-table::
    :header-rows: 1
@@ -1202,23 +1204,23 @@ One run of ``.ci/run`` on a clean clone of this release (commit 7974ec2), with a
    * - lint, both builds with either RAM body, and Verible's format
      - ``make lint``
      - 4
-     - 13.8
+     - 9.9
    * - formal, 55 tasks
      - ``make formal``
      - 4
-     - 7.2
+     - 7.4
    * - elaboration, the three cores alone and both builds around them
      - ``make elab``
      - 3
-     - 11.9
-   * - tests with coverage, 211 tests
+     - 9.9
+   * - tests with coverage, 212 tests
      - ``make coverage``
      - 1
-     - 26.0
+     - 22.8
    * - mutants, 70 rows
      - ``make mutants``
      - 2
-     - 18.3
+     - 15.7
 
 The coverage lane was the longest, and within it the recovery slices are the longest tests.
 

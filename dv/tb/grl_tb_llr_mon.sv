@@ -5,6 +5,7 @@ module grl_tb_llr_mon
     parameter int unsigned STREAMS = 1
 ) (
     input logic clk,
+    input logic rst_n,
 
     input logic      [STREAMS-1:0] col_valid,
     input logic      [STREAMS-1:0] col_ready,
@@ -26,9 +27,10 @@ module grl_tb_llr_mon
     end
   end
 
-  // every accepted column of a soft group
+  // every accepted column of a soft group; the first edge comes before the reset edge has
+  // cleared the flops' random power-up state, so it is no transfer
   always @(posedge clk) begin
-    if (enabled) begin
+    if (enabled && rst_n && cycle != 0) begin
       for (int s = 0; s < STREAMS; s++) begin
         if (col_valid[s] && col_ready[s] && col[s].is_soft) begin
           $fwrite(fd, "%0d %0d %0d %0d %0d %0d %0d %0d %h %h %0d\n", s, col[s].tag,

@@ -224,6 +224,7 @@ module grl_tb_top
       .STREAMS(STREAMS)
   ) u_llr_mon (
       .clk      (clk),
+      .rst_n    (rst_n),
       .col_valid(comb_col_valid),
       .col_ready(comb_col_ready),
       .col      (comb_col)

@@ -394,6 +394,28 @@ def sc_widest_tmo(sc):
     finish(sc, {stream: 3, 0: 0})
 
 
+def table_sensitive_cell(sc, page_type, wl_group, center, old_step, new_step, new_table,
+                         tries=20):
+    """A heavy page whose 15-sense read at the center decodes otherwise with the new table, at the
+    old step and at the new one."""
+    code = sc.banks[sc.active][0]
+    tables = sc.llr_tables(page_type, wl_group)
+
+    def read(cell, step, table):
+        cfg = seqmodel.PageConfig(offsets=[0] * 9, soft_step=sc.soft_step[page_type],
+                                  llr_tables=tables, widest_step=step, llr_widest=table)
+        got = seqmodel.soft_read(code, center, WIDEST, cfg, cell[1].sense)
+        return (got.check.passed, got.decode.iterations, got.decode.corrected,
+                got.decode.x.tobytes())
+
+    for _ in range(tries):
+        cell = new_cell(sc, code, page_type, HEAVY)
+        kept = read(cell, old_step, tables[WIDEST])
+        if kept != read(cell, new_step, new_table) and kept != read(cell, old_step, new_table):
+            return cell
+    raise RuntimeError("no page whose decode the new table changes")
+
+
 def sc_widest_written(sc):
     """A SOFT_WIDEST step and an LLR_WIDEST table written while a 15-sense group is on the port,
     after its center's first data beat: the group keeps its step and table, and the next group
@@ -409,8 +431,7 @@ def sc_widest_written(sc):
     sc.cmd("cfg_nand", 0, 30, 0, 6)
 
     sc.note("step and table written after the center's first data beat")
-    code = sc.banks[sc.active][0]
-    cell = new_cell(sc, code, page_type, HEAVY)
+    cell = table_sensitive_cell(sc, page_type, wl_group, -2, old_step, new_step, new_table)
     during = soft_job(sc, 0, page_type=page_type, wl_group=wl_group, center=-2, cell=cell)
     sc.submit(during)
     sc.wait_job(during, "nbeat", 1, 20000)

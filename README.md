@@ -92,7 +92,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 7974ec2), with an empty HOME and no layout run beside it. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the two rows of tests on other seeds and the first recovery set's RTL run over 1,000 pages are from earlier releases (see Known issues).
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 637a64f), with an empty HOME and no layout run beside it. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the two rows of tests on other seeds and the first recovery set's RTL run over 1,000 pages are from earlier releases (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -115,9 +115,9 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | checker, default code, back to back | about 110 cycles | 111 cycles | `make test-chk` |
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests of mixed interactions (`dv/tb/sc_mix.py`) | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass, no RTL fault found | `make test-top-tags-full-client` and the others, `make regress SEEDS="1 2 3"` |
-| top-level tests on other seeds | none stated | client 541 of 541 runs, enterprise 390 of 390 runs, no RTL fault found (see Verification, Other seeds) | `make regress` |
-| unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | lint 0 findings, 211 of 211 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 26.1 minutes for the whole `.ci/run` | `make ci` |
+| top-level tests on other seeds | none stated | release 1.0: client 541 of 541 runs, enterprise 390 of 390 runs; this release: 641 of 643 runs of both builds (the 15-sense targets on seeds 2 to 10, soft, abort, NAND, time-out, statistics and tag targets on 2 to 6, the other enterprise targets on 2 to 4), the two failures in the scenario generator (fixed) and the testbench's host model (listed), no RTL fault found (see Verification, Other seeds) | `make regress` |
+| unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found; this release: the combiner, sequencer, statistics and host interface tests on seeds 2 to 11, 50 of 50 | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
+| lint, tests, formal, elaboration | pass | lint 0 findings, 212 of 212 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 22.9 minutes for the whole `.ci/run` | `make ci` |
 | client build against release 1.0 | the release 1.0 behaviour | the combiner equal to release 1.0's in every cycle of 1.2 million simulated cycles in each build (the enterprise one without 15-sense groups); bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8, the combiner's check timed out at 10 of 15 cycles with no difference | `make lockstep-comb`, `make equiv-client` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 63 of 63 cover points hit, the 8 of the 15-sense read among them | `make coverage` |
@@ -193,6 +193,7 @@ Weaknesses found:
 - An edge-window register read is answered a cycle later, because accesses reach the code table's RAMs a cycle after acceptance (see Layout, Unit settings). It is one APB wait state, which every register may add.
 - An access to the retry, soft and LLR tables takes two APB wait states in both builds, one more than in release 1.0, because the tables sit in their own module behind a registered address and data (see Architecture, Host interface). Every register may add wait states, and the client build's values and refusals are those of release 1.0.
 - A combiner whose fault is cleared while a group cut by a time-out still has senses queued finishes that group from region buffer words that were never written, in this release as in release 1.0 (see Verification, Client build against release 1.0). The host interface refuses such a clear until every caught job has completed, so the product never does it.
+- The testbench's host model can leave completions in the ring: its consumer clears the completion interrupt and then skips the drain when a slow-host toggle turns it off in between, and no later completion raises the interrupt again. `test-top-tags-full-client` fails on seed 6 for this reason (the design had written all 64 completions), and passes on the seed CI runs (see Verification, Other seeds). It is a testbench fault, and the fix (a drain owed once the consumer is back on) has not been made.
 - The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
 - A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most six senses, and a time-out still ends the group.
 - The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal). The checks are weaker, and the same properties are asserted in every simulation.
