@@ -67,7 +67,6 @@ def choose_enterprise(unit):
     if gl_top.netlist_build(unit, "enterprise", given) == "client":
         return None
     wanted = gl_top.synth_arguments(unit, "enterprise", given)
-    work = gl_top.synth_folder(unit, "enterprise")
     netlist = gl_top.netlist_path(unit, "enterprise")
     recorded = gl_top.recorded_parameters(unit, "enterprise")
     if not netlist.is_file() or stale(netlist) or recorded != wanted:
@@ -77,8 +76,7 @@ def choose_enterprise(unit):
               f"running {' '.join(make)}")
         if subprocess.run(make, cwd=ROOT).returncode or not netlist.is_file():
             return None, None, f"{' '.join(make)} failed"
-        (work / "parameters.txt").write_text(wanted + "\n")
-        recorded = wanted
+        recorded = gl_top.recorded_parameters(unit, "enterprise")
     state = "not recorded by the flow" if recorded is None else f"recorded as '{recorded}'"
     return netlist, f"synthesized at full size for the enterprise top, '{wanted}' beyond rtl/enterprise.f, " \
         f"parameters {state}", None

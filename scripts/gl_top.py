@@ -72,8 +72,6 @@ def synthesize(unit, log, build="client", wanted=None):
         status = subprocess.run(make, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT).returncode
     if status or not netlist_path(unit, build).is_file():
         fail(f"synthesis of {unit} failed, see {log}")
-    if build != "client":
-        (synth_folder(unit, build) / "parameters.txt").write_text(wanted + "\n")
 
 
 def sv_value(expression, names):
