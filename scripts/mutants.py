@@ -294,8 +294,19 @@ def prove_equivalent(row, module):
 
 
 def run_row(row, test, limit, entry):
-    """Outcome and wall time of one row; a row with a proof runs its test only if the proof fails."""
+    """Outcome and wall time of one row, with the copy's build folders removed afterwards."""
+    workdir = ROOT / "build" / "mutants" / row["id"]
     start = time.monotonic()
+    outcome = judge_row(row, test, limit, entry)
+    # a row's simulator build takes about 180 MB, 12 GB over the table, so its logs, proof and
+    # sources stay and its build folder goes, unless MUTANTS_KEEP_BUILD is set
+    if not os.environ.get("MUTANTS_KEEP_BUILD"):
+        shutil.rmtree(workdir / "build", ignore_errors=True)
+    return row["id"], outcome, time.monotonic() - start
+
+
+def judge_row(row, test, limit, entry):
+    """Outcome of one row; a row with a proof runs its test only if the proof fails."""
     apply_in_copy(row, ROOT / "build" / "mutants" / row["id"])
     # a mutant proved equivalent can't fail any test, so its test is left out
     if entry is not None:
@@ -304,11 +315,11 @@ def run_row(row, test, limit, entry):
         else:
             outcome = prove_unused(row, entry, limit)
         if outcome == "equivalent":
-            return row["id"], outcome, time.monotonic() - start
+            return outcome
     outcome = run_test(row, test, limit)
     if outcome == "survived" and entry is not None:
         outcome = "not proven"
-    return row["id"], outcome, time.monotonic() - start
+    return outcome
 
 
 def run(args):
