@@ -100,7 +100,7 @@ The payload write client takes a command (``disp_hif_wr_cmd``: tag and beat coun
 
 Admission hands an encode job to the encode path (``grl_hif_enc``) instead, through a queue with one entry per tag, so admission never waits on the encode path. Encode jobs that cannot complete while the completion ring is full back up into this queue and leave the rest of the job slots to other descriptors. The head job reserves an accumulator set on ``hif_enc_job`` (valid/ready) and only then has its payload read with ID 1, one burst every other cycle. The read data is assembled into columns, two beats a column at Z = 512, and passed on ``hif_enc_col`` without waiting, because the encoder takes every column of a job that holds a set. A queue of the issued bursts says which job each beat belongs to. A job whose reads stop for an abort or a read error leaves a stop entry in that queue, and when it reaches the head the read channel is held for one cycle while a drop column ends the job in the encoder. The parity columns leave on ``enc_hif_out`` and are written with ID 3 once the first one is ready: the CRC beat with four byte strobes, then two beats a column at Z = 512. A job that the encoder dropped, or that was aborted before its first parity column reached the write path, is taken without a write. The last parity column is taken from the encoder, and its set freed, in the cycle after its last beat leaves on the AXI write channel, so that ``m_axi_wready`` does not reach the encoder. Per tag, the encode path keeps an in-flight bit, an abort bit and a read-error bit. The status is fixed when its completion is offered. From then on an abort of the tag is ignored and counted. Completions of the sequencer and the encode path take turns into the completion writer.
 
-The unit is split into the register file (``grl_hif_regs``, with the retry, soft and LLR tables in ``grl_hif_tables``, whose accesses take one wait state from a registered address and data), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``), the encode path (``grl_hif_enc`` with ``grl_hif_enc_rd`` and ``grl_hif_enc_wr``), the AXI read arbiter (``grl_hif_axi_rd``, fetch and encode reads in turn, eight outstanding in all) and the AXI write arbiter (``grl_hif_axi_wr``, payload, completion and encode writes in turn). The write data register of the arbiter has a one-beat skid entry, so the clients' ready signals come from flops and ``m_axi_wready`` goes no further than the arbiter. Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job. A stopped encode job withdraws a read request that the arbiter has not yet granted. A completion entry's address request is withdrawn when a fatal error stops the unit or the completion ring is cleared.
+The unit is split into the register file (``grl_hif_regs``, with the retry, soft and LLR tables in ``grl_hif_tables``, whose accesses take one wait state more than the other registers, from a registered address and data), fetch (``grl_hif_fetch``, with a 32-entry descriptor queue), admission (``grl_hif_admit``), the tag table (``grl_hif_tags``, with per-tag RAMs for the buffer address and cookie), the completion writer (``grl_hif_cpl``), the payload client (``grl_hif_wr``), the encode path (``grl_hif_enc`` with ``grl_hif_enc_rd`` and ``grl_hif_enc_wr``), the AXI read arbiter (``grl_hif_axi_rd``, fetch and encode reads in turn, eight outstanding in all) and the AXI write arbiter (``grl_hif_axi_wr``, payload, completion and encode writes in turn). The write data register of the arbiter has a one-beat skid entry, so the clients' ready signals come from flops and ``m_axi_wready`` goes no further than the arbiter. Fetch bursts and completion writes are issued at most every other cycle, because their limits and addresses are registered. An abort is decided in the cycle the APB write completes and reaches the sequencer one cycle later, gated by the completion port as the interface specification states. An abort of a job still offered on ``hif_seq_job`` is held until the sequencer takes the job. A stopped encode job withdraws a read request that the arbiter has not yet granted. A completion entry's address request is withdrawn when a fatal error stops the unit or the completion ring is cleared.
 
 Code table
 ----------

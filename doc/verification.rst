@@ -63,7 +63,7 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-ct``
      - code-table registers, every refusal rule, the flip point, job counts, loads of two clients, invalidation, reset in mid-load
    * - ``test-hif``
-     - host interface alone: every PSLVERR rule, ring wraps and phase, CQ full, 64 tags, descriptor checks, abort races, fetch and completion errors, payload bursts across 4 KiB, reset in mid-traffic
+     - host interface alone in the client build: every PSLVERR rule, ring wraps and phase, CQ full, 64 tags, descriptor checks, abort races, fetch and completion errors, payload bursts across 4 KiB, reset in mid-traffic. A second bench runs the register file of both builds side by side against its own copy of the register map: the ID version of each build, ``SOFT_WIDEST`` at its reset value after every reset while the other tables keep their contents, 6,000 random accesses with partial strobes and -16 refusals, every ``LLR_WIDEST`` word, the table outputs before and at ``pready``, and ``SOFT_WIDEST`` and ``LLR_WIDEST`` unmapped in the client build
    * - ``test-seq``
      - sequencer alone in both builds: 8,000 jobs each against a policy model, every status, the budget rule, aborts at every stage, same-cycle events; the width choice of 15, 7 and 3 senses over budgets 7 to 24 and R = 0 to 8 with weights below, at, between and above both thresholds, start-at-soft requests of every width, offsets saturated at both ends, and 15-sense groups cut by an abort, a NAND error and a time-out, each sense and completion against the model
    * - ``test-comb``
@@ -362,10 +362,10 @@ Read flow and decoders
      - ``test-top-soft-*``, ``test-top-soft-start-*``, ``test-top-soft-mixed``, ``test-top-uc3-stress-enterprise``
      - ``cover_seq_soft_group_3``, ``cover_seq_soft_group_7``, ``cover_seq_soft_ok``, ``cover_seq_start_soft``
    * - LLR tables by page type, sense count and (enterprise) wordline group, written during a group
-     - ``test-top-soft-tables-*``. Each page is chosen so that the tables a wrong choice would use decode it otherwise
+     - ``test-top-soft-tables-*``. Each page is chosen so that the tables a wrong choice would use decode it otherwise. ``test-top-widest-mixed`` writes a 16-entry table of its own for every page type and wordline group and compares the channel LLRs of every group with the model, and ``test-top-widest-written`` writes ``LLR_WIDEST`` during a group
      - none
-   * - soft merge of up to 7 senses into region indices and ones counts
-     - every soft read test, whose decodes and payloads follow the model's merge and mapping of every sense. ``test-top-soft-erasure-*`` and ``test-top-soft-saturated-*`` place hand-made bits in the weakest and the strongest regions. ``test-comb`` checks every lane's LLR, the region counts and the ones counts at the combiner port, cut senses included
+   * - soft merge of up to 15 senses into region indices and ones counts
+     - every soft read test, whose decodes and payloads follow the model's merge and mapping of every sense. ``test-top-soft-erasure-*`` and ``test-top-soft-saturated-*`` place hand-made bits in the weakest and the strongest regions. ``test-comb`` and ``test-comb-widest`` check every lane's LLR, the region counts and the ones counts at the combiner port, cut senses included, and four top-level tests compare the channel LLRs at the combiners' outputs (see Tests)
      - none
    * - bank grants for the hard decoder and every soft core, round robin between streams and cores, two output buffers
      - ``test-top-soft-mixed`` (both streams into both soft cores, with hard decodes between), ``test-top-traffic-*``, ``test-top-miscorrect`` (two failed checks in one job, which would hold both output buffers). ``test-disp`` fails when a waiting stream sees more than two groups of the other stream start first, or when the soft groups of the two cores differ by more than a factor of 3, and requires every decoder to be drained
@@ -560,7 +560,7 @@ The figures of the harder set are below. Recovery has no target for this set, be
      - 20 recovered, 3 CHECK_MISMATCH, 15 UNCORRECTABLE, every page equal to the model, 4.6 minutes
      - ``make test-top-uc3-stress-enterprise``, ``make test-top-uc3-stress-client``
 
-The enterprise build's 15-sense flow runs on the same pages (``uc3_stress.WIDEST`` and the scenario ``uc3_stress_widest``). Firmware writes ``SOFT_WIDEST`` with the widest threshold equal to the wide one and 15-sense steps of 3, 3, 2 and 2 by page type, and ``LLR_WIDEST`` with the generator's 16-entry tables of each page type and wordline group at the group's design rate. Each job has a budget of 18 instead of 10, because a 15-sense read needs 15 senses left after its retries. A page that the 7-sense flow reads with 7 senses then reads 15 at the same center after the same retries. The target of the feature is that this flow recovers at least as many pages as the 7-sense flow, with the RTL equal to the model on every page.
+The enterprise build's 15-sense flow runs on the same pages (``uc3_stress.WIDEST`` and the scenario ``uc3_stress_widest``). Firmware writes ``SOFT_WIDEST`` with the widest threshold equal to the wide one and 15-sense steps of 3, 3, 2 and 2 by page type, and ``LLR_WIDEST`` with the generator's 16-entry tables of each page type and wordline group at the group's design rate. The plant has no wordline groups, so the tables of the four groups of a page type differ only by that rate. Each job has a budget of 18 instead of 10, because a 15-sense read needs 15 senses left after its retries. A page that the 7-sense flow reads with 7 senses then reads 15 at the same center after the same retries. The target of the feature is that this flow recovers at least as many pages as the 7-sense flow, with the RTL equal to the model on every page.
 
 .. list-table::
    :header-rows: 1
@@ -604,12 +604,14 @@ Points that cannot run by design are listed in ``dv/coverage/exclusions.txt``, o
 Cover points
 ~~~~~~~~~~~~
 
-The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. Those that only the testbench sees (a completion status of the host interface, a stream reaching its time-out) are ``cover property`` statements in ``grl_tb_top``, named ``cover_tb_<scenario>``. Verilator keeps user cover points of the testbench files although their line coverage is off. ``dv/coverage/points.txt`` lists the 55 points with the plan item each stands for, and every one must be hit. The hits of a point are summed over its instances, both builds and every test. They are read from the merged data, because Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``.
+The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. Those that only the testbench sees (a completion status of the host interface, a stream reaching its time-out) are ``cover property`` statements in ``grl_tb_top``, named ``cover_tb_<scenario>``. Verilator keeps user cover points of the testbench files although their line coverage is off. ``dv/coverage/points.txt`` lists the 63 points with the plan item each stands for, and every one must be hit.
+
+Eight of them belong to the 15-sense read. Each sense count has a point (``cover_seq_soft_group_3``, ``_7`` and ``_15``, a sense of that group size taken by the combiner), and ``cover_comb_group_widest`` and ``cover_comb_widest_error`` show a 15-sense group merged whole and one ended by an error or a time-out. ``cover_seq_width_widest`` is a 15-sense read chosen after the hard steps and ``cover_seq_start_widest`` a start-at-soft request of 15 that is granted. Two points stand for the fallbacks. ``cover_seq_width_fallback`` is a weight above the widest threshold with fewer than 15 senses left that gives the 7-sense read, and ``cover_seq_start_fallback`` is a start-at-soft request of 15 given 7 or 3, without telling the two apart. ``cover_seq_offset_saturated`` is a 15-sense offset clipped at either end. The fallback to 3 senses after the hard steps, from a weight above the widest threshold or above the wide one, has no cover point. ``test-seq`` requires it with counters of its own (a weight above the widest threshold given 3, the same weight below the wide threshold given 3 with 7 or more senses left, and a weight above the wide threshold given 3), as it requires start-at-soft requests of 15 given 15, 7, 3 and none and offsets clipped at each end, and it fails when one of them was not reached. The hits of a point are summed over its instances, both builds and every test. They are read from the merged data, because Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``.
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` in one clean-clone run of ``.ci/run`` of this release, over the 195 tests of the list. Every one of the 55 cover points was hit.
+The clean-clone run of ``.ci/run`` on this release (commit 637a64f) measured 2,473 of 2,489 points, 99.4 %, with 30 excluded, over the 212 tests of the list, and every one of the 63 cover points was hit. The target passed, so every unit was at 90 % or more, but the per-unit figures of that run were not kept. The table below gives the per-unit figures of release 1.0's run over 195 tests, in which every one of the 55 cover points of that release was hit.
 
 .. list-table::
    :header-rows: 1
@@ -1251,7 +1253,7 @@ The statistics unit's snapshot taken while jobs complete is checked at the top l
 
 A reset pulse shorter than a clock period is tested only with the block idle (``test-top-reset-edge-*``). The handshake checkers in Verilator take their reset at clock edges, so to them a pulse between two edges in mid-traffic would look like a valid withdrawn without a transfer. The block itself is reset by the pulse, because the reset synchronizer clears its flops asynchronously and holds ``rst_sync_n`` low until the third clock edge after the pulse, and every unit takes its reset from ``rst_sync_n``.
 
-The top-level abort tests reach the stages after the last sense (decoding, draining, checked) by timing, and cannot observe the stage inside the block. The host interface unit test runs the client build only and has no encode cases, so the encode path is tested at the top level only.
+The top-level abort tests reach the stages after the last sense (decoding, draining, checked) by timing, and cannot observe the stage inside the block. The host interface unit test's job bench runs the client build only and has no encode cases, so the encode path and the enterprise build's job handling are tested at the top level only. Its register bench runs both builds.
 
 Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so the testbenches fill a multi-dimensional packed value through a flat vector.
 

@@ -151,7 +151,7 @@ enum grl_status {
 struct grl_desc {
   uint32_t word0;       /* 7:0 opcode, 13:8 tag, 18:16 code, 20 stream, 25:24 page type,
                            27:26 wordline group, 28 stop after default, 29 start at soft,
-                           30 soft wide */
+                           30 soft wide, 31 soft widest */
   uint32_t page_addr;
   uint32_t word2;       /* 3:0 retries, 8:4 sense budget, 23:16 soft center offset */
   uint32_t cookie;

@@ -57,7 +57,7 @@ Integrators of the enterprise build must widen the NAND channel interface's requ
 - Soft decoder core: layered offset min-sum on 512 lanes, one circulant per cycle, 5-bit channel LLRs, 6-bit messages, 8-bit posteriors, per-iteration offsets, two posterior banks, a column scoreboard with forwarding, early termination that squashes the speculative layer, and stop at a layer boundary.
 - Checker: syndrome recomputed from the decisions with its own shifters and edge copies, and CRC-32C over the payload.
 - Encoder: one column per cycle, CRC-32C and dual-diagonal back-substitution, with in-place encode jobs that read the payload and write back the CRC and parity.
-- Statistics: per-status counters, senses and corrected bits, weight and iteration histograms, soft-read records of 8 or 16 region counts with their sense count and a suggested reference offset, snapshot and clear.
+- Statistics: per-status counters, senses and corrected bits, weight and iteration histograms, soft-read records of 8 or 16 region counts with a suggested reference offset and, in the enterprise build, their sense count, snapshot and clear.
 - Bound checker modules on every handshake, FIFO, AXI and APB port, and on the decoders' register and code copies.
 
 ## Repository layout
@@ -92,7 +92,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 637a64f), with an empty HOME and no layout run beside it. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the two rows of tests on other seeds and the first recovery set's RTL run over 1,000 pages are from earlier releases (see Known issues).
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 637a64f), with an empty HOME and no layout run beside it. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the release 1.0 figures of the two rows of tests on other seeds, the row of mixed interactions, the model sweeps of the hard decoder and of the 5-bit and 7-sense inputs (`make hdec-sweep`, `make sdec-sweep`) and the first recovery set's RTL run over 1,000 pages are from earlier releases (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -120,7 +120,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | lint, tests, formal, elaboration | pass | lint 0 findings, 212 of 212 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 22.9 minutes for the whole `.ci/run` | `make ci` |
 | client build against release 1.0 | the release 1.0 behaviour | the combiner equal to release 1.0's in every cycle of 1.2 million simulated cycles in each build (the enterprise one without 15-sense groups); bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8, the combiner's check timed out at 10 of 15 cycles with no difference | `make lockstep-comb`, `make equiv-client` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 63 of 63 cover points hit, the 8 of the 15-sense read among them | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit at 90% or more, 63 of 63 cover points hit, the 8 of the 15-sense read among them; the per-unit figures of this run were not kept, and release 1.0's run gave every unit 97.9% or more and the bound checkers apart 96.3% or more (see Verification, Coverage) | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 70 rows: 62 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns, setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
@@ -171,7 +171,7 @@ Targets missed or not yet measured:
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
 - `make gl-reset` holds every unit input at zero, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
-- The synthesis figures of the whole builds and of the soft core, the tests on other seeds, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
+- The synthesis figures of the whole builds and of the soft core, the runs on other seeds of the client build's remaining top-level targets (all but the 15-sense, soft, abort, NAND error, time-out, statistics and tag targets) and of the unit tests other than the combiner, sequencer, statistics unit and host interface tests, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
 - The gate-level runs of the 15-sense logic are one top-level test with the enterprise combiner and sequencer netlists (`test-top-widest-read`) and `make gl-reset` on the combiner's routed `WIDEST=1` netlist. `make gl-reset GL_BUILD=enterprise` on the full-size enterprise netlists and the enterprise top with the host interface, statistics unit or dispatcher netlists have not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the same model with the widest threshold at its reset value, not from a separate implementation of release 1.0 (see Verification, Tests). The check is weaker, and the model's 3- and 7-sense rules are those that the release 1.0 tests still pass.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
@@ -195,7 +195,7 @@ Weaknesses found:
 - A combiner whose fault is cleared while a group cut by a time-out still has senses queued finishes that group from region buffer words that were never written, in this release as in release 1.0 (see Verification, Client build against release 1.0). The host interface refuses such a clear until every caught job has completed, so the product never does it.
 - The testbench's host model can leave completions in the ring: its consumer clears the completion interrupt and then skips the drain when a slow-host toggle turns it off in between, and no later completion raises the interrupt again. `test-top-tags-full-client` fails on seed 6 for this reason (the design had written all 64 completions), and passes on the seed CI runs (see Verification, Other seeds). It is a testbench fault, and the fix (a drain owed once the consumer is back on) has not been made.
 - The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
-- A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most six senses, and a time-out still ends the group.
+- A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most 14 senses (six in a 7-sense group), and a time-out still ends the group.
 - The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal). The checks are weaker, and the same properties are asserted in every simulation.
 - The untimed sequencer proofs assume the one-buffer rule that the timed proof shows (see Verification, Formal). The check is weaker, and the rule is asserted in every simulation.
 - The host interface proof assumes no completion within two cycles of acceptance, which the sequencer's checker asserts (see Verification, Weaknesses). The sequencer's stages take at least four cycles, so the assumption holds in the product.
@@ -213,7 +213,7 @@ Weaknesses found:
 - A snapshot taken while jobs complete is checked only in bits that cannot change, and counter saturation only in the unit test (see Verification, Weaknesses). No job's data or completion depends on the statistics.
 - The abort tests reach the stages after the last sense by timing only (see Verification, Weaknesses). The sequencer's cover points show that each stage was reached.
 - A reset pulse shorter than a clock period is tested only with the block idle, because the handshake checkers in Verilator take their reset at clock edges only (see Verification, Weaknesses). The reset synchronizer turns such a pulse into a reset of the whole block of at least two clock cycles.
-- The host interface unit test runs the client build only and has no encode cases (see Verification, Weaknesses). The enterprise build and the encode path are tested at the top level.
+- The host interface unit test runs its jobs in the client build only and has no encode cases, and only its register bench runs both builds (see Verification, Weaknesses). The enterprise build's job handling and the encode path are tested at the top level.
 - The cover points of erased bits, saturated values, shortened and shared columns sit in the soft core's checker, and the saturated one cannot tell a wrong sign (see Verification, Corner cases). The top-level generators require each case, so only the cover point is weaker.
 - CI runs each test on one fixed seed, and other seeds run outside CI (see Verification, Other seeds). The other seeds found no RTL fault.
 - Verilator 5.052 wraps a part-select write past the end of a packed value, so testbenches fill such values through a flat vector (see Verification, Weaknesses). It is a simulator fault worked around in the testbenches, and the RTL is unchanged.
