@@ -6,6 +6,7 @@ bit rings_ok = 1'b0;
 bit consumer_on = 1'b1;
 bit irq_mode = 1'b1;
 bit fatal_seen = 1'b0;
+bit cpl_owed = 1'b0;
 
 longint unsigned sq_base;
 longint unsigned cq_base;
@@ -62,20 +63,29 @@ task automatic consumer();
     @(posedge clk);
     if (!consumer_on || !rings_ok || !rst_n) continue;
     generation = resets;
-    if (irq_mode) begin
-      if (!irq) continue;
+    if (irq_mode && irq) begin
       apb_guarded(1'b0, REG_INT_STATUS, '0, generation, int_status, done);
       if (!done) continue;
       if (int_status[1]) fatal_seen = 1'b1;
-      if (int_status[2:0] != 0)
+      if (int_status[2:0] != 0) begin
         apb_guarded(1'b1, REG_INT_STATUS, int_status & 32'h7, generation, read_data, done);
+        if (done) cpl_owed = 1'b1;
+      end
       if (int_status[0]) cpl_irqs++;
       if (int_status[2]) fault_irqs++;
       if (int_status[2:0] == 0) fail($sformatf("irq with INT_STATUS %h", int_status));
+    end else if (irq_mode) begin
+      if (!cpl_owed) continue;
     end else begin
       repeat (15) @(posedge clk);
     end
-    if (consumer_on && rings_ok && rst_n && generation == resets) drain_cq(generation);
+
+    // a drain owed by a cleared interrupt waits until the consumer runs again, because no later
+    // completion need raise the interrupt
+    if (consumer_on && rings_ok && rst_n && generation == resets) begin
+      drain_cq(generation);
+      cpl_owed = 1'b0;
+    end
   end
 endtask
 
@@ -148,6 +158,7 @@ function automatic void reset_fall();
   rst_n = 1'b0;
   rings_ok = 1'b0;
   resets++;
+  cpl_owed = 1'b0;
   nand_limit = NAND_LIMIT_RESET;
   int_enable_shadow = '0;
   timeout_since_w1c = 1'b0;
