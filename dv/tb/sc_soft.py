@@ -575,14 +575,20 @@ def sc_nand_fault(sc):
     sc.wait_all()
 
 
-def sc_uc3(sc):
+def sc_uc3(sc, widest=False):
     """Retention-aged plant pages read at 1.0% by their default read, through the whole flow."""
+    if widest and not sc.enterprise:
+        raise RuntimeError("the 15-sense flow runs in the enterprise build only")
     first = sc.args.uc3_first
     count = sc.args.uc3_pages
     sc.offsets = [[s8(v) for v in row] for row in uc3.OFFSETS]
     sc.wide = [uc3.WIDE] * 4
     sc.soft_step = [uc3.SOFT_STEP] * 4
     sc.setup(standard_codes())
+    if widest:
+        for page_type, group in sc.llr_widest:
+            sc.llr_widest[(page_type, group)] = list(uc3.WIDEST_TABLES[page_type])
+        sc.widest_tables([uc3.WIDEST] * 4, uc3.WIDEST_STEPS)
     sc.cmd("report_cpl", 1)
     for s in range(sc.streams):
         sc.cmd("cfg_nand", s, 20, 0, 100)
@@ -590,22 +596,44 @@ def sc_uc3(sc):
     cells = [(spec, uc3.make_cell(code, spec)) for spec in specs]
     caches = uc3.hard_reads(code, [(spec, cell) for spec, (_, cell) in cells])
     pages = []
+    seven_recovered = widest_reads = 0
     for (spec, (word, cell)), cache in zip(cells, caches):
         j = sc.read_job("default", [], code_index=2, retries=uc3.RETRIES, budget=uc3.BUDGET,
                         page_type=spec["page_type"], wl_group=spec["wl_group"],
                         stream=spec["index"] % sc.streams, word=word, cell=cell,
                         hard_cache=cache)
         outcome = sc.jobs[j]["outcome"]
+        if widest:
+            # the registers written above must give the flow of make uc3-model
+            model_result = uc3.run_page(code, spec, cell, cache, True, widest=True)
+            if (outcome["status"], outcome["senses"], outcome["final"], outcome["offsets"]) != (
+                    model_result.status, model_result.senses, model_result.final_weight,
+                    [o & 0xFF for o in model_result.offsets_sensed]):
+                raise RuntimeError(f"page {spec['index']}: generator and 15-sense model differ")
+            seven = uc3.run_page(code, spec, cell, cache, True)
+            seven_recovered += seven.status == OK
+            widest_reads += outcome["soft"] is not None and outcome["soft"].senses == 15
         pages.append(dict(spec, job=j, offsets=[signed8(o) for o in outcome["offsets"]],
                           status=outcome["status"], final=outcome["final"]))
     submit_chunks(sc, 0, sc.next_job - 1, limit=1_500_000)
     sc.wait_all(1_500_000)
-    build = "enterprise" if sc.enterprise else "client"
+    build = "widest" if widest else "enterprise" if sc.enterprise else "client"
+    manifest = dict(build=build, first=first, pages=pages)
+    if widest:
+        manifest["seven_recovered"] = seven_recovered
     with open(sc.out / "uc3.json", "w") as handle:
-        json.dump(dict(build=build, first=first, pages=pages), handle, indent=1)
+        json.dump(manifest, handle, indent=1)
     recovered = sum(page["status"] == OK for page in pages)
     print(f"uc3 {build}: {recovered}/{len(pages)} recovered by the model, pages {first} to "
           f"{first + len(pages) - 1}")
+    if widest:
+        print(f"uc3 widest: 15-sense reads {widest_reads}, 7-sense flow {seven_recovered}/"
+              f"{len(pages)} recovered by the model")
+
+
+def sc_uc3_widest(sc):
+    """The same pages in the 15-sense flow of the enterprise build."""
+    sc_uc3(sc, widest=True)
 
 
 SOFT_SCENARIOS = {
@@ -622,4 +650,5 @@ SOFT_SCENARIOS = {
     "sdec_cycles_enterprise": sc_sdec_cycles_enterprise,
     "nand_fault": sc_nand_fault,
     "uc3": sc_uc3,
+    "uc3_widest": sc_uc3_widest,
 }

@@ -115,6 +115,22 @@ $(eval $(call UC3_SET,enterprise))
 uc3-model:
 	$(PYTHON) dv/tb/uc3.py model
 
+# the same pages in the 15-sense flow of the enterprise build, one target a slice as for the
+# harder set
+$(eval $(call TOP_TEST,test-top-uc3-widest,enterprise,uc3_widest))
+test-top-uc3-widest: export SIM_TIMEOUT := 1200
+
+UC3_SET_WIDEST_RUNS := $(foreach i,$(UC3_SLICES),uc3-widest-$(i))
+
+.PHONY: uc3-widest $(UC3_SET_WIDEST_RUNS)
+$(UC3_SET_WIDEST_RUNS): uc3-widest-%: $(TB_BUILD)/enterprise/Vgrl_tb_top
+	@GEN_ARGS="--uc3-first $$(($* * 100)) --uc3-pages 100" SIM_TIMEOUT=7200 \
+		$(TB_RUN) $@ enterprise uc3_widest "$(PYTHON)" "$(TB_BUILD)" "$(SIM_RUN_FLAGS)" || true
+
+uc3-widest: $(UC3_SET_WIDEST_RUNS)
+	@$(PYTHON) dv/tb/uc3.py collect widest \
+		$(foreach i,$(UC3_SLICES),$(TB_BUILD)/uc3-widest-$(i))
+
 # harder aged pages that need the retries and the 7-sense read, a slice of every kind of page
 # in CI and the whole set of 1,000 outside it
 $(eval $(call TOP_TEST,test-top-uc3-stress-client,client,uc3_stress))

@@ -191,7 +191,8 @@ def rtl(directory):
 
 
 def collect(build, directories):
-    recovered = total = 0
+    recovered = total = seven = 0
+    unequal = []
     for directory in directories:
         manifest = json.loads((Path(directory) / "uc3.json").read_text())
         text = (Path(directory) / "sim.log").read_text()
@@ -200,16 +201,32 @@ def collect(build, directories):
             return 1
         statuses = {int(m.group(1)): int(m.group(2)) for m in
                     re.finditer(r"^CPL job (\d+) tag \d+ status (\d+)", text, re.M)}
+        seven += manifest.get("seven_recovered", 0)
         for page in manifest["pages"]:
             total += 1
-            recovered += statuses.get(page["job"], -1) == seqmodel.ST_OK
+            status = statuses.get(page["job"], -1)
+            recovered += status == seqmodel.ST_OK
+            if status != page["status"]:
+                unequal.append(f"page {page['index']} seed {page['seed']}: model status "
+                               f"{page['status']}, RTL {status}")
     print(figure(build, f"rtl, {len(directories)} slices", recovered, total))
+    for line in unequal:
+        print(f"uc3 {build}: {line}")
+    if unequal:
+        return 1
     if total < PAGES:
         print(f"uc3 {build}: {total} of {PAGES} pages ran")
         return 1
-    if build == "enterprise" and recovered < TARGET * total:
-        print(f"uc3 enterprise: below the target of {100 * TARGET:.0f}%")
+    print(f"uc3 {build}: RTL equal to the model on every page")
+    if build in ("enterprise", "widest") and recovered < TARGET * total:
+        print(f"uc3 {build}: below the target of {100 * TARGET:.0f}%")
         return 1
+    if build == "widest":
+        print(f"uc3 widest against the 7-sense flow: {recovered} against {seven} recovered "
+              f"(7-sense flow by the model)")
+        if recovered < seven:
+            print("uc3 widest: fewer pages recovered than the 7-sense flow")
+            return 1
     return 0
 
 
