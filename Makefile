@@ -43,6 +43,7 @@ COVERAGE_DEFER := 1
 include $(sort $(wildcard dv/unit/*/unit.mk))
 include $(wildcard dv/tb/top.mk)
 COVERAGE_DEFER :=
+TESTS += test-header
 
 .PHONY: all lint test elab clean $(TESTS)
 
@@ -53,6 +54,12 @@ lint:
 
 elab:
 	scripts/elab.sh
+
+# values of the register header against the register table, checked by the compiler alone
+test-header:
+	$(CC) -std=c11 -fsyntax-only -Wall -Wextra -pedantic -Werror -Iinclude dv/header/grl_regs_check.c \
+		|| { echo "FAIL test-header"; exit 1; }
+	@echo "PASS test-header"
 
 # deliberate loops and a latch planted in copies of the rtl, each of which the elaboration must catch
 .PHONY: elab-plants
@@ -87,10 +94,17 @@ equiv-client:
 lockstep-comb:
 	EQUIV_DIR=$(BUILD)/equiv JOBS=$(JOBS) dv/equiv/lockstep.sh
 
+# release 1.0's enterprise top beside this release's on the command file of
+# test-top-widest-release10; outside ci because it needs the git history
+.PHONY: rel10-top
+rel10-top:
+	REL10_DIR=$(BUILD)/rel10 JOBS=$(JOBS) PYTHON=$(PYTHON) SIM_SEED=$(SIM_SEED) dv/equiv/rel10.sh
+
 # the longest tests and the first users of the shared simulator builds start first, the
 # rest in list order; a shared build is made by its first user while the others wait on its lock
 TEST_FIRST := test-top-uc3-stress-enterprise test-top-uc3-stress-client test-sdec test-sdec-b \
-	test-top-uc3-enterprise test-top-uc3-client test-hdec test-hdec-smoke test-sdec-smoke
+	test-top-uc3-enterprise test-top-uc3-widest test-top-uc3-client test-hdec test-hdec-smoke \
+	test-sdec-smoke
 TEST_ORDER = $(filter $(TESTS),$(TEST_FIRST)) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test:
@@ -106,7 +120,7 @@ clean:
 
 # line, branch and cover-point coverage of the whole test list, in its own build folder
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_NO_SIM := test-model rank-check test-model-sdec
+COVERAGE_NO_SIM := test-model rank-check test-model-sdec test-header
 COVERAGE_SIM_TIMEOUT ?= 900
 
 .PHONY: coverage

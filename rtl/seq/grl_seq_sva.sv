@@ -366,6 +366,39 @@ module grl_seq_sva
       && job_s1.flag_soft_widest
       ##1 entry[tag].phase == PHASE_SENSE && entry[tag].group_size != GROUP_WIDEST);
 
+    cover_seq_start_fallback_wide :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      job_valid_s1 && job_s1.tag == TAG_W'(tag) && job_s1.flag_start_soft
+      && job_s1.flag_soft_widest
+      ##1 entry[tag].phase == PHASE_SENSE && entry[tag].group_size == GROUP_WIDE);
+
+    // fallbacks to 3 senses, built in the enterprise build alone because the client build reads
+    // 3 senses whatever the budget
+    if (STREAMS > 1) begin : g_narrow
+      cover_seq_width_fallback_narrow :
+      cover property (@(posedge clk) disable iff (!rst_n)
+        entry[tag].phase == PHASE_DECIDE
+        && entry[tag].best_weight > hif_seq_page_cfg[entry[tag].page_type].widest_threshold
+        && entry[tag].budget - entry[tag].used < NEED_WIDE
+        ##1 entry[tag].phase == PHASE_SENSE && entry[tag].is_soft
+            && entry[tag].group_size == GROUP_NARROW);
+
+      cover_seq_wide_fallback :
+      cover property (@(posedge clk) disable iff (!rst_n)
+        entry[tag].phase == PHASE_DECIDE
+        && entry[tag].best_weight > hif_seq_page_cfg[entry[tag].page_type].wide_threshold
+        && entry[tag].best_weight <= hif_seq_page_cfg[entry[tag].page_type].widest_threshold
+        && entry[tag].budget - entry[tag].used < NEED_WIDE
+        ##1 entry[tag].phase == PHASE_SENSE && entry[tag].is_soft
+            && entry[tag].group_size == GROUP_NARROW);
+
+      cover_seq_start_fallback_narrow :
+      cover property (@(posedge clk) disable iff (!rst_n)
+        job_valid_s1 && job_s1.tag == TAG_W'(tag) && job_s1.flag_start_soft
+        && job_s1.flag_soft_widest
+        ##1 entry[tag].phase == PHASE_SENSE && entry[tag].group_size == GROUP_NARROW);
+    end
+
     free_entry_idle :
     assert property (@(posedge clk) disable iff (!rst_n)
       entry[tag].phase == PHASE_FREE |-> !in_flight_q[tag] || ($past(

@@ -19,6 +19,14 @@ BEAT_BITS = sizes.package_constant("NAND_BEAT_W")
 REGIONS = sizes.package_constant("REGIONS")
 REGIONS_NARROW = sizes.package_constant("REGIONS_NARROW")
 SENSES_WIDEST = sizes.package_constant("SENSES_WIDEST")
+
+# the expected tables and counts are sized from the package, so a wrong constant there must
+# stop the vectors rather than follow the design
+SPEC_SIZES = {"NAND_BEAT_W": 256, "REGIONS": 16, "REGIONS_NARROW": 8, "SENSES_WIDEST": 15}
+for name, value in SPEC_SIZES.items():
+    if sizes.package_constant(name) != value:
+        raise SystemExit(f"grl_pkg {name} is {sizes.package_constant(name)}, the interface "
+                         f"specification gives {value}")
 LLR_BITS = 5
 SEED = 11
 # (z512, base columns, S / 256): Z = 512 with S mod 512 of 0 and 256, Z = 256, short and long pages

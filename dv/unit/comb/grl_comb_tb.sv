@@ -423,6 +423,9 @@ module grl_comb_tb #(
 
   // the fixed latency is that of the 3-sense group, and the wider groups may add only their beats
   task automatic run_cycles();
+    // the architecture gives no figure for the fixed latency, so the 3-sense group's latency is
+    // held to 16 cycles here
+    localparam int unsigned LATENCY_MAX = 16;
     int unsigned cycles  [SETS];
     int unsigned beats;
     int unsigned latency;
@@ -442,13 +445,17 @@ module grl_comb_tb #(
       fail($sformatf("3-sense group in %0d cycles, fewer than its beats", cycles[0]));
     end
     latency = cycles[0] - SENSES_NARROW * beats;
-    $display("comb-cycles: %0d beats a sense, latency %0d cycles (3-sense group, %0d cycles)",
-             beats, latency, cycles[0]);
+    $display(
+        "comb-cycles: %0d beats a sense, latency %0d cycles (3-sense group, %0d cycles), limit %0d",
+        beats, latency, cycles[0], LATENCY_MAX);
     $display("comb-cycles: 7-sense group %0d cycles, bound %0d", cycles[1],
              SENSES_WIDE * beats + latency);
     $display("comb-cycles: 15-sense group %0d cycles, bound %0d", cycles[SET_WIDEST],
              SENSES_WIDEST * beats + latency);
     $display("comb-cycles: data channel stalls %0d", stall_cycles);
+    if (latency > LATENCY_MAX) begin
+      fail($sformatf("3-sense group latency %0d cycles, over %0d", latency, LATENCY_MAX));
+    end
     if (cycles[1] > SENSES_WIDE * beats + latency) fail("7-sense group over its bound");
     if (cycles[SET_WIDEST] > SENSES_WIDEST * beats + latency) fail("15-sense group over its bound");
     if (stall_cycles != 0) fail("combiner stalled the data channel");
