@@ -461,6 +461,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - finished, detailed routing in 42 minutes, 11.3 GB at its peak
      - in the README's table, 37,317 cells, setup +18.4 ps WC, hold +36.9 ps BC
      - clean
+   * - ``grl_hif``
+     - 4, resumed
+     - the same run resumed at detailed routing (``PNR_RESUME=1``), beside simulator and formal runs
+     - detailed routing, first optimization pass at 20%, killed after 41 minutes by the kernel at 19.0 GB when the machine ran out of memory, with 16,249 violations after the first pass (run 3 had 3,899 at 80% of it)
+     - none beyond the figures after global routing
+     - stopped
 
 Gate-level runs
 ---------------

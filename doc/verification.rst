@@ -56,6 +56,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - model self-tests: CRC vectors, H c = 0, committed codes equal to the generator's, the hard decoder against a lane-by-lane version of its schedule
    * - ``rank-check``
      - full rank of every parity part (galois), H c = 0 for every code
+   * - ``test-header``
+     - the register header compiled as C11 with warnings as errors, and static assertions on the 15-sense addresses, fields, reset value and descriptor bit written from the register table, with the new addresses clear of the release 1.0 ones
    * - ``test-cshift``
      - the cyclic shifter at Z = 512 and Z = 256, every shift, 1-bit and 8-bit lanes, two-stage timing
    * - ``test-bus-sva``
@@ -102,8 +104,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - the ``STATS_REGION`` and ``STATS_REGION_WIDEST`` words after 15-, 7- and 3-sense records in both builds, with expected words written from the register map rather than the model: the sense count, the new words zeroed after a narrower record, a saturated position 1, suggestions up, down and equal, and PSLVERR on the words the build does not map
    * - ``test-top-*``
      - the whole block in both builds, with a firmware model, an AXI host memory model with backpressure and injected errors, and NAND die models serving plant or hand-made page images: traffic on every stream, retries, miscorrection caught by the CRC, registers, ring wraps, 64 tags, descriptor checks, aborts at every stage with tag reuse, NAND errors and data-channel faults, AXI errors, fatal errors, reset in mid-traffic, bank flips; soft reads of 3 and 7 senses model-exact, start-at-soft, LLR table writes during a group, soft miscorrection, aborts at every soft stage; encode jobs of every code with H c = 0, write stalls, aborts, host errors, round trips through a read job; statistics registers against the model after mixed traffic, while jobs complete and after reset
-   * - ``test-top-uc3-client``, ``test-top-uc3-enterprise``
-     - the first 100 pages of the recovery set through the whole flow, every outcome equal to the model's
+   * - ``test-top-uc3-client``, ``test-top-uc3-enterprise``, ``test-top-uc3-widest``
+     - the first 100 pages of the recovery set through the whole flow, every outcome equal to the model's, the last in the enterprise build's 15-sense flow
    * - ``test-top-uc3-stress-*``
      - 38 pages of the harder recovery set, pages of every kind, every outcome equal to the model's
    * - ``test-top-tmo-*``
@@ -151,7 +153,7 @@ The sequence model gives the completion of a caught job from its flow: NAND_ERRO
 Other seeds
 ~~~~~~~~~~~
 
-``make regress`` runs the top-level tests of ``dv/tb/top.mk`` on other seeds, outside CI. Every seed of ``SEEDS`` (default 2 3 4) goes both to the scenario generator, which then draws other codewords, pages and job mixes, and to the simulator, which changes the backpressure, the latencies and the power-up state. ``REGRESS_BUILDS`` chooses the builds (default both), ``REGRESS_PARALLEL`` the number of runs side by side (default 2), and ``REGRESS_TESTS`` and ``REGRESS_SKIP`` keep or drop targets by a regular expression. The simulator binaries are built once and reused. One line is printed per run, and the target fails when any run fails. The folder and log of a failing run are kept in ``build/regress``. The recovery slices take their pages by index, so another seed changes only their timing.
+``make regress`` runs the top-level tests of ``dv/tb/top.mk`` on other seeds, outside CI. Every seed of ``SEEDS`` (default 2 3 4) goes both to the scenario generator, which then draws other codewords, pages and job mixes, and to the simulator, which changes the backpressure, the latencies and the power-up state. ``REGRESS_BUILDS`` chooses the builds (default both), ``REGRESS_PARALLEL`` the number of runs side by side (default 2), and ``REGRESS_TESTS`` and ``REGRESS_SKIP`` keep or drop targets by a regular expression. The simulator binaries are built once and reused. One line is printed per run, and the target fails when any run fails. The folder and log of a failing run are kept in ``build/regress``. The recovery slices take their pages by index, and their scenarios set no AXI latency or backpressure and a fixed NAND latency, so another seed changes only their payload buffer addresses and power-up state, and the regression leaves them out.
 
 The client build passed these runs of ``make regress``, with every bound checker on. The enterprise build passed 390 runs of the same targets, every target on seeds 2 to 10 and the soft, abort, flip, reset and NAND targets on up to 15, after the same generator fix. The cycle figures stayed at 504 (``hdec-top-cycles``), 1,147 (``sdec-top-cycles``) and 127.9 to 128.0 (``enc-top-cycles``) cycles per codeword on every seed.
 
@@ -182,7 +184,7 @@ The client build passed these runs of ``make regress``, with every bound checker
 
 Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
 
-On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waits forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain (listed in the README's known issues). The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11.
+On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waited forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain when the scenario stopped the consumer in between. The host model now keeps a drain owed from the clear until the consumer runs again. The fault depends on timing. Seed 6 failed on the simulator built with coverage, while the plain build passes it even without the fix and shows the fault with scenario seed 6 and simulator seeds 3, 7 and 12 of the 16 tried (for example ``make test-top-tags-full-client SEED=6 SIM_SEED=3``). With the fix all 16 of those runs passed, ``make test-top-tags-full-client`` passed on seeds 1 to 10 with ``SEED`` and ``SIM_SEED`` both set to the seed, as ``make regress`` sets them, and ``test-top-rings``, ``test-top-tags-full-enterprise`` and the ``tmo-clear``, ``tmo-crowd``, ``cq-full-abort``, ``tags-reset``, ``cq-full``, ``cq-full-encode``, ``stall-refused`` and ``axi-limits`` targets of both builds passed on seeds 1 to 3 (54 runs). The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11.
 
 Test plan
 ---------
@@ -389,7 +391,7 @@ Read flow and decoders
      - ``test-seq``, ``test-top-widest-*``
      - ``cover_seq_width_widest``, ``cover_seq_width_fallback``, ``cover_seq_start_widest``, ``cover_seq_start_fallback``, ``cover_seq_offset_saturated``, ``cover_seq_soft_group_15``, ``cover_comb_widest_error``
    * - recovery of retention-aged pages, at least 99% at 1.0%
-     - ``test-top-uc3-client``, ``-enterprise`` run the first 100 pages of the set and compare every page with the model. Each page is one read job with its retries and budget, so the block alone chooses every retry and soft read. The rate is checked over all 1,000 pages by ``make uc3-enterprise`` and ``make uc3-model`` outside CI, in the enterprise build only, because the 3-bit soft input needs the 7-sense read
+     - ``test-top-uc3-client``, ``-enterprise`` run the first 100 pages of the set and compare every page with the model. Each page is one read job with its retries and budget, so the block alone chooses every retry and soft read. ``test-top-uc3-widest`` runs the same pages in the 15-sense flow. The rate is checked over all 1,000 pages by ``make uc3-enterprise``, ``make uc3-widest`` and ``make uc3-model`` outside CI, in the enterprise build only, because the 3-bit soft input needs the 7-sense read
      - ``cover_seq_soft_ok``
    * - bank flips between jobs, queued jobs keeping their code
      - ``test-top-flip-*`` (jobs held at the NAND while the flip takes effect and three more queued behind a disabled fetch, all before the flip point, refused writes, a rewritten code with no stale copy), ``test-top-soft-flip-*``, ``test-top-enc-flip-*``. The two banks hold codes that differ in their shifts, so a job that decodes or encodes with the other bank's code fails its comparison with the model, and the soft scenario requires that each group decodes otherwise under the other code. ``test-top-flip-mixed-*`` flips three times while jobs of the old bank are in flight on every stream, with codes of other sizes at the same indices. ``test-ct`` checks the flip point and the job counts at the unit
@@ -553,7 +555,7 @@ The figures of the harder set are below. Recovery has no target for this set, be
      - ``make uc3-stress-enterprise``, ``make uc3-stress-client``
    * - RTL run time, shared machine
      - 73 minutes
-     - 61 minutes
+     - 32 minutes
      - ``make uc3-stress-enterprise``, ``make uc3-stress-client``
    * - CI slice of 38 pages
      - 30 recovered, 3 CHECK_MISMATCH, 5 UNCORRECTABLE, every page equal to the model, 2.3 minutes
@@ -582,10 +584,20 @@ The enterprise build's 15-sense flow runs on the same pages (``uc3_stress.WIDEST
      - 32 recovered, 3 CHECK_MISMATCH, 3 UNCORRECTABLE, every page equal to the model, 56 s, against 30 recovered by the 7-sense flow
      - ``make test-top-uc3-stress-widest``
    * - first set, model
-     - 1,000 of 1,000 with the 15-sense read programmed, so the set stays above 99%
+     - 1,000 of 1,000 with the 15-sense read programmed, every soft read of 15 senses, so the set stays above 99%
      - ``make uc3-model``
+   * - first set, RTL
+     - 1,000 of 1,000, every page equal to the model, 10 minutes with two slices at a time (``make -j2 uc3-widest``)
+     - ``make uc3-widest``
+   * - first set, CI slice of 100 pages
+     - 100 of 100, every page equal to the model, about 2 minutes, on seeds 1, 2 and 3
+     - ``make test-top-uc3-widest``
+
+The first set's 15-sense flow (the scenario ``uc3_widest``) keeps the set's offsets, retry, budget of 31 and 3- and 7-sense tables. Firmware writes ``SOFT_WIDEST`` with a widest threshold of zero and the default 15-sense steps of 3, 3, 2 and 2 by page type, and ``LLR_WIDEST`` with the generator's default 16-entry table of each page type in every wordline group. Every page is then read with 15 senses after its default read and retry, 17 senses in all. The generator stops when its outcome of a page differs from that of ``make uc3-model`` in status, senses, final weight or offsets. ``make uc3-widest`` lists every page whose RTL status differs from the model's with its seed, and fails then, below 99% or below the pages that the model recovers in the 7-sense flow. A ``SOFT_WIDEST`` step of 4 instead of 3 for page type 0, written into a copy of the slice's command file, failed the CI slice on the offsets of the first job's senses. The set's scenario sets no AXI latency or backpressure and a fixed NAND latency, so another seed changes only the payload buffer addresses and the power-up state, and the CI slice took 339,556 cycles on each of the three seeds.
 
 The 7-sense set was run again in RTL on this release (``make uc3-stress-enterprise``, ten slices one after another, beside other builds): 958 of 1,000 pages recovered, 16 check mismatches and 26 uncorrectable, the RTL equal to the model on every page, as in release 1.0.
+
+The client build's run of the harder set was taken again on this release as well (``make uc3-stress-client``, ten slices one after another beside a layout run). It recovered 877 of 1,000 pages, with 16 check mismatches and 107 uncorrectable, and every slice passed its comparison of completions and payloads with the model, as in release 1.0. The pages recovered by the default read, a retry and a 3-sense soft read were 46, 121 and 710, as the model sorts them, and the 123 pages not recovered are those that ``make uc3-stress-model`` prints for the client build, with the same status, sense count and final weight. The client build's run of the first set (``make uc3-client``, 15 minutes) recovered all 1,000 pages with a 3-sense soft read after the retry, and the RTL was equal to the model on every page.
 
 Coverage
 --------
@@ -604,9 +616,30 @@ Points that cannot run by design are listed in ``dv/coverage/exclusions.txt``, o
 Cover points
 ~~~~~~~~~~~~
 
-The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. Those that only the testbench sees (a completion status of the host interface, a stream reaching its time-out) are ``cover property`` statements in ``grl_tb_top``, named ``cover_tb_<scenario>``. Verilator keeps user cover points of the testbench files although their line coverage is off. ``dv/coverage/points.txt`` lists the 63 points with the plan item each stands for, and every one must be hit.
+The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. Those that only the testbench sees (a completion status of the host interface, a stream reaching its time-out) are ``cover property`` statements in ``grl_tb_top``, named ``cover_tb_<scenario>``. Verilator keeps user cover points of the testbench files although their line coverage is off. ``dv/coverage/points.txt`` lists the 67 points with the plan item each stands for, and every one must be hit.
 
-Eight of them belong to the 15-sense read. Each sense count has a point (``cover_seq_soft_group_3``, ``_7`` and ``_15``, a sense of that group size taken by the combiner), and ``cover_comb_group_widest`` and ``cover_comb_widest_error`` show a 15-sense group merged whole and one ended by an error or a time-out. ``cover_seq_width_widest`` is a 15-sense read chosen after the hard steps and ``cover_seq_start_widest`` a start-at-soft request of 15 that is granted. Two points stand for the fallbacks. ``cover_seq_width_fallback`` is a weight above the widest threshold with fewer than 15 senses left that gives the 7-sense read, and ``cover_seq_start_fallback`` is a start-at-soft request of 15 given 7 or 3, without telling the two apart. ``cover_seq_offset_saturated`` is a 15-sense offset clipped at either end. The fallback to 3 senses after the hard steps, from a weight above the widest threshold or above the wide one, has no cover point. ``test-seq`` requires it with counters of its own (a weight above the widest threshold given 3, the same weight below the wide threshold given 3 with 7 or more senses left, and a weight above the wide threshold given 3), as it requires start-at-soft requests of 15 given 15, 7, 3 and none and offsets clipped at each end, and it fails when one of them was not reached. The hits of a point are summed over its instances, both builds and every test. They are read from the merged data, because Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``.
+Twelve of them belong to the 15-sense read. Each sense count has a point (``cover_seq_soft_group_3``, ``_7`` and ``_15``, a sense of that group size taken by the combiner), and ``cover_comb_group_widest`` and ``cover_comb_widest_error`` show a 15-sense group merged whole and one ended by an error or a time-out. ``cover_seq_width_widest`` is a 15-sense read chosen after the hard steps, ``cover_seq_start_widest`` a start-at-soft request of 15 that is granted and ``cover_seq_offset_saturated`` a 15-sense offset clipped at either end. Six points stand for the fallbacks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - cover point
+     - case
+   * - ``cover_seq_width_fallback``
+     - weight above the widest threshold with fewer than 15 senses left, read with 7 senses
+   * - ``cover_seq_width_fallback_narrow``
+     - weight above the widest threshold with fewer than 7 senses left, read with 3 senses
+   * - ``cover_seq_wide_fallback``
+     - weight above the wide threshold and not above the widest one, with fewer than 7 senses left, read with 3 senses
+   * - ``cover_seq_start_fallback``
+     - start-at-soft request of 15 given 7 or 3, in either build
+   * - ``cover_seq_start_fallback_wide``
+     - start-at-soft request of 15 given 7
+   * - ``cover_seq_start_fallback_narrow``
+     - start-at-soft request of 15 given 3
+
+``cover_seq_width_fallback_narrow``, ``cover_seq_wide_fallback`` and ``cover_seq_start_fallback_narrow`` are counted in the enterprise build only, because the client build reads 3 senses whatever the budget. ``make test-seq COVERAGE=1`` hits each of the six. ``test-seq`` also requires each fallback with counters of its own, as it requires start-at-soft requests of 15 given none and offsets clipped at each end apart, and it fails when one of them was not reached. The hits of a point are summed over its instances, both builds and every test. They are read from the merged data, because Verilator 5.052 returns 0 from ``get_coverage()`` and ignores ``binsof``.
 
 Results
 ~~~~~~~
@@ -1124,6 +1157,12 @@ The solver time roughly doubles with every further cycle, since the two copies s
 
 ``make lockstep-comb`` runs the combiner of this release beside that of release 1.0 in simulation for 400,000 cycles on each of seeds 1 to 3, with random pages of 5 to 10 columns at either circulant size (3 to 20 beats), 3- and 7-sense groups beside hard reads, data-channel backpressure, error, tag and last-flag faults on the data channel, time-outs with their clears and LLR table writes. Every output of the two copies is compared in every cycle, and the column data of every column without the error flag. ``dv/equiv/lockstep.sh`` takes the release 1.0 package and combiner from the git history as ``dv/equiv/run.sh`` does, so it is outside CI too. The client combiner (``WIDEST`` = 0) and the enterprise combiner given no 15-sense group were equal to release 1.0 in every cycle of the six runs, which held about 33,000 senses and 100,000 columns a run in the client build. On a copy with the region match of ``grl_comb_map`` inverted the first run failed at cycle 70.
 
+``make rel10-top`` runs the enterprise top of release 1.0 beside that of this release on the command file of ``test-top-widest-release10``, so that the release 1.0 outcome of that test is also taken from release 1.0 itself rather than from the model alone. ``dv/equiv/rel10.sh`` extracts release 1.0 whole from the git history into ``build/rel10/old`` and builds its enterprise testbench with its own makefiles. A trace module is bound into ``grl_tb_top`` of both testbenches, and it writes every APB transfer, every AXI write burst and data beat, and every accepted NAND request. This release's generator writes the command file once, with the test's seed, and both simulators run it with the same simulator seed. Each testbench's die model serves its own top, with requests of 65 bits in release 1.0 and 67 bits in this release. The script adds a statistics snapshot and reads of every statistics register of release 1.0 after each of the scenario's two groups of jobs, in both runs. In release 1.0's copy of the script, the reads of ``ID`` expect version 0x01. The addresses of ``SOFT_WIDEST`` are unmapped in release 1.0, so there its reset-value reads expect PSLVERR with zero data and its one write (page type 2) expects PSLVERR. The script lists the lines it converted in ``build/rel10/run_old/converted.txt``.
+
+The script compares the completion entries matched by cookie, in every field but the phase bit, and every other host memory write by address, data and strobes. It also compares the requests of each stream in order (the two high bits of this release's requests must be zero), the register accesses in order, and the testbenches' notes. The accesses of the interrupt handler, the completion consumer and the submitter (``INT_STATUS``, ``CQ_HEAD`` and ``SQ_HEAD``) are left out of the register comparison, because their number follows the timing. Three differences are expected, and each run lists them: the ``ID`` version, the ``SOFT_WIDEST`` answers, and the sense count (3 or 7) in bits 15:12 of word 4 of a statistics record, which release 1.0 reads as zero. Any other difference fails the target, and so does a failed run of either testbench, a build error or a missing history. The target is outside CI because it needs the history.
+
+In the runs of ``make rel10-top`` (seed 1, simulator seed 1), both testbenches passed their own checks, and the two releases agreed in all 24 completion entries, 816 payload beats, 332 sense requests, 193 register reads and 2,148 register writes, apart from the expected differences. The completions came in the same order. The first sense request of the first group of jobs came 108 cycles later in this release than in release 1.0, that of the second group 218 cycles later, and the run took 151,209 cycles against 150,991. This matches one added wait state on each of the 108 accesses to the retry, soft, table and ``SOFT_WIDEST`` registers ahead of each group and the two ``SOFT_WIDEST`` accesses between the groups. The comparison was also run on copies of the traces with one value changed: the iterations and the cookie of an entry, one payload bit, the offset of a request and its high bits, ``STATS_SENSES``, and a record's sense count set to 15. It failed on each of the seven copies.
+
 Elaboration
 -----------
 
@@ -1170,9 +1209,9 @@ The test command is ``make ci``, which ``.ci/run`` calls after installing what i
      - fixed-point and floating-point soft decoder models on binary-input AWGN, Eb/N0 at frame error rate 1e-2, about 30 minutes
    * - ``make sdec-sweep-widest``
      - the same on the 15-sense channel beside the 7-sense path, about 8 minutes
-   * - ``make uc3-model``, ``make uc3-client``, ``make uc3-enterprise``
-     - the first recovery set of 1,000 aged plant pages through the model and through the RTL (Recovery sets). The RTL runs take hours
-   * - ``make uc3-stress-model``, ``make uc3-stress-client``, ``make uc3-stress-enterprise``
+   * - ``make uc3-model``, ``make uc3-client``, ``make uc3-enterprise``, ``make uc3-widest``
+     - the first recovery set of 1,000 aged plant pages through the model and through the RTL (Recovery sets). The client build's RTL run took 15 minutes on this release
+   * - ``make uc3-stress-model``, ``make uc3-stress-client``, ``make uc3-stress-enterprise``, ``make uc3-stress-widest``
      - the harder recovery set of 1,000 pages through the model and the RTL, about an hour a build
    * - ``make test-sdec-macros``, ``make test-top-macros-client``, ``make test-top-macros-enterprise``
      - the soft decoder testbench and two top-level scenarios on the RAM wrappers' macro bodies with the macro models. Each simulator build takes 4 to 6 minutes

@@ -92,7 +92,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 637a64f), with an empty HOME and no layout run beside it. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the release 1.0 figures of the two rows of tests on other seeds, the row of mixed interactions, the model sweeps of the hard decoder and of the 5-bit and 7-sense inputs (`make hdec-sweep`, `make sdec-sweep`) and the first recovery set's RTL run over 1,000 pages are from earlier releases (see Known issues).
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 637a64f), with an empty HOME and no layout run beside it. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the release 1.0 figures of the two rows of tests on other seeds, the row of mixed interactions, the model sweeps of the hard decoder and of the 5-bit and 7-sense inputs (`make hdec-sweep`, `make sdec-sweep`) and the enterprise build's RTL run of the first recovery set over 1,000 pages are from earlier releases (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -102,8 +102,8 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | fixed point against floating-point layered sum-product, Eb/N0 at frame error rate 1e-2, binary-input AWGN, default code, 20 iterations, 5,000 codewords a point | within 0.3 dB | 3.710 dB against 3.643 dB, gap 0.067 dB, and 3.822 dB on the 7-sense (3-bit) path | `make sdec-sweep` |
 | the same on the 15-sense (4-bit) channel, both models fed the same 15 senses, with the gain over the 7-sense path at the same point | within 0.3 dB | 3.780 dB against 3.682 dB, gap 0.098 dB, 0.041 dB better than the 7-sense path (3.822 dB) | `make sdec-sweep-widest` |
 | combiner, 15-sense group of the default code, no backpressure | 15 x 144 beats plus a fixed latency, no stall of its own | 2,168 cycles, 15 x 144 + 8, the latency of the 3-sense group, 0 stalls (7 senses: 1,016 cycles) | `make comb-cycles` |
-| recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%), the RTL equal to the model on every page, 100 of 100 in CI, and 1,000 of 1,000 in the model with 15-sense reads programmed | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client`, `make uc3-model` |
-| recovery of a harder set, most pages aged to a default read of 1.5 to 2.5% | none stated | enterprise 958 of 1,000 (95.8%, its RTL run taken again on this release), client 877 of 1,000 (87.7%, RTL run of release 1.0), the RTL equal to the model on every page, 38 of 38 model-exact in CI in each build (see Verification, Recovery sets) | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
+| recovery of retention-aged plant pages, default read at a raw bit error rate of 1.0% | 99% (enterprise) | enterprise 1,000 of 1,000 (100%), client 1,000 of 1,000 (100%, its RTL run taken again on this release), the RTL equal to the model on every page, 100 of 100 in CI, and with 15-sense reads programmed 1,000 of 1,000 in the model and in the RTL on this release, equal on every page, and 100 of 100 in CI | `make uc3-enterprise uc3-client`, `make test-top-uc3-enterprise test-top-uc3-client`, `make uc3-model`, `make uc3-widest`, `make test-top-uc3-widest` |
+| recovery of a harder set, most pages aged to a default read of 1.5 to 2.5% | none stated | enterprise 958 of 1,000 (95.8%), client 877 of 1,000 (87.7%), both RTL runs taken again on this release, the RTL equal to the model on every page, 38 of 38 model-exact in CI in each build (see Verification, Recovery sets) | `make uc3-stress-model uc3-stress-enterprise uc3-stress-client`, `make test-top-uc3-stress-enterprise test-top-uc3-stress-client` |
 | recovery of the harder set with 15-sense reads programmed (enterprise, budget 18) | at least the pages of the 7-sense flow, the RTL equal to the model, misses printed | 964 of 1,000 (96.4%) against 958 by the 7-sense flow, 6 pages gained and none lost, the RTL equal to the model on every page, 32 of 38 in CI against 30 | `make uc3-stress-model`, `make uc3-stress-widest`, `make test-top-uc3-stress-widest` |
 | hard decode, default code, three iterations, back to back, at the decoder's ports | 600 cycles | 504 cycles | `make hdec-cycles` |
 | hard decode, default code, three iterations, back to back, at the top level | 600 cycles | 504 cycles | `make hdec-top-cycles` |
@@ -159,7 +159,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``) and the sequencer routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing to leave the machine to the CI run, and its best figures are those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``) and the sequencer routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
@@ -173,7 +173,7 @@ Targets missed or not yet measured:
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures of the whole builds and of the soft core, the runs on other seeds of the client build's remaining top-level targets (all but the 15-sense, soft, abort, NAND error, time-out, statistics and tag targets) and of the unit tests other than the combiner, sequencer, statistics unit and host interface tests, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
 - The gate-level runs of the 15-sense logic are one top-level test with the enterprise combiner and sequencer netlists (`test-top-widest-read`) and `make gl-reset` on the combiner's routed `WIDEST=1` netlist. `make gl-reset GL_BUILD=enterprise` on the full-size enterprise netlists and the enterprise top with the host interface, statistics unit or dispatcher netlists have not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
-- The release 1.0 outcome that `test-top-widest-release10` expects comes from the same model with the widest threshold at its reset value, not from a separate implementation of release 1.0 (see Verification, Tests). The check is weaker, and the model's 3- and 7-sense rules are those that the release 1.0 tests still pass.
+- The release 1.0 outcome that `test-top-widest-release10` expects comes from the model with the widest threshold at its reset value, and release 1.0 itself runs its command file only in `make rel10-top`, which is outside CI because it needs the git history (see Verification, Client build against release 1.0). In that run, on seed 1, release 1.0's enterprise top gave the same completion entries, payload, sense requests and statistics as this release, and it differed only in the ID version, the `SOFT_WIDEST` addresses and the sense count of a statistics record, which this release added. The comparison covers one scenario on one seed.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
 - `make equiv-client` fails, because the combiner's bounded check ran out of its 900 s at 10 of 15 cycles, before a soft group's done record, and the sequencer's check reaches 8 cycles, before any completion (see Verification, Client build against release 1.0). The formal check is weak, and no difference was found, and the combiner was equal to release 1.0's in every cycle of `make lockstep-comb`.
@@ -193,7 +193,7 @@ Weaknesses found:
 - An edge-window register read is answered a cycle later, because accesses reach the code table's RAMs a cycle after acceptance (see Layout, Unit settings). It is one APB wait state, which every register may add.
 - An access to the retry, soft and LLR tables takes two APB wait states in both builds, one more than in release 1.0, because the tables sit in their own module behind a registered address and data (see Architecture, Host interface). Every register may add wait states, and the client build's values and refusals are those of release 1.0.
 - A combiner whose fault is cleared while a group cut by a time-out still has senses queued finishes that group from region buffer words that were never written, in this release as in release 1.0 (see Verification, Client build against release 1.0). The host interface refuses such a clear until every caught job has completed, so the product never does it.
-- The testbench's host model can leave completions in the ring: its consumer clears the completion interrupt and then skips the drain when a slow-host toggle turns it off in between, and no later completion raises the interrupt again. `test-top-tags-full-client` fails on seed 6 for this reason (the design had written all 64 completions), and passes on the seed CI runs (see Verification, Other seeds). It is a testbench fault, and the fix (a drain owed once the consumer is back on) has not been made.
+- The testbench's host model could leave completions in the ring. Its consumer cleared the completion interrupt and then skipped the drain when a slow-host toggle turned it off in between, and no later completion raised the interrupt again, so `test-top-tags-full-client` waited forever on seed 6 although the design had written all 64 completions. It was a testbench fault and has been fixed. A cleared interrupt now leaves a drain owed, which the consumer makes as soon as it runs again. With the fix, `make test-top-tags-full-client` passed on seeds 1 to 10 and the other targets whose scenarios stop the consumer or slow the host memory passed on seeds 1 to 3 (see Verification, Other seeds).
 - The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
 - A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most 14 senses (six in a 7-sense group), and a time-out still ends the group.
 - The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal). The checks are weaker, and the same properties are asserted in every simulation.
@@ -216,6 +216,7 @@ Weaknesses found:
 - The host interface unit test runs its jobs in the client build only and has no encode cases, and only its register bench runs both builds (see Verification, Weaknesses). The enterprise build's job handling and the encode path are tested at the top level.
 - The cover points of erased bits, saturated values, shortened and shared columns sit in the soft core's checker, and the saturated one cannot tell a wrong sign (see Verification, Corner cases). The top-level generators require each case, so only the cover point is weaker.
 - CI runs each test on one fixed seed, and other seeds run outside CI (see Verification, Other seeds). The other seeds found no RTL fault.
+- The recovery slices and runs set no AXI latency or backpressure and a fixed NAND latency, so their pages are read with one timing whatever the seed (see Verification, Other seeds). Backpressure and latencies are varied by the other top-level tests.
 - Verilator 5.052 wraps a part-select write past the end of a packed value, so testbenches fill such values through a flat vector (see Verification, Weaknesses). It is a simulator fault worked around in the testbenches, and the RTL is unchanged.
 - The code record words are read through packed structs whose fields take the package widths, so a reduced column, row or shortening width would move the fields above it away from the specified bit positions (see Verification, Weaknesses). No build or layout setting reduces those widths, and the reduced shift width of the layout runs narrows only the top field of its word, as the bit slices before did.
 - Some testbench code departs from the house style (see Verification, Weaknesses). It is style only.
