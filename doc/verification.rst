@@ -75,7 +75,7 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-comb-gapless``, ``test-comb-gapless-widest``
      - pages with no idle cycle between them in both builds: hard reads and soft groups of every size on every page shape, at full rate and with column backpressure
    * - ``comb-cycles``
-     - cycles of a default-code group of 3, 7 and 15 senses with no backpressure, each bounded by its senses times 144 beats plus the latency of the 3-sense group, with no stall of the combiner's own
+     - cycles of a default-code group of 3, 7 and 15 senses with no backpressure, each bounded by its senses times 144 beats plus the latency of the 3-sense group, itself at most 16 cycles, with no stall of the combiner's own
    * - ``test-disp``
      - dispatcher with testbench models of its neighbours: bank grants, routing, output buffer contents, release rules, aborts, error groups
    * - ``test-chk``
@@ -184,7 +184,7 @@ The client build passed these runs of ``make regress``, with every bound checker
 
 Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
 
-On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waited forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain when the scenario stopped the consumer in between. The host model now keeps a drain owed from the clear until the consumer runs again. The fault depends on timing. Seed 6 failed on the simulator built with coverage, while the plain build passes it even without the fix and shows the fault with scenario seed 6 and simulator seeds 3, 7 and 12 of the 16 tried (for example ``make test-top-tags-full-client SEED=6 SIM_SEED=3``). With the fix all 16 of those runs passed, ``make test-top-tags-full-client`` passed on seeds 1 to 10 with ``SEED`` and ``SIM_SEED`` both set to the seed, as ``make regress`` sets them, and ``test-top-rings``, ``test-top-tags-full-enterprise`` and the ``tmo-clear``, ``tmo-crowd``, ``cq-full-abort``, ``tags-reset``, ``cq-full``, ``cq-full-encode``, ``stall-refused`` and ``axi-limits`` targets of both builds passed on seeds 1 to 3 (54 runs). The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11.
+On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waited forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain when the scenario stopped the consumer in between. The host model now keeps a drain owed from the clear until the consumer runs again. The fault depends on timing. Seed 6 failed on the simulator built with coverage, while the plain build passes it even without the fix and shows the fault with scenario seed 6 and simulator seeds 3, 7 and 12 of the 16 tried (for example ``make test-top-tags-full-client SEED=6 SIM_SEED=3``). With the fix all 16 of those runs passed, ``make test-top-tags-full-client`` passed on seeds 1 to 10 with ``SEED`` and ``SIM_SEED`` both set to the seed, as ``make regress`` sets them, and ``test-top-rings``, ``test-top-tags-full-enterprise`` and the ``tmo-clear``, ``tmo-crowd``, ``cq-full-abort``, ``tags-reset``, ``cq-full``, ``cq-full-encode``, ``stall-refused`` and ``axi-limits`` targets of both builds passed on seeds 1 to 3 (54 runs). Every other client target, the recovery slices included, passed on seeds 2 to 4 on a simulator built without coverage (47 targets, 141 runs), and the cycle figures stayed at 504, 1,147 and 128.0 on every seed. The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11.
 
 Test plan
 ---------
@@ -385,11 +385,11 @@ Read flow and decoders
      - model only, ``make sdec-sweep-widest`` outside CI (8 minutes on two processes): 3.780 dB against 3.682 dB, gap 0.098 dB, and 0.041 dB better than the 7-sense path's 3.822 dB
      - none
    * - a 15-sense group of the default code in 15 x 144 beats plus a fixed latency, with no stall of the combiner's own
-     - ``comb-cycles``, also run by ``test-comb-widest``: 2,168 cycles against a bound of 2,168 taken from the 3-sense group's latency of 8, and 0 stalls
+     - ``comb-cycles``, also run by ``test-comb-widest``: 2,168 cycles against a bound of 2,168 taken from the 3-sense group's latency of 8, which must not pass 16 cycles, and 0 stalls
      - ``cover_comb_group_widest``
    * - every width of the 15-sense read, each fallback and a saturated offset
      - ``test-seq``, ``test-top-widest-*``
-     - ``cover_seq_width_widest``, ``cover_seq_width_fallback``, ``cover_seq_start_widest``, ``cover_seq_start_fallback``, ``cover_seq_offset_saturated``, ``cover_seq_soft_group_15``, ``cover_comb_widest_error``
+     - ``cover_seq_width_widest``, ``cover_seq_width_fallback``, ``cover_seq_width_fallback_narrow``, ``cover_seq_wide_fallback``, ``cover_seq_start_widest``, ``cover_seq_start_fallback``, ``cover_seq_start_fallback_wide``, ``cover_seq_start_fallback_narrow``, ``cover_seq_offset_saturated``, ``cover_seq_soft_group_15``, ``cover_comb_widest_error``
    * - recovery of retention-aged pages, at least 99% at 1.0%
      - ``test-top-uc3-client``, ``-enterprise`` run the first 100 pages of the set and compare every page with the model. Each page is one read job with its retries and budget, so the block alone chooses every retry and soft read. ``test-top-uc3-widest`` runs the same pages in the 15-sense flow. The rate is checked over all 1,000 pages by ``make uc3-enterprise``, ``make uc3-widest`` and ``make uc3-model`` outside CI, in the enterprise build only, because the 3-bit soft input needs the 7-sense read
      - ``cover_seq_soft_ok``
@@ -597,7 +597,7 @@ The first set's 15-sense flow (the scenario ``uc3_widest``) keeps the set's offs
 
 The 7-sense set was run again in RTL on this release (``make uc3-stress-enterprise``, ten slices one after another, beside other builds): 958 of 1,000 pages recovered, 16 check mismatches and 26 uncorrectable, the RTL equal to the model on every page, as in release 1.0.
 
-The client build's run of the harder set was taken again on this release as well (``make uc3-stress-client``, ten slices one after another beside a layout run). It recovered 877 of 1,000 pages, with 16 check mismatches and 107 uncorrectable, and every slice passed its comparison of completions and payloads with the model, as in release 1.0. The pages recovered by the default read, a retry and a 3-sense soft read were 46, 121 and 710, as the model sorts them, and the 123 pages not recovered are those that ``make uc3-stress-model`` prints for the client build, with the same status, sense count and final weight. The client build's run of the first set (``make uc3-client``, 15 minutes) recovered all 1,000 pages with a 3-sense soft read after the retry, and the RTL was equal to the model on every page.
+The client build's run of the harder set was taken again on this release as well (``make uc3-stress-client``, ten slices one after another beside a layout run). It recovered 877 of 1,000 pages, with 16 check mismatches and 107 uncorrectable, and every slice passed its comparison of completions and payloads with the model, as in release 1.0. The pages recovered by the default read, a retry and a 3-sense soft read were 46, 121 and 710, as the model sorts them, and the 123 pages not recovered are those that ``make uc3-stress-model`` prints for the client build, with the same status, sense count and final weight. The client build's run of the first set (``make uc3-client``, 15 minutes) recovered all 1,000 pages with a 3-sense soft read after the retry, and the RTL was equal to the model on every page. The enterprise build's run of the first set, taken again on this release (``make uc3-enterprise``, 15 minutes beside other runs), recovered all 1,000 pages with a 7-sense soft read after the retry, and the RTL was equal to the model on every page.
 
 Coverage
 --------
@@ -1210,7 +1210,7 @@ The test command is ``make ci``, which ``.ci/run`` calls after installing what i
    * - ``make sdec-sweep-widest``
      - the same on the 15-sense channel beside the 7-sense path, about 8 minutes
    * - ``make uc3-model``, ``make uc3-client``, ``make uc3-enterprise``, ``make uc3-widest``
-     - the first recovery set of 1,000 aged plant pages through the model and through the RTL (Recovery sets). The client build's RTL run took 15 minutes on this release
+     - the first recovery set of 1,000 aged plant pages through the model and through the RTL (Recovery sets). The RTL run of each build took about 15 minutes on this release
    * - ``make uc3-stress-model``, ``make uc3-stress-client``, ``make uc3-stress-enterprise``, ``make uc3-stress-widest``
      - the harder recovery set of 1,000 pages through the model and the RTL, about an hour a build
    * - ``make test-sdec-macros``, ``make test-top-macros-client``, ``make test-top-macros-enterprise``
