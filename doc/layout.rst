@@ -464,7 +464,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
    * - ``grl_hif``
      - 4, resumed
      - the same run resumed at detailed routing (``PNR_RESUME=1``), beside simulator and formal runs
-     - detailed routing, first optimization pass at 20%, killed after 41 minutes by the kernel at 19.0 GB when the machine ran out of memory, with 16,249 violations after the first pass (run 3 had 3,899 at 80% of it)
+     - detailed routing, first optimization pass at 20%, killed after 41 minutes by the kernel at 19.0 GB when the machine ran out of memory, with 16,249 violations after the first pass (run 2 had 3,899 at 80% of it)
      - none beyond the figures after global routing
      - stopped
 
@@ -667,5 +667,27 @@ The flow keeps no record of the parameters a netlist was built at, so ``make syn
      - fails as it must, five jobs with status 01 where the model decodes them
      - 780 s, test 14 s
      - 4.0 GB
+   * - ``grl_stats grl_hif grl_comb grl_seq``
+     - enterprise
+     - ``make gl-reset``
+     - the statistics unit, host interface and sequencer pass (52,358, 136,439 and 123,212 cells, 2, 22 and 7 control outputs), the combiner's synthesis failed, so the run fails
+     - 1,525 s
+     - 1.5 GB
+   * - ``grl_hif grl_stats``
+     - enterprise
+     - ``test-top-widest-stats``
+     - pass, 136,439 and 52,358 cells
+     - 522 s, test 8 s
+     - 2.9 GB
+   * - ``grl_stats``, planted
+     - enterprise
+     - ``test-top-widest-stats``
+     - fails as it must, two reads of a STATS_REGION_WIDEST word nonzero where the model gives 0
+     - 420 s, test 8 s
+     - 2.0 GB
 
 The first run made both netlists again, because their sources had newer file times, so its wall time holds the two syntheses and a simulator build of 1,866 s, about 17 minutes of which the build was stopped to leave memory to a layout run. The peak is that of the Verilator build. That run's testbench also compared the 924 LLR columns of its 22 soft groups with the model at the combiners' outputs, a check that was still uncommitted in the working tree at the time. The planted row is ``make gl-top-planted GL_BUILD=enterprise GL_UNITS=grl_comb GL_INSTANCE=_295305_``, a deliberate test bug on a copy of the netlist. That instance is the AND gate that passes bit 4 of entry 7 of the page type 1, wordline group 3 LLR_WIDEST table to ``table_q[39]``, and swapped for an OR gate it turns that entry's +15 into -1 whenever that table is selected. The default gate of ``make gl-top-planted`` (the first XNOR gate, ``_146877_``, in the merge ahead of the region buffer) was not tried.
+
+The reset row is ``make gl-reset GL_BUILD=enterprise PNR_UNIT="grl_stats grl_hif grl_comb grl_seq"``. It made all four netlists again, the host interface's and the statistics unit's because they had no parameter record, and all four because ``syn/config.mk`` was newer than them, so its wall time is mostly the four syntheses. Its Icarus builds and runs took 12 to 25 s a unit. Every control output of the three units that ran was known in reset and for 32 cycles after it, and the host interface left the same three payload outputs unknown as in the client build. The combiner's synthesis stopped in technology mapping (``ABC failed with status F``) with memory to spare, and the flow had already removed its previous netlist. The combiner therefore has no result, and the run fails on the coverage of ``nand_req_valid`` and ``nand_data_ready``.
+
+``test-top-widest-stats`` runs a 15-sense read followed by a 7-sense read on stream 0, and a 15-sense read with a saturated first pair followed by a 3-sense read on stream 1. After each of the four jobs it reads the whole statistics window over APB against the statistics model (23,025 cycles). The planted row is ``make gl-top-planted GL_BUILD=enterprise GL_UNITS=grl_stats GL_TEST=test-top-widest-stats GL_INSTANCE=_80086_``, a deliberate test bug on a copy of the netlist. That instance is the AND gate that loads the upper eight regions of stream 1's record from the record take and the head group's sense count of 15. Of the gate types that ``make gl-top-planted`` can swap, it is the only gate that feeds those 128 flops and no other flop. Swapped for an OR gate it also loads them on the 3-sense record, and STATS_REGION_WIDEST at 0x760 reads 0x00002800 where the model gives 0.

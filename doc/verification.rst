@@ -153,7 +153,7 @@ The sequence model gives the completion of a caught job from its flow: NAND_ERRO
 Other seeds
 ~~~~~~~~~~~
 
-``make regress`` runs the top-level tests of ``dv/tb/top.mk`` on other seeds, outside CI. Every seed of ``SEEDS`` (default 2 3 4) goes both to the scenario generator, which then draws other codewords, pages and job mixes, and to the simulator, which changes the backpressure, the latencies and the power-up state. ``REGRESS_BUILDS`` chooses the builds (default both), ``REGRESS_PARALLEL`` the number of runs side by side (default 2), and ``REGRESS_TESTS`` and ``REGRESS_SKIP`` keep or drop targets by a regular expression. The simulator binaries are built once and reused. One line is printed per run, and the target fails when any run fails. The folder and log of a failing run are kept in ``build/regress``. The recovery slices take their pages by index, and their scenarios set no AXI latency or backpressure and a fixed NAND latency, so another seed changes only their payload buffer addresses and power-up state, and the regression leaves them out.
+``make regress`` runs the top-level tests of ``dv/tb/top.mk`` on other seeds, outside CI. Every seed of ``SEEDS`` (default 2 3 4) goes both to the scenario generator, which then draws other codewords, pages and job mixes, and to the simulator, which changes the backpressure, the latencies and the power-up state. ``REGRESS_BUILDS`` chooses the builds (default both), ``REGRESS_PARALLEL`` the number of runs side by side (default 2), and ``REGRESS_TESTS`` and ``REGRESS_SKIP`` keep or drop targets by a regular expression. The simulator binaries are built once and reused. One line is printed per run, and the target fails when any run fails. The folder and log of a failing run are kept in ``build/regress``. The recovery slices take their pages by index, and their scenarios set no AXI latency or backpressure and a fixed NAND latency, so another seed changes only their payload buffer addresses and power-up state.
 
 The client build passed these runs of ``make regress``, with every bound checker on. The enterprise build passed 390 runs of the same targets, every target on seeds 2 to 10 and the soft, abort, flip, reset and NAND targets on up to 15, after the same generator fix. The cycle figures stayed at 504 (``hdec-top-cycles``), 1,147 (``sdec-top-cycles``) and 127.9 to 128.0 (``enc-top-cycles``) cycles per codeword on every seed.
 
@@ -1210,7 +1210,7 @@ The test command is ``make ci``, which ``.ci/run`` calls after installing what i
    * - ``make sdec-sweep-widest``
      - the same on the 15-sense channel beside the 7-sense path, about 8 minutes
    * - ``make uc3-model``, ``make uc3-client``, ``make uc3-enterprise``, ``make uc3-widest``
-     - the first recovery set of 1,000 aged plant pages through the model and through the RTL (Recovery sets). The RTL run of each build took about 15 minutes on this release
+     - the first recovery set of 1,000 aged plant pages through the model and through the RTL (Recovery sets). The RTL runs took 10 to 15 minutes each on this release
    * - ``make uc3-stress-model``, ``make uc3-stress-client``, ``make uc3-stress-enterprise``, ``make uc3-stress-widest``
      - the harder recovery set of 1,000 pages through the model and the RTL, about an hour a build
    * - ``make test-sdec-macros``, ``make test-top-macros-client``, ``make test-top-macros-enterprise``

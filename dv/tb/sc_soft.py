@@ -610,6 +610,10 @@ def sc_uc3(sc, widest=False):
                     model_result.status, model_result.senses, model_result.final_weight,
                     [o & 0xFF for o in model_result.offsets_sensed]):
                 raise RuntimeError(f"page {spec['index']}: generator and 15-sense model differ")
+            # a widest threshold of zero and a budget of 31 leave every soft read at 15 senses
+            if outcome["soft"] is not None and outcome["soft"].senses != 15:
+                raise RuntimeError(f"page {spec['index']}: soft read of "
+                                   f"{outcome['soft'].senses} senses in the 15-sense flow")
             seven = uc3.run_page(code, spec, cell, cache, True)
             seven_recovered += seven.status == OK
             widest_reads += outcome["soft"] is not None and outcome["soft"].senses == 15

@@ -201,6 +201,9 @@ def collect(build, directories):
             return 1
         statuses = {int(m.group(1)): int(m.group(2)) for m in
                     re.finditer(r"^CPL job (\d+) tag \d+ status (\d+)", text, re.M)}
+        if build == "widest" and "seven_recovered" not in manifest:
+            print(f"uc3 widest: {directory} has no 7-sense count")
+            return 1
         seven += manifest.get("seven_recovered", 0)
         for page in manifest["pages"]:
             total += 1

@@ -115,7 +115,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | checker, default code, back to back | about 110 cycles | 111 cycles | `make test-chk` |
 | parity part rank of every table code | full rank | full rank, 5 codes | `make rank-check` |
 | top-level tests of mixed interactions (`dv/tb/sc_mix.py`) | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass, no RTL fault found | `make test-top-tags-full-client` and the others, `make regress SEEDS="1 2 3"` |
-| top-level tests on other seeds | none stated | release 1.0: client 541 of 541 runs, enterprise 390 of 390 runs; this release: 782 of 784 runs of both builds (the 15-sense targets on seeds 2 to 10, soft, abort, NAND, time-out, statistics and tag targets on 2 to 6, the other targets on 2 to 4, the recovery slices in the client build only), the two failures in the scenario generator (fixed) and the testbench's host model (listed), no RTL fault found (see Verification, Other seeds) | `make regress` |
+| top-level tests on other seeds | none stated | release 1.0: client 541 of 541 runs, enterprise 390 of 390 runs; this release: 782 of 784 runs of both builds (the 15-sense targets on seeds 2 to 10, soft, abort, NAND, time-out, statistics and tag targets on 2 to 6, the other targets on 2 to 4, the recovery slices in the client build only), the two failures in the scenario generator (fixed) and the testbench's host model (fixed), no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found; this release: the combiner, sequencer, statistics and host interface tests on seeds 2 to 11, 50 of 50 | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | lint 0 findings, 212 of 212 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 22.9 minutes for the whole `.ci/run` | `make ci` |
 | client build against release 1.0 | the release 1.0 behaviour | the combiner equal to release 1.0's in every cycle of 1.2 million simulated cycles in each build (the enterprise one without 15-sense groups); bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8, the combiner's check timed out at 10 of 15 cycles with no difference | `make lockstep-comb`, `make equiv-client` |
@@ -126,8 +126,8 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup, the least slack +29.1 ps in the dispatcher (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
-| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build; `test-top-widest-read` (15-sense reads of both streams, against the model) passes with the enterprise combiner and sequencer netlists (165,339 and 123,212 cells) and fails with a gate of a 16-entry table swapped; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_comb grl_seq"`, `make gl-test PNR_UNIT=grl_sdec` |
-| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge | `make gl-reset` |
+| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build; `test-top-widest-read` (15-sense reads of both streams, against the model) passes with the enterprise combiner and sequencer netlists (165,339 and 123,212 cells) and fails with a gate of a 16-entry table swapped; `test-top-widest-stats` (15-sense statistics records read back over APB, against the model) passes with the enterprise host interface and statistics unit netlists (136,439 and 52,358 cells) and fails with a gate of the 16-region record swapped; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_comb grl_seq"`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_hif grl_stats" GL_TEST=test-top-widest-stats`, `make gl-test PNR_UNIT=grl_sdec` |
+| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge; at the enterprise top's parameters the sequencer, host interface and statistics unit pass at full size, and the combiner's synthesis failed, so it has no result | `make gl-reset`, `make gl-reset GL_BUILD=enterprise` |
 
 ### Unit layout
 
@@ -172,7 +172,7 @@ Targets missed or not yet measured:
 - `make gl-reset` holds every unit input at zero, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures of the whole builds and of the soft core, the runs on other seeds of the unit tests other than the combiner, sequencer, statistics unit and host interface tests, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
-- The gate-level runs of the 15-sense logic are one top-level test with the enterprise combiner and sequencer netlists (`test-top-widest-read`) and `make gl-reset` on the combiner's routed `WIDEST=1` netlist. `make gl-reset GL_BUILD=enterprise` on the full-size enterprise netlists and the enterprise top with the host interface, statistics unit or dispatcher netlists have not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
+- The gate-level runs of the 15-sense logic are two top-level tests, `test-top-widest-read` with the enterprise combiner and sequencer netlists and `test-top-widest-stats` with the enterprise host interface and statistics unit netlists, and `make gl-reset` on the combiner's routed `WIDEST=1` netlist and on the full-size enterprise netlists of the sequencer, host interface and statistics unit. The combiner's full-size enterprise netlist has no reset result, because its synthesis failed in that run, and the enterprise top with the dispatcher's netlist has not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the model with the widest threshold at its reset value, and release 1.0 itself runs its command file only in `make rel10-top`, which is outside CI because it needs the git history (see Verification, Client build against release 1.0). In that run, on seed 1, release 1.0's enterprise top gave the same completion entries, payload, sense requests and statistics as this release, and it differed only in the ID version, the `SOFT_WIDEST` addresses and the sense count of a statistics record, which this release added. The comparison covers one scenario on one seed.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
