@@ -110,8 +110,8 @@ The sizes after synthesis are those of the flow's synthesis alone (``make pnr-sy
      - layout setting
      - cells after synthesis
    * - ``grl_stats``
-     - one stream, the client setting
-     - 32,044 (41,162 at two streams)
+     - two streams, the enterprise setting with the 15-sense records, whole
+     - 52,358 (32,044 at one stream)
    * - ``grl_seq``
      - two streams, 16 tags
      - 29,173 (108,927 at 64 tags)
@@ -188,7 +188,7 @@ The core is therefore laid out one level down, one module or a module with its o
 
 Every module under ``grl_sdec`` is in a run except the bodies of ``grl_sdec`` and ``grl_sdec_core`` themselves, each past 40,000 cells with its submodules. Outside their submodules they hold 18,077 and 9,211 cells (Yosys's statistics with the submodules as black boxes, run by hand): the rotation files, the bank array selects, the decode control and the instances of the row-state, edge-sign, message and sign RAMs, which hold 38 of the core's 50 macros and are laid out only at the posterior array's parameters.
 
-The statistics unit has 63 counters of 32 bits, live and snapshot, fixed in the unit, so the client setting is its only size under the limit.
+The statistics unit has 63 counters of 32 bits, live and snapshot, fixed in the unit, so it has no reduced size at two streams. It is laid out whole at two streams, past the limit, because only that setting holds the 16-region records of 15-sense groups.
 
 The host interface's fetch never requests more descriptors than there are free tags, so a descriptor FIFO deeper than the tag count is never filled. At a 3-bit tag every descriptor and completion field above the tag sits 3 bits lower than the interface specification gives, so the layout does not have the specified formats. Its unit test at this size runs the client build only.
 
@@ -460,6 +460,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - the same run resumed at detailed routing (``PNR_RESUME=1``), beside gate-level and simulator builds
      - finished, detailed routing in 42 minutes, 11.3 GB at its peak
      - in the README's table, 37,317 cells, setup +18.4 ps WC, hold +36.9 ps BC
+     - clean
+   * - ``grl_stats``
+     - 4
+     - two streams with the 15-sense records, whole (52,358 cells after synthesis), run from nothing beside simulator, gate-level and formal runs
+     - finished, in 95 minutes, 19.7 GB at its peak in detailed routing (57 minutes, 12,778 violations after the first pass)
+     - in the README's table, 67,306 cells, setup +230.9 ps WC, hold +36.3 ps BC
      - clean
    * - ``grl_hif``
      - 4, resumed

@@ -69,9 +69,9 @@ GRL_LAYOUT_BUILD_grl_hif = enterprise
 GRL_LAYOUT_grl_seq = -G STREAMS=2
 GRL_LAYOUT_PKG_grl_seq = TAGS=16 TAG_W=4
 
-# statistics has 41,162 cells at the enterprise setting (two streams), and its counters are
-# fixed in the unit, so it is built at one stream, the client setting
-GRL_LAYOUT_grl_stats = -G STREAMS=1
+# statistics is built at the enterprise setting (two streams), the only one with the 16-region
+# records of 15-sense groups, whole, because its counters are fixed in the unit
+GRL_LAYOUT_grl_stats = -G STREAMS=2
 
 # the checker and the decoders take their size from the lanes, and their tests pass at 64
 # lanes (make pnr-test), where the flow's synthesis gives 15,444 cells for the checker, 32,726

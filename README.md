@@ -153,17 +153,16 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_sdec_result` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,280 | 0 | 291 | +976.9 ps | +31.5 ps | +1,264.7 ps | +25.0 ps | 0 | 0 |
 | `grl_sdec_slots` | MSG_SLICES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 19,457 | 0 | 2,787 | +34.0 ps | +68.0 ps | +264.5 ps | +34.4 ps | 0 | 0 |
 | `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 37,317 | 0 | 4,465 | +18.4 ps | +76.9 ps | +283.5 ps | +36.9 ps | 0 | 0 |
-| `grl_stats` | STREAMS=1 | 37,652 | 0 | 5,061 | +347.3 ps | +73.1 ps | +999.0 ps | +28.9 ps | 0 | 0 |
+| `grl_stats` | STREAMS=2 | 67,306 | 0 | 8,982 | +230.9 ps | +81.4 ps | +931.1 ps | +36.3 ps | 0 | 0 |
 
 ## Known issues
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``) and the sequencer routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The statistics unit's 15-sense records exist only at two streams, where it has 52,358 cells and no layout size under 40,000 (see Layout, Layout runs and Unit settings). Both units meet 400 MHz in synthesis with the change. These are layout figures, not logic faults.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
-- The statistics unit is laid out at the client setting only, because it has no reduced size under 40,000 cells at two streams (see Layout, Unit settings). It is a layout figure, and the unit test passes at both stream counts.
 - Both whole builds have -2.3 ps of hold slack at the fast corner, because their clocks are ideal and no hold repair has run on a whole build (see Layout, Synthesis). It is a figure before clock tree synthesis and hold repair, not a logic fault.
 - A whole build is synthesized in parts to fit the machine's memory, so no logic moves across the decoders' boundaries (see Layout, Synthesis). This can cost area or timing but not function.
 - No whole-build netlist has been simulated, and the top-level test has run with a few units at a time replaced by their full-size netlists, never the soft core, and without delays (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
@@ -176,7 +175,7 @@ Targets missed or not yet measured:
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the model with the widest threshold at its reset value, and release 1.0 itself runs its command file only in `make rel10-top`, which is outside CI because it needs the git history (see Verification, Client build against release 1.0). In that run, on seed 1, release 1.0's enterprise top gave the same completion entries, payload, sense requests and statistics as this release, and it differed only in the ID version, the `SOFT_WIDEST` addresses and the sense count of a statistics record, which this release added. The comparison covers one scenario on one seed.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
-- `make equiv-client` fails, because the combiner's bounded check ran out of its 900 s at 10 of 15 cycles, before a soft group's done record, and the sequencer's check reaches 8 cycles, before any completion (see Verification, Client build against release 1.0). The formal check is weak, and no difference was found, and the combiner was equal to release 1.0's in every cycle of `make lockstep-comb`.
+- `make equiv-client` checks the sequencer against release 1.0 for only 8 cycles, before any job completes, and the statistics unit for 18, while it proves the combiner equal in every cycle, in the client build and in the enterprise build without 15-sense groups, at 16 lanes with a region buffer of 16 words (see Verification, Client build against release 1.0). The bounded checks are weak, and no difference was found, and the combiner was also equal to release 1.0's in every cycle of `make lockstep-comb`.
 - M46's equivalence proof assumes the sequencer's sense order and the time-out register rules, which no proof covers (see Verification, Mutants). The order is asserted in every simulation, and only the verdict on a deliberate test bug rests on the proof.
 - M13 is proved equivalent, because its extra loop pass writes nothing (see Verification, Mutants). The mutant behaves as the design does, so no fault hides behind it.
 - M07 and M27 are waived, because their faults change only values that are overwritten before they are read (see Verification, Mutants). The mutant target allows two waived rows.
