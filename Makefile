@@ -83,8 +83,8 @@ formal-seq:
 formal-planted:
 	$(PYTHON) dv/formal/planted.py --out $(BUILD)/formal/planted
 
-# the client build against release 1.0, bounded, unit by unit; outside ci because it needs the
-# git history
+# the client build against release 1.0 unit by unit, the combiner proved in both builds; outside
+# ci because it needs the git history
 .PHONY: equiv-client
 equiv-client:
 	EQUIV_DIR=$(BUILD)/equiv dv/equiv/run.sh

@@ -1081,9 +1081,9 @@ In one run of ``make formal-planted`` each bug failed with the assertion listed,
 Client build against release 1.0
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make equiv-client`` checks that the combiner, the statistics unit and the sequencer of the client build behave exactly as in release 1.0, cycle by cycle, for a bounded number of cycles after reset. ``dv/equiv/run.sh`` takes the release 1.0 RTL from the git history (commit ``089e4ed``) into ``build/equiv/old`` at run time and renames its modules and packages from ``grl_`` to ``old_``, so both releases elaborate together. One SymbiYosys job per unit places both copies in a harness (``grl_<unit>_equiv``) that holds reset in the first cycle and gives both the same inputs in every cycle, and ``abc bmc3`` searches for a cycle in which the outputs differ. The target is outside CI because it needs the history. A missing history or tool, a difference, an error or a time-out fails it, and each unit's line gives the cycles checked.
+``make equiv-client`` checks that the combiner, the statistics unit and the sequencer of the client build behave exactly as in release 1.0, cycle by cycle after reset, and that the combiner of the enterprise build does so too while no 15-sense group is read. ``dv/equiv/run.sh`` takes the release 1.0 RTL from the git history (commit ``089e4ed``) into ``build/equiv/old`` at run time and renames its modules and packages from ``grl_`` to ``old_``, so both releases elaborate together. One SymbiYosys job per unit and build places both copies in a harness (``grl_<unit>_equiv``) that holds reset in the first cycle and gives both the same inputs in every cycle. The combiner's jobs (``comb`` and ``comb_widest``) are proofs by induction in ``smtbmc`` with yices, which hold for every cycle after reset. The statistics unit's and the sequencer's jobs are bounded, and ``abc bmc3`` searches their first cycles for one in which the outputs differ. The target is outside CI because it needs the history. A missing history or tool, a difference, an error, a proof that does not close or a time-out fails it, and each job's line gives its mode, its verdict and the cycles it covers.
 
-Every valid, ready, fault and status output is compared in every cycle, and a payload in every cycle in which its valid is high. The fields that release 1.0 did not have must be zero in the client build: the high bits of the sense request's position and group size (sequencer and combiner) and the upper eight region counts of the combiner's done record. The inputs that release 1.0 did not have are free: the 16-entry tables of the combiner, the descriptor's 15-sense flag and the page types' 15-sense step and threshold at the sequencer, and the upper eight region counts of a done record at the sequencer and the statistics unit. A 3-bit position or group size is widened with zeros for the current copy, as the client's sequencer drives it. The harness assumes the following of the unit's neighbours.
+Every valid, ready, fault and status output is compared in every cycle, and a payload in every cycle in which its valid is high. The fields that release 1.0 did not have must be zero in the client build: the high bits of the sense request's position and group size (sequencer and combiner) and the upper eight region counts of the combiner's done record. The same holds for the combiner of the enterprise build. The inputs that release 1.0 did not have are free: the 16-entry tables of the combiner (read only by a 15-sense group), the descriptor's 15-sense flag and the page types' 15-sense step and threshold at the sequencer, and the upper eight region counts of a done record at the sequencer and the statistics unit. A 3-bit position or group size is widened with zeros for the current copy, as the client's sequencer drives it. The harness assumes the following of the unit's neighbours.
 
 .. list-table::
    :header-rows: 1
@@ -1097,10 +1097,10 @@ Every valid, ready, fault and status output is compared in every cycle, and a pa
      - each copy would otherwise start its payload flops at values of its own, which a compare under valid does not see but which stops the solver after a few cycles
    * - combiner, statistics unit
      - a hard read is a group of one sense, a soft read a group of 3 or 7, and the position lies below the group size
-     - request layout of the section "Soft read"
+     - request layout of the section "Soft read" (the enterprise combiner is given no 15-sense group)
    * - combiner
-     - every sense has 2 to 160 beats
-     - every code has five beats or more, and shorter pages are admitted so that a whole soft group fits in the cycles checked (the region buffer needs two)
+     - every sense has 2 to 16 beats
+     - every code has five beats or more, and shorter pages are admitted so that a whole soft group fits in few cycles (the region buffer needs two)
    * - combiner
      - a soft group comes whole and in position order, with one tag, page and geometry, and a group cut by a time-out is not resumed
      - section "Soft read"
@@ -1114,46 +1114,60 @@ Every valid, ready, fault and status output is compared in every cycle, and a pa
      - the high bits are compared only for a sense whose position lies below its group size
      - such a sense arises only from reports the product never sends, and both releases then send garbage
 
-The combiner is checked at 16 of its 256 lanes, on copies of both packages with ``NAND_BEAT_W`` of 16 and ``Z_MAX`` of 32, because at full width the model generation passed 9 GB and was stopped. Every lane runs the same logic, and only the ones and region counts sum across lanes. The statistics unit and the sequencer are checked at full size (one stream, 64 tags).
+The combiner's harness asserts more than its outputs, so that the induction closes. Every flop of the current copy is asserted equal to its twin in release 1.0. A wider field must equal the narrower one padded with zeros (a queued sense's position and group size, and in the enterprise build a lane's count of agreeing pairs). An enterprise table entry or region count at 8h + a must equal that of release 1.0 at 4h + a, and be zero for a above 3. The sense queue and the column FIFO must hold as many entries as their pointers say, every queued sense must be one the harness admits, and consecutive queued senses must follow group order. The harness also tags each region buffer word with the position of the last soft pass through it, and no lane of the word may count more agreeing pairs than that position has merged. This last part is needed because the two releases pick different table entries for a lane whose stored count is 3 and whose last pair agrees, and only a group that does not come whole can store such a count. None of these assertions is an assumption, and each one is proved with the outputs.
 
-A cover task on the same harness (``comb_cover`` and ``seq_cover``, ``smtbmc`` with yices) shows that the cycles checked reach what is compared. In the combiner a soft group's first column comes out at cycle 9 and its done record at cycle 14. In the sequencer the first sense request comes out at cycle 6, and no completion is reached within 8 cycles. The statistics unit has no cover task, and its events and register requests are free apart from the request layout. The figures below are from one run of ``make equiv-client`` with its limit of 900 s a job (``EQUIV_TIMEOUT``), on a machine shared with other builds.
+The combiner is checked at 16 of its 256 lanes, on copies of both packages with ``NAND_BEAT_W`` of 16 and ``Z_MAX`` of 32, because at full width the model generation passed 9 GB and was stopped. Every lane runs the same logic, and only the ones and region counts sum across lanes. The region buffer has 16 words on these copies (``NB_MAX`` of 8), so pages have 2 to 16 beats. At its full 160 words the client proof had not closed after 25 minutes and was stopped. The buffer is addressed by the beat count in both releases, and every word runs the same logic, but a difference that needs a page of more than 16 beats would not be seen. ``make lockstep-comb`` runs pages of up to 20 beats. The statistics unit and the sequencer are checked at full size (one stream, 64 tags).
+
+A cover task on each combiner harness (``comb_cover`` and ``comb_widest_cover``) and on the sequencer's (``seq_cover``), in ``smtbmc`` with yices, shows that the assumptions admit what is compared. In the combiner of either build a soft group's first column comes out at cycle 9 and its done record at cycle 14. In the sequencer the first sense request comes out at cycle 6, and no completion is reached within 8 cycles. The statistics unit has no cover task, and its events and register requests are free apart from the request layout. The figures below are from one run of ``make equiv-client`` with its limit of 1,800 s a job (``EQUIV_TIMEOUT``), on a machine shared with a layout run.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 34 14 10 20
 
-   * - unit
+   * - job
      - configuration
      - cycles checked
      - time
      - result
    * - ``grl_comb``
-     - ``WIDEST`` = 0, 16 lanes, pages of 2 to 160 beats
-     - 10 of 15
-     - 900 s
-     - FAIL, time-out with no difference found in cycles 0 to 9
-   * - ``grl_comb`` cover
-     - as above
+     - ``WIDEST`` = 0, 16 lanes, region buffer of 16 words, pages of 2 to 16 beats
+     - every cycle (induction over 2 steps)
+     - 540 s
+     - PASS, proved
+   * - ``grl_comb_widest``
+     - ``WIDEST`` = 1 with no 15-sense group, otherwise as above
+     - every cycle (induction over 2 steps)
+     - 436 s
+     - PASS, proved
+   * - ``grl_comb_cover``
+     - as ``grl_comb``
      - 15
-     - 21 s
+     - 15 s
+     - both covers reached
+   * - ``grl_comb_widest_cover``
+     - as ``grl_comb_widest``
+     - 15
+     - 15 s
      - both covers reached
    * - ``grl_stats``
      - one stream
      - 18
-     - 407 s
+     - 442 s
      - PASS, no difference in cycles 0 to 17
    * - ``grl_seq``
      - one stream, 64 tags
      - 8
-     - 494 s
+     - 571 s
      - PASS, no difference in cycles 0 to 7
-   * - ``grl_seq`` cover
-     - as above
+   * - ``grl_seq_cover``
+     - as ``grl_seq``
      - 8
-     - 46 s
+     - 47 s
      - cover reached
 
-The solver time roughly doubles with every further cycle, since the two copies share little structure once the field widths differ, and ``smtbmc`` with yices was slower than ``abc bmc3`` on the combiner and the statistics unit. The results are bounded and say nothing beyond the cycles listed. The combiner's check stops before the done record of a soft group, so the region counts of a soft group are never compared, and the sequencer's check stops before any completion. Three differences were found while the harness was built, and each one needs inputs that the neighbours never send. A statistics unit given a soft sense of group size 0 ends the group in release 1.0 (3-bit arithmetic) and not in the current RTL (4-bit). A combiner whose fault is cleared while a cut group still has senses queued finishes that group from region buffer words its dropped senses never wrote, in both releases, and the two copies then read their own start values. A sequencer given reports for tags it does not hold sends a sense at position 7 of a 3-sense group, which today's RTL sends as position 15. The host interface moved its tables into a module of its own with one more APB wait state, so it is not cycle-equal, and no transaction-level check of it has been built.
+A proof covers every cycle, but only the inputs the assumptions admit and only the package copies it was built on. The statistics unit's and the sequencer's checks are bounded and say nothing beyond the cycles listed, and the sequencer's stops before any completion. Their solver time roughly doubles with every further cycle (the sequencer's eighth cycle took about 440 s in ``abc bmc3``). A run of the sequencer's check in ``smtbmc`` with yices, aimed at 12 cycles, had not finished its seventh cycle after four minutes and was stopped, and no induction has been tried for the sequencer. A bounded check of the combiner's outputs alone, without the internal assertions, stopped at 10 of 15 cycles in 900 s in ``abc bmc3``, and ``smtbmc`` with yices was no faster. On a copy of ``grl_comb_map`` with the region match inverted (a deliberate test bug, applied by hand at a region buffer of 4 words and not part of the target), the client proof failed in its induction step, and a bounded run of the same harness found the column LLRs apart at cycle 9.
+
+Three differences were found while the harnesses were built, and each one needs inputs that the neighbours never send. A statistics unit given a soft sense of group size 0 ends the group in release 1.0 (3-bit arithmetic) and not in the current RTL (4-bit). A combiner whose fault is cleared while a cut group still has senses queued finishes that group from region buffer words its dropped senses never wrote, in both releases, and the two copies then read their own start values. A sequencer given reports for tags it does not hold sends a sense at position 7 of a 3-sense group, which today's RTL sends as position 15. The host interface moved its tables into a module of its own with one more APB wait state, so it is not cycle-equal, and no transaction-level check of it has been built.
 
 ``make lockstep-comb`` runs the combiner of this release beside that of release 1.0 in simulation for 400,000 cycles on each of seeds 1 to 3, with random pages of 5 to 10 columns at either circulant size (3 to 20 beats), 3- and 7-sense groups beside hard reads, data-channel backpressure, error, tag and last-flag faults on the data channel, time-outs with their clears and LLR table writes. Every output of the two copies is compared in every cycle, and the column data of every column without the error flag. ``dv/equiv/lockstep.sh`` takes the release 1.0 package and combiner from the git history as ``dv/equiv/run.sh`` does, so it is outside CI too. The client combiner (``WIDEST`` = 0) and the enterprise combiner given no 15-sense group were equal to release 1.0 in every cycle of the six runs, which held about 33,000 senses and 100,000 columns a run in the client build. On a copy with the region match of ``grl_comb_map`` inverted the first run failed at cycle 70.
 

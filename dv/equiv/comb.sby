@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 15
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
 read_slang old_pkg.sv old_fifo.sv old_ram_1r1w.sv old_popcount.sv old_comb.sv grl_pkg.sv grl_fifo.sv grl_ram_1r1w.sv grl_popcount.sv grl_comb_pkg.sv grl_comb_intake.sv grl_comb_map.sv grl_comb_count.sv grl_comb.sv grl_comb_equiv.sv --top grl_comb_equiv

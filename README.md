@@ -118,7 +118,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests on other seeds | none stated | release 1.0: client 541 of 541 runs, enterprise 390 of 390 runs; this release: 782 of 784 runs of both builds (the 15-sense targets on seeds 2 to 10, soft, abort, NAND, time-out, statistics and tag targets on 2 to 6, the other targets on 2 to 4, the recovery slices in the client build only), the two failures in the scenario generator (fixed) and the testbench's host model (fixed), no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found; this release: the combiner, sequencer, statistics and host interface tests on seeds 2 to 11, 50 of 50 | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | lint 0 findings, 212 of 212 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 22.9 minutes for the whole `.ci/run` | `make ci` |
-| client build against release 1.0 | the release 1.0 behaviour | the combiner equal to release 1.0's in every cycle of 1.2 million simulated cycles in each build (the enterprise one without 15-sense groups); bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8, the combiner's check timed out at 10 of 15 cycles with no difference | `make lockstep-comb`, `make equiv-client` |
+| client build against release 1.0 | the release 1.0 behaviour | the combiner proved equal to release 1.0's in every cycle, in the client build and in the enterprise build without 15-sense groups (16 lanes, region buffer of 16 words), and equal in every cycle of 1.2 million simulated cycles in each build at full size; bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8; release 1.0's enterprise top gave the same completions, payloads, sense requests and statistics on the command file of the release 1.0 register test, one seed | `make equiv-client`, `make lockstep-comb`, `make rel10-top` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit at 90% or more, 63 of 63 cover points hit, the 8 of the 15-sense read among them; the per-unit figures of this run were not kept, and release 1.0's run gave every unit 97.9% or more and the bound checkers apart 96.3% or more (see Verification, Coverage) | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 70 rows: 62 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
