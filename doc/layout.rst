@@ -66,7 +66,7 @@ Every other unit was synthesized alone with the same flow and constraints (``mak
      - in the enterprise build with the 15-sense tables (``SYNTH_BUILD=enterprise``, 136,439 cells), from the encode queue's read pointer to the output ``hif_enc_job`` through the unit, every register-to-register path +996.0 ps or more. +176.6 ps in the client build before the 15-sense read, with the admission stage after the registered code table lookup, from the input ``ct_hif_active_bank`` through the admission decision to the output ``hif_ct_job_start_valid``, +216.6 ps before it
    * - ``grl_disp``
      - +29.1 ps
-     -
+     - in the client build. At the enterprise setting (``SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2 -G CORES=2"``, 127,884 cells) -81.7 ps, from the input ``sdec_disp_done`` through the done arbitration to the output ``disp_hdec_done_ready``, a path through the unit timed against the input and output budgets of a unit alone. The whole enterprise build's synthesis met the paths between units with +1,062.2 ps or more
    * - ``grl_seq``
      - +136.1 ps
      - at two streams with the 15-sense groups (``SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2"``, 123,212 cells), from the input ``comb_seq_cutting`` to the output ``seq_hif_caught`` through the unit, every register-to-register path +1,127.1 ps or more. +218.0 ps before the 15-sense read, with the time-out, on its path from ``comb_seq_cutting`` to ``seq_hif_caught`` through the unit, whose register-to-register paths keep +1,202.2 ps, +388.5 ps before it
@@ -679,6 +679,12 @@ The flow keeps no record of the parameters a netlist was built at, so ``make syn
      - the statistics unit, host interface and sequencer pass (52,358, 136,439 and 123,212 cells, 2, 22 and 7 control outputs), the combiner's synthesis failed, so the run fails
      - 1,525 s
      - 1.5 GB
+   * - ``grl_comb``
+     - enterprise
+     - ``make gl-reset``
+     - pass, 165,339 cells, 7 control outputs
+     - 587 s
+     - 1.6 GB
    * - ``grl_hif grl_stats``
      - enterprise
      - ``test-top-widest-stats``
@@ -691,9 +697,17 @@ The flow keeps no record of the parameters a netlist was built at, so ``make syn
      - fails as it must, two reads of a STATS_REGION_WIDEST word nonzero where the model gives 0
      - 420 s, test 8 s
      - 2.0 GB
+   * - ``grl_disp``
+     - enterprise
+     - ``test-top-widest-read``
+     - pass, 127,884 cells
+     - 968 s, test 12 s
+     - 1.7 GB
 
 The first run made both netlists again, because their sources had newer file times, so its wall time holds the two syntheses and a simulator build of 1,866 s, about 17 minutes of which the build was stopped to leave memory to a layout run. The peak is that of the Verilator build. That run's testbench also compared the 924 LLR columns of its 22 soft groups with the model at the combiners' outputs, a check that was still uncommitted in the working tree at the time. The planted row is ``make gl-top-planted GL_BUILD=enterprise GL_UNITS=grl_comb GL_INSTANCE=_295305_``, a deliberate test bug on a copy of the netlist. That instance is the AND gate that passes bit 4 of entry 7 of the page type 1, wordline group 3 LLR_WIDEST table to ``table_q[39]``, and swapped for an OR gate it turns that entry's +15 into -1 whenever that table is selected. The default gate of ``make gl-top-planted`` (the first XNOR gate, ``_146877_``, in the merge ahead of the region buffer) was not tried.
 
-The reset row is ``make gl-reset GL_BUILD=enterprise PNR_UNIT="grl_stats grl_hif grl_comb grl_seq"``. It made all four netlists again, the host interface's and the statistics unit's because they had no parameter record, and all four because ``syn/config.mk`` was newer than them, so its wall time is mostly the four syntheses. Its Icarus builds and runs took 12 to 25 s a unit. Every control output of the three units that ran was known in reset and for 32 cycles after it, and the host interface left the same three payload outputs unknown as in the client build. The combiner's synthesis stopped in technology mapping (``ABC failed with status F``) with memory to spare, and the flow had already removed its previous netlist. The combiner therefore has no result, and the run fails on the coverage of ``nand_req_valid`` and ``nand_data_ready``.
+The reset row is ``make gl-reset GL_BUILD=enterprise PNR_UNIT="grl_stats grl_hif grl_comb grl_seq"``. It made all four netlists again, the host interface's and the statistics unit's because they had no parameter record, and all four because ``syn/config.mk`` was newer than them, so its wall time is mostly the four syntheses. Its Icarus builds and runs took 12 to 25 s a unit. Every control output of the three units that ran was known in reset and for 32 cycles after it, and the host interface left the same three payload outputs unknown as in the client build. The combiner's synthesis stopped in technology mapping (``ABC failed with status F``) with memory to spare, and the flow had already removed its previous netlist, so that run fails on the coverage of ``nand_req_valid`` and ``nand_data_ready``. The combiner was run again alone (``PNR_UNIT=grl_comb``), its synthesis passed with the cell count and setup slack of the earlier one, and its control outputs were known in reset and for 32 cycles after it. Between the two runs every one of the top's ten control outputs is driven by a port that passed, but no single run printed the coverage verdict.
 
 ``test-top-widest-stats`` runs a 15-sense read followed by a 7-sense read on stream 0, and a 15-sense read with a saturated first pair followed by a 3-sense read on stream 1. After each of the four jobs it reads the whole statistics window over APB against the statistics model (23,025 cycles). The planted row is ``make gl-top-planted GL_BUILD=enterprise GL_UNITS=grl_stats GL_TEST=test-top-widest-stats GL_INSTANCE=_80086_``, a deliberate test bug on a copy of the netlist. That instance is the AND gate that loads the upper eight regions of stream 1's record from the record take and the head group's sense count of 15. Of the gate types that ``make gl-top-planted`` can swap, it is the only gate that feeds those 128 flops and no other flop. Swapped for an OR gate it also loads them on the 3-sense record, and STATS_REGION_WIDEST at 0x760 reads 0x00002800 where the model gives 0.
+
+The dispatcher's run made its netlist for the first time, so its wall time holds the synthesis and a simulator build of 573 s. That synthesis at ``-G STREAMS=2 -G CORES=2`` gives setup -81.7 ps at the slow corner on the path from the input ``sdec_disp_done`` to the output ``disp_hdec_done_ready`` through the unit, timed against the port budgets. The test runs without delays, so the path does not show in it.

@@ -125,9 +125,9 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns, setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
-| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup, the least slack +29.1 ps in the dispatcher (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
-| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build; `test-top-widest-read` (15-sense reads of both streams, against the model) passes with the enterprise combiner and sequencer netlists (165,339 and 123,212 cells) and fails with a gate of a 16-entry table swapped; `test-top-widest-stats` (15-sense statistics records read back over APB, against the model) passes with the enterprise host interface and statistics unit netlists (136,439 and 52,358 cells) and fails with a gate of the 16-region record swapped; the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_comb grl_seq"`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_hif grl_stats" GL_TEST=test-top-widest-stats`, `make gl-test PNR_UNIT=grl_sdec` |
-| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge; at the enterprise top's parameters the sequencer, host interface and statistics unit pass at full size, and the combiner's synthesis failed, so it has no result | `make gl-reset`, `make gl-reset GL_BUILD=enterprise` |
+| synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup but the dispatcher at the enterprise setting, -81.7 ps on a path from input to output through the unit (listed in Known issues), and the least slack of the others +29.1 ps in the dispatcher of the client build (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
+| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build; `test-top-widest-read` (15-sense reads of both streams, against the model) passes with the enterprise combiner and sequencer netlists (165,339 and 123,212 cells) and fails with a gate of a 16-entry table swapped; `test-top-widest-stats` (15-sense statistics records read back over APB, against the model) passes with the enterprise host interface and statistics unit netlists (136,439 and 52,358 cells) and fails with a gate of the 16-region record swapped; `test-top-widest-read` also passes with the enterprise dispatcher netlist (127,884 cells); the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_comb grl_seq"`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_hif grl_stats" GL_TEST=test-top-widest-stats`, `make gl-top GL_BUILD=enterprise GL_UNITS=grl_disp`, `make gl-test PNR_UNIT=grl_sdec` |
+| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge; the four taken again at full size and the enterprise top's parameters, the combiner in a second run after its synthesis failed in the first | `make gl-reset`, `make gl-reset GL_BUILD=enterprise` |
 
 ### Unit layout
 
@@ -161,6 +161,7 @@ Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
+- The dispatcher synthesized alone at the enterprise setting (`make synth-unit-grl_disp SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2 -G CORES=2"`) has -81.7 ps of setup slack at the slow corner, from the input `sdec_disp_done` through the done arbitration to the output `disp_hdec_done_ready` (see Layout, Synthesis). The path runs from an input to an output through the unit and is timed against the input and output budgets of a unit alone, and the whole enterprise build's synthesis met every path between units with +1,062.2 ps or more, but no later synthesis of the whole build has run. The fix, arbitration from registered state, has not been made, so the figure is listed as a miss of this release.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
 - The host interface's layout size has a 3-bit tag, so its descriptor and completion fields are not in the specified places (see Layout, Unit settings). Only the layout's copy of the package is reduced, and the product's builds keep the specified fields.
 - Both whole builds have -2.3 ps of hold slack at the fast corner, because their clocks are ideal and no hold repair has run on a whole build (see Layout, Synthesis). It is a figure before clock tree synthesis and hold repair, not a logic fault.
@@ -171,7 +172,7 @@ Targets missed or not yet measured:
 - `make gl-reset` holds every unit input at zero, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures of the whole builds and of the soft core, the runs on other seeds of the unit tests other than the combiner, sequencer, statistics unit and host interface tests, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
-- The gate-level runs of the 15-sense logic are two top-level tests, `test-top-widest-read` with the enterprise combiner and sequencer netlists and `test-top-widest-stats` with the enterprise host interface and statistics unit netlists, and `make gl-reset` on the combiner's routed `WIDEST=1` netlist and on the full-size enterprise netlists of the sequencer, host interface and statistics unit. The combiner's full-size enterprise netlist has no reset result, because its synthesis failed in that run, and the enterprise top with the dispatcher's netlist has not run (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
+- The gate-level runs of the 15-sense logic are two top-level tests, `test-top-widest-read` with the enterprise combiner and sequencer netlists and with the dispatcher's, and `test-top-widest-stats` with the enterprise host interface and statistics unit netlists, and `make gl-reset` on the combiner's routed `WIDEST=1` netlist and on the full-size enterprise netlists of the four changed units. The other 15-sense tests have not run at gate level (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the model with the widest threshold at its reset value, and release 1.0 itself runs its command file only in `make rel10-top`, which is outside CI because it needs the git history (see Verification, Client build against release 1.0). In that run, on seed 1, release 1.0's enterprise top gave the same completion entries, payload, sense requests and statistics as this release, and it differed only in the ID version, the `SOFT_WIDEST` addresses and the sense count of a statistics record, which this release added. The comparison covers one scenario on one seed.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
