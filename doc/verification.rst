@@ -644,7 +644,7 @@ Twelve of them belong to the 15-sense read. Each sense count has a point (``cove
 Results
 ~~~~~~~
 
-The clean-clone run of ``.ci/run`` on this release (commit 637a64f) measured 2,473 of 2,489 points, 99.4 %, with 30 excluded, over the 212 tests of the list, and every one of the 63 cover points was hit. The target passed, so every unit was at 90 % or more, but the per-unit figures of that run were not kept. The table below gives the per-unit figures of release 1.0's run over 195 tests, in which every one of the 55 cover points of that release was hit.
+The clean-clone run of ``.ci/run`` on this release (commit 1a578e7) measured the figures below over the 214 tests of the list, and every one of the 67 cover points was hit. The bound checkers, counted apart, were at 96.3 % or more in every unit.
 
 .. list-table::
    :header-rows: 1
@@ -661,9 +661,9 @@ The clean-clone run of ``.ci/run`` on this release (commit 637a64f) measured 2,4
      - 132
      - 99.2 %
    * - ``rtl/comb``
-     - 106
+     - 119
      - 0
-     - 106
+     - 119
      - 100 %
    * - ``rtl/common``
      - 161
@@ -691,9 +691,9 @@ The clean-clone run of ``.ci/run`` on this release (commit 637a64f) measured 2,4
      - 279
      - 99.6 %
    * - ``rtl/hif``
-     - 505
+     - 526
      - 0
-     - 505
+     - 526
      - 100 %
    * - ``rtl/sdec``
      - 427
@@ -701,14 +701,14 @@ The clean-clone run of ``.ci/run`` on this release (commit 637a64f) measured 2,4
      - 418
      - 97.9 %
    * - ``rtl/seq``
-     - 194
+     - 213
      - 0
-     - 194
-     - 100 %
+     - 212
+     - 99.5 %
    * - ``rtl/stats``
-     - 97
+     - 106
      - 0
-     - 97
+     - 106
      - 100 %
    * - ``rtl/top``
      - 1
@@ -716,9 +716,9 @@ The clean-clone run of ``.ci/run`` on this release (commit 637a64f) measured 2,4
      - 1
      - 100 %
    * - whole design
-     - 2,427
+     - 2,489
      - 30
-     - 2,412
+     - 2,473
      - 99.4 %
 
 The coverage phase took 19.0 minutes with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases.
@@ -1246,7 +1246,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of ``.ci/run`` on a clean clone of this release (commit 637a64f), with an empty HOME and no layout run beside it, took 22.9 minutes (``make ci`` reported 1,368 s), against 19.2 minutes on release 1.0 before the 15-sense read's tests, mutants and proofs. The commits after it change the LLR monitor of the testbench (its first clock edge), the scenario of ``test-top-widest-written`` on other seeds and documents. The phases of this run took:
+One run of ``.ci/run`` on a clean clone of this release (commit 1a578e7), with an empty HOME and no layout run beside it, took 32.2 minutes (``make ci`` reported 1,918 s), against 22.9 minutes for the run before this release's last additions and 19.2 minutes on release 1.0. A gate-level top-level run and its synthesis shared the machine for the first 19 minutes, and the list has two more tests, among them the 15-sense recovery slice of 126 s, so the run is about two minutes over the aim of half an hour. The commit after it changes documents only. The phases of this run took:
 
 .. list-table::
    :header-rows: 1
@@ -1259,23 +1259,23 @@ One run of ``.ci/run`` on a clean clone of this release (commit 637a64f), with a
    * - lint, both builds with either RAM body, and Verible's format
      - ``make lint``
      - 4
-     - 9.9
+     - 14.5
    * - formal, 55 tasks
      - ``make formal``
      - 4
-     - 7.4
+     - 9.2
    * - elaboration, the three cores alone and both builds around them
      - ``make elab``
      - 3
-     - 9.9
-   * - tests with coverage, 212 tests
+     - 13.4
+   * - tests with coverage, 214 tests
      - ``make coverage``
      - 1
-     - 22.8
+     - 32.0
    * - mutants, 70 rows
      - ``make mutants``
      - 2
-     - 15.7
+     - 22.4
 
 The coverage lane was the longest, and within it the recovery slices are the longest tests.
 
