@@ -385,7 +385,7 @@ Read flow and decoders
      - model only, ``make sdec-sweep-widest`` outside CI (8 minutes on two processes): 3.780 dB against 3.682 dB, gap 0.098 dB, and 0.041 dB better than the 7-sense path's 3.822 dB
      - none
    * - a 15-sense group of the default code in 15 x 144 beats plus a fixed latency, with no stall of the combiner's own
-     - ``comb-cycles``, also run by ``test-comb-widest``: 2,168 cycles against a bound of 2,168 taken from the 3-sense group's latency of 8, which must not pass 16 cycles, and 0 stalls
+     - ``comb-cycles``, also run by ``test-comb-widest``: 2,168 cycles against a bound of 2,168 taken from the 3-sense group's latency of 8, which the testbench limits to 16 cycles of its own choosing, and 0 stalls
      - ``cover_comb_group_widest``
    * - every width of the 15-sense read, each fallback and a saturated offset
      - ``test-seq``, ``test-top-widest-*``
@@ -618,7 +618,7 @@ Cover points
 
 The scenarios of the test plan that can be seen at a unit's ports are ``cover property`` statements at the end of the unit's bound checker, named ``cover_<unit>_<scenario>``. Those that only the testbench sees (a completion status of the host interface, a stream reaching its time-out) are ``cover property`` statements in ``grl_tb_top``, named ``cover_tb_<scenario>``. Verilator keeps user cover points of the testbench files although their line coverage is off. ``dv/coverage/points.txt`` lists the 67 points with the plan item each stands for, and every one must be hit.
 
-Twelve of them belong to the 15-sense read. Each sense count has a point (``cover_seq_soft_group_3``, ``_7`` and ``_15``, a sense of that group size taken by the combiner), and ``cover_comb_group_widest`` and ``cover_comb_widest_error`` show a 15-sense group merged whole and one ended by an error or a time-out. ``cover_seq_width_widest`` is a 15-sense read chosen after the hard steps, ``cover_seq_start_widest`` a start-at-soft request of 15 that is granted and ``cover_seq_offset_saturated`` a 15-sense offset clipped at either end. Six points stand for the fallbacks:
+Twelve of them belong to the 15-sense read. ``cover_seq_soft_group_15`` is a sense of a 15-sense group taken by the combiner, beside the release 1.0 points of 3 and 7 senses (``cover_seq_soft_group_3`` and ``_7``), and ``cover_comb_group_widest`` and ``cover_comb_widest_error`` show a 15-sense group merged whole and one ended by an error or a time-out. ``cover_seq_width_widest`` is a 15-sense read chosen after the hard steps, ``cover_seq_start_widest`` a start-at-soft request of 15 that is granted and ``cover_seq_offset_saturated`` a 15-sense offset clipped at either end. Six points stand for the fallbacks:
 
 .. list-table::
    :header-rows: 1

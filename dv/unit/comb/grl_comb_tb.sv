@@ -423,8 +423,7 @@ module grl_comb_tb #(
 
   // the fixed latency is that of the 3-sense group, and the wider groups may add only their beats
   task automatic run_cycles();
-    // the architecture gives no figure for the fixed latency, so the 3-sense group's latency is
-    // held to 16 cycles here
+    // a limit of the testbench's own, since no latency figure is specified
     localparam int unsigned LATENCY_MAX = 16;
     int unsigned cycles  [SETS];
     int unsigned beats;
