@@ -42,7 +42,7 @@ Ports
    * - ``nand_req``
      - out
      - S x 65 (client), S x 67 (enterprise)
-     - sense request, ``nand_port_req_t`` in the client build and ``nand_port_req_wide_t`` in the enterprise build (section "NAND channel streams")
+     - sense request, a plain vector laid out as ``nand_port_req_t`` in the client build and as ``nand_port_req_wide_t`` in the enterprise build (section "NAND channel streams")
    * - ``nand_data_valid``, ``nand_data_ready``
      - in, out
      - S

@@ -67,6 +67,7 @@ module grl_hif_bind;
       .tables_regs_error  (tables_regs_error),
       .commit             (commit),
       .hif_seq_page_cfg   (hif_seq_page_cfg),
+      .hif_comb_llr       (hif_comb_llr),
       .hif_comb_llr_widest(hif_comb_llr_widest)
   );
 
