@@ -95,10 +95,12 @@ lockstep-comb:
 	EQUIV_DIR=$(BUILD)/equiv JOBS=$(JOBS) dv/equiv/lockstep.sh
 
 # release 1.0's enterprise top beside this release's on the command file of
-# test-top-widest-release10; outside ci because it needs the git history
+# test-top-widest-release10 (scenario seed REL10_SEED); outside ci because it needs the git history
+REL10_SEED ?= 1
 .PHONY: rel10-top
 rel10-top:
-	REL10_DIR=$(BUILD)/rel10 JOBS=$(JOBS) PYTHON=$(PYTHON) SIM_SEED=$(SIM_SEED) dv/equiv/rel10.sh
+	REL10_DIR=$(BUILD)/rel10 JOBS=$(JOBS) PYTHON=$(PYTHON) SIM_SEED=$(SIM_SEED) SEED=$(REL10_SEED) \
+		dv/equiv/rel10.sh
 
 # the longest tests and the first users of the shared simulator builds start first, the
 # rest in list order; a shared build is made by its first user while the others wait on its lock

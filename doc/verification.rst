@@ -1175,7 +1175,7 @@ Three differences were found while the harnesses were built, and each one needs 
 
 The script compares the completion entries matched by cookie, in every field but the phase bit, and every other host memory write by address, data and strobes. It also compares the requests of each stream in order (the two high bits of this release's requests must be zero), the register accesses in order, and the testbenches' notes. The accesses of the interrupt handler, the completion consumer and the submitter (``INT_STATUS``, ``CQ_HEAD`` and ``SQ_HEAD``) are left out of the register comparison, because their number follows the timing. Three differences are expected, and each run lists them: the ``ID`` version, the ``SOFT_WIDEST`` answers, and the sense count (3 or 7) in bits 15:12 of word 4 of a statistics record, which release 1.0 reads as zero. Any other difference fails the target, and so does a failed run of either testbench, a build error or a missing history. The target is outside CI because it needs the history.
 
-In the runs of ``make rel10-top`` (seed 1, simulator seed 1), both testbenches passed their own checks, and the two releases agreed in all 24 completion entries, 816 payload beats, 332 sense requests, 193 register reads and 2,148 register writes, apart from the expected differences. The completions came in the same order. The first sense request of the first group of jobs came 108 cycles later in this release than in release 1.0, that of the second group 218 cycles later, and the run took 151,209 cycles against 150,991. This matches one added wait state on each of the 108 accesses to the retry, soft, table and ``SOFT_WIDEST`` registers ahead of each group and the two ``SOFT_WIDEST`` accesses between the groups. The comparison was also run on copies of the traces with one value changed: the iterations and the cookie of an entry, one payload bit, the offset of a request and its high bits, ``STATS_SENSES``, and a record's sense count set to 15. It failed on each of the seven copies.
+In the runs of ``make rel10-top`` (seed 1, simulator seed 1), both testbenches passed their own checks, and the two releases agreed in all 24 completion entries, 816 payload beats, 332 sense requests, 193 register reads and 2,148 register writes, apart from the expected differences. The completions came in the same order. The first sense request of the first group of jobs came 108 cycles later in this release than in release 1.0, that of the second group 218 cycles later, and the run took 151,209 cycles against 150,991. This matches one added wait state on each of the 108 accesses to the retry, soft, table and ``SOFT_WIDEST`` registers ahead of each group and the two ``SOFT_WIDEST`` accesses between the groups. The comparison was also run on copies of the traces with one value changed: the iterations and the cookie of an entry, one payload bit, the offset of a request and its high bits, ``STATS_SENSES``, and a record's sense count set to 15. It failed on each of the seven copies. The target passed again on seed 1 after its trace module moved into a file of its own (``dv/equiv/grl_rel10_mon.sv``), and on scenario seeds 2 to 5 (``make rel10-top REL10_SEED=n``), each with 24 equal completion entries, 816 equal payload beats and 332 equal sense requests and only the expected differences.
 
 Elaboration
 -----------

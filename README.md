@@ -118,7 +118,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests on other seeds | none stated | release 1.0: client 541 of 541 runs, enterprise 390 of 390 runs; this release: 782 of 784 runs of both builds (the 15-sense targets on seeds 2 to 10, soft, abort, NAND, time-out, statistics and tag targets on 2 to 6, the other targets on 2 to 4, the recovery slices in the client build only), the two failures in the scenario generator (fixed) and the testbench's host model (fixed), no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found; this release: the combiner, sequencer, statistics and host interface tests on seeds 2 to 11, 50 of 50 | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
 | lint, tests, formal, elaboration | pass | lint 0 findings, 214 of 214 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 32.2 minutes for the whole `.ci/run`, two minutes over the aim of half an hour with a gate-level run beside it for 19 minutes | `make ci` |
-| client build against release 1.0 | the release 1.0 behaviour | the combiner proved equal to release 1.0's in every cycle, in the client build and in the enterprise build without 15-sense groups (16 lanes, region buffer of 16 words), and equal in every cycle of 1.2 million simulated cycles in each build at full size; bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8; release 1.0's enterprise top gave the same completions, payloads, sense requests and statistics on the command file of the release 1.0 register test, one seed | `make equiv-client`, `make lockstep-comb`, `make rel10-top` |
+| client build against release 1.0 | the release 1.0 behaviour | the combiner proved equal to release 1.0's in every cycle, in the client build and in the enterprise build without 15-sense groups (16 lanes, region buffer of 16 words), and equal in every cycle of 1.2 million simulated cycles in each build at full size; bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8; release 1.0's enterprise top gave the same completions, payloads, sense requests and statistics on the command file of the release 1.0 register test, scenario seeds 1 to 5 | `make equiv-client`, `make lockstep-comb`, `make rel10-top REL10_SEED=n` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 67 of 67 cover points hit, the 12 of the 15-sense read among them | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 70 rows: 62 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
@@ -173,7 +173,7 @@ Targets missed or not yet measured:
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
 - The synthesis figures of the whole builds and of the soft core, the runs on other seeds of the unit tests other than the combiner, sequencer, statistics unit and host interface tests, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
 - The gate-level runs of the 15-sense logic are two top-level tests, `test-top-widest-read` with the enterprise combiner and sequencer netlists and with the dispatcher's, and `test-top-widest-stats` with the enterprise host interface and statistics unit netlists, and `make gl-reset` on the combiner's routed `WIDEST=1` netlist and on the full-size enterprise netlists of the four changed units. The other 15-sense tests have not run at gate level (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
-- The release 1.0 outcome that `test-top-widest-release10` expects comes from the model with the widest threshold at its reset value, and release 1.0 itself runs its command file only in `make rel10-top`, which is outside CI because it needs the git history (see Verification, Client build against release 1.0). In that run, on seed 1, release 1.0's enterprise top gave the same completion entries, payload, sense requests and statistics as this release, and it differed only in the ID version, the `SOFT_WIDEST` addresses and the sense count of a statistics record, which this release added. The comparison covers one scenario on one seed.
+- The release 1.0 outcome that `test-top-widest-release10` expects comes from the model with the widest threshold at its reset value, and release 1.0 itself runs its command file only in `make rel10-top`, which is outside CI because it needs the git history (see Verification, Client build against release 1.0). In those runs, on scenario seeds 1 to 5, release 1.0's enterprise top gave the same completion entries, payload, sense requests and statistics as this release, and it differed only in the ID version, the `SOFT_WIDEST` addresses and the sense count of a statistics record, which this release added. The comparison covers one scenario on five seeds.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
 - The plant draws no difference between wordline groups, so the 16-entry tables of the four wordline groups of a page type differ only by the design rate the generator is given (see Verification, Recovery sets). The test data is weaker, and the tests still check that every group's table is used.
 - `make equiv-client` checks the sequencer against release 1.0 for only 8 cycles, before any job completes, and the statistics unit for 18, while it proves the combiner equal in every cycle, in the client build and in the enterprise build without 15-sense groups, at 16 lanes with a region buffer of 16 words (see Verification, Client build against release 1.0). The bounded checks are weak, and no difference was found, and the combiner was also equal to release 1.0's in every cycle of `make lockstep-comb`.
