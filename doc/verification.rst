@@ -133,7 +133,7 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-top-tags-reset-*``
      - reset with 64 hard, retry, soft and encode jobs submitted, 7 of them in the full completion ring of 8 entries and the other 57 in flight, registers read at their reset values, then a wave of 64 jobs on every tag, model-exact. The testbench fails on any write to the payload buffer of a job from before the reset and on any completion of such a job
    * - ``test-top-widest-*``
-     - the 15-sense read at the top: end to end model-exact in channel LLRs, decisions, iterations and counts (``-read``), 3-, 7- and 15-sense jobs on both streams (``-mixed``), aborts at every point of a 15-sense group (``-abort``), time-outs mid-group with clear and tag reuse (``-tmo``), ``SOFT_WIDEST`` and ``LLR_WIDEST`` writes during a group (``-written``), a 15-sense statistics record followed by a 7- and a 3-sense record (``-stats``), release 1.0 register writes only with the reset value of ``SOFT_WIDEST`` (``-release10``), budgets of 17 to 14 with R = 8 (``-budgets``) and saturated offsets (``-saturate``); in the client build a start-at-soft request of 15 that runs 3 (``-start-client``), PSLVERR at every new address (``-regs-client``) and the release 1.0 request layout (``-layout-client``)
+     - the 15-sense read at the top: end to end model-exact in channel LLRs, decisions, iterations and counts (``-read``), 3-, 7- and 15-sense jobs on both streams (``-mixed``), aborts at every point of a 15-sense group (``-abort``), time-outs mid-group with clear and tag reuse (``-tmo``), NAND errors on the center, the eighth and the last sense of a group with tag reuse (``-nand-error``), ``SOFT_WIDEST`` and ``LLR_WIDEST`` writes during a group (``-written``), a 15-sense statistics record followed by a 7- and a 3-sense record (``-stats``), release 1.0 register writes only with the reset value of ``SOFT_WIDEST`` (``-release10``), budgets of 17 to 14 with R = 8 (``-budgets``) and saturated offsets (``-saturate``); in the client build a start-at-soft request of 15 that runs 3 (``-start-client``), PSLVERR at every new address (``-regs-client``) and the release 1.0 request layout (``-layout-client``)
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
@@ -290,7 +290,7 @@ Host interface and errors
      - ``test-top-axi-errors`` (SLVERR and DECERR on payload writes, under backpressure), ``test-top-enc-errors-*`` (errors on an encode's payload reads and on its CRC and parity writes), ``test-top-fatal`` (a submission fetch error and a completion write error, each fatal, then reset)
      - ``cover_seq_status_host_write_error``, ``cover_tb_cpl_host_read_error``
    * - NAND errors and data-channel faults
-     - ``test-top-nand-error-*``, ``test-top-soft-nand-error-*``, ``test-top-nand-fault-*``
+     - ``test-top-nand-error-*``, ``test-top-soft-nand-error-*``, ``test-top-nand-fault-*``, ``test-top-widest-nand-error`` (an error flag on sense position 0, 7 or 14 of a 15-sense group, from the start and after three failing hard reads, on both streams. Every sense of the group must be requested and its last beat taken before the completion entry is written. The completion is NAND_ERROR with every field from the model, the statistics count the job and its senses but no soft decode or check, and the record of the stream and page type keeps the clean group read before. Each tag then runs a 15-sense job that must be model-exact, and the records must follow those groups)
      - ``cover_comb_nand_error``, ``cover_comb_sense_error``, ``cover_seq_status_nand_error``, ``cover_disp_hdec_stop``
    * - NAND channel time-out
      - ``test-top-tmo-*`` (25 targets: the 19 described under NAND channel time-out, ``test-top-tmo-crowd-*``, and ``test-top-tmo-masked-*`` and ``test-top-tmo-meet-*`` below)
@@ -1301,6 +1301,8 @@ A bank or output buffer of the dispatcher is always owned by a tag (``tag_busy_c
 The sequencer unit test accepts, for a job that was in flight while its stream was in fault and had no sense cut, either its normal completion or the NAND_ERROR completion of a job stopped before its next sense, because the test does not follow the sequencer's picks. Jobs with a cut sense are checked exactly, and the top-level time-out tests check every job against the time-out rules of the reference model.
 
 The clear test keeps a caught job from completing by a full completion ring. A clear is refused while a caught job still holds a decoder bank, because the caught bit stays set until the job's completion is offered and a completion waits until the dispatcher holds nothing for the job. The tests reach that case only when the firmware model's first clear happens to come early enough, and no test requires it.
+
+The die model flags every sense of a page offset, and the center of a soft group after hard reads repeats the offset of a hard read, so no top-level test flags the center sense of such a group. ``test-top-widest-nand-error`` flags the center of start-at-soft groups only, and positions 7 and 14 after hard reads.
 
 The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot, and counter saturation is checked only in the unit test.
 

@@ -361,13 +361,14 @@ $(eval $(call TOP_TEST,test-top-walk-written-step-enterprise,enterprise,walk_wri
 test-top-walk-client test-top-walk-enterprise: export SIM_TIMEOUT := 900
 
 # the 15-sense soft read of the enterprise build: model-exact groups after hard steps and from
-# the start, widths mixed on both streams, aborts and time-outs inside a group, table and step
-# writes during a group, the statistics record of 15 senses then 7 or 3, release 1.0 firmware,
-# budgets of 17 to 14, saturated offsets; and the client build keeping release 1.0
+# the start, widths mixed on both streams, aborts, time-outs and NAND errors inside a group, table
+# and step writes during a group, the statistics record of 15 senses then 7 or 3, release 1.0
+# firmware, budgets of 17 to 14, saturated offsets; and the client build keeping release 1.0
 $(eval $(call TOP_TEST,test-top-widest-read,enterprise,widest_read))
 $(eval $(call TOP_TEST,test-top-widest-mixed,enterprise,widest_mixed))
 $(eval $(call TOP_TEST,test-top-widest-abort,enterprise,widest_abort))
 $(eval $(call TOP_TEST,test-top-widest-tmo,enterprise,widest_tmo))
+$(eval $(call TOP_TEST,test-top-widest-nand-error,enterprise,widest_nand_error))
 $(eval $(call TOP_TEST,test-top-widest-written,enterprise,widest_written))
 $(eval $(call TOP_TEST,test-top-widest-stats,enterprise,widest_stats))
 $(eval $(call TOP_TEST,test-top-widest-release10,enterprise,widest_release10))
