@@ -1312,7 +1312,7 @@ The top-level abort tests reach the stages after the last sense (decoding, drain
 
 Verilator 5.052 does not ignore a write to a part-select that starts past the end of a packed value, as the language requires. It wraps the start index and can write into the next element of an unpacked array, so the testbenches fill a multi-dimensional packed value through a flat vector.
 
-The firmware model's strict completion rule (no corrected count unless the status is OK, no step other than 15 without a sense, no step beyond the job's retries and no senses beyond its budget) is switched on by the host-side scenarios only. The older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie, and a HOST_WRITE_ERROR completion without its corrected count, while ``test-top-early-fields-*`` and ``test-top-write-errors-*`` compare every field of such completions with the model. The specification does not define the best offset of a job that ended before any decode, so those tests leave it out. An encode payload read on the fetch's ID would pass the host memory model, which checks read IDs only against their region.
+The firmware model's strict completion rule (no corrected count unless the status is OK, no step other than 15 without a sense, no step beyond the job's retries and no senses beyond its budget) is switched on by the host-side scenarios only. The older tests compare NAND_ERROR and ABORTED completions by tag, status and cookie, and a HOST_WRITE_ERROR completion without its corrected count, while ``test-top-early-fields-*`` and ``test-top-write-errors-*`` compare every field of such completions with the model. The specification does not define the best offset of a job that ended before any decode, so those tests leave it out. ``test-top-widest-nand-error`` compares it for start-at-soft jobs with the model's value, the center of the group. An encode payload read on the fetch's ID would pass the host memory model, which checks read IDs only against their region.
 
 ``grl_pkg`` reads the code record words through packed structs (``rec_word0_t`` to ``rec_word7_t``), proved equivalent with Yosys to the bit slices they replaced at the product's sizes. Their reserved fields have fixed widths, so a smaller ``COL_W``, ``M_ROWS_W``, ``ROW_W`` or ``SHORTEN_W`` would move the fields above it, and the record would no longer follow the interface specification's layout. No setting changes those widths. The layout runs' ``SHIFT_W`` of 6 narrows ``parity_shift``, the top field of word 1, which keeps its low bits in place as the slices did.
 
