@@ -133,13 +133,17 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-top-tags-reset-*``
      - reset with 64 hard, retry, soft and encode jobs submitted, 7 of them in the full completion ring of 8 entries and the other 57 in flight, registers read at their reset values, then a wave of 64 jobs on every tag, model-exact. The testbench fails on any write to the payload buffer of a job from before the reset and on any completion of such a job
    * - ``test-top-widest-*``
-     - the 15-sense read at the top: end to end model-exact in channel LLRs, decisions, iterations and counts (``-read``), 3-, 7- and 15-sense jobs on both streams (``-mixed``), aborts at every point of a 15-sense group (``-abort``), time-outs mid-group with clear and tag reuse (``-tmo``), ``SOFT_WIDEST`` and ``LLR_WIDEST`` writes during a group (``-written``), a 15-sense statistics record followed by a 7- and a 3-sense record (``-stats``), release 1.0 register writes only with the reset value of ``SOFT_WIDEST`` (``-release10``), budgets of 17 to 14 with R = 8 (``-budgets``) and saturated offsets (``-saturate``); in the client build a start-at-soft request of 15 that runs 3 (``-start-client``), PSLVERR at every new address (``-regs-client``) and the release 1.0 request layout (``-layout-client``)
+     - the 15-sense read at the top: end to end model-exact in channel LLRs, decisions, iterations and counts (``-read``), 3-, 7- and 15-sense jobs on both streams (``-mixed``), aborts at every point of a 15-sense group (``-abort``), time-outs mid-group with clear and tag reuse (``-tmo``), ``SOFT_WIDEST`` and ``LLR_WIDEST`` writes during a group (``-written``), a widest threshold written while a read job's deciding read is held on the port (``-written-held``), a 15-sense statistics record followed by a 7- and a 3-sense record (``-stats``), release 1.0 register writes only with the reset value of ``SOFT_WIDEST`` (``-release10``), budgets of 17 to 14 with R = 8 (``-budgets``) and saturated offsets (``-saturate``); in the client build a start-at-soft request of 15 that runs 3 (``-start-client``), PSLVERR at every new address (``-regs-client``) and the release 1.0 request layout (``-layout-client``)
    * - ``sdec-top-cycles``, ``enc-top-cycles``
      - soft decode and encode cycles per default codeword at the top level
    * - ``hdec-top-cycles``
      - hard decode cycles per default codeword measured at the top level, NAND returning one beat per cycle
 
-The channel LLRs are compared at the combiners' outputs in ``test-top-widest-read``, ``test-top-widest-mixed``, ``test-top-widest-written`` and ``test-top-soft-client``. A monitor in the testbench (``grl_tb_llr_mon``) writes every soft column that the dispatcher accepts, with its tag, bank, code, column, flags, hard bits and LLRs, and ``dv/tb/llr_check.py`` compares them after the run with the columns built from the model's LLRs and center sense: columns from the first unshortened one, positions below S as hard 0 and +15, lanes at or above Z as zero. A missing, extra or different column fails the test, as do a missing or empty dump and a scenario without a checked group. The four tests compare 22, 30, 5 and 29 soft groups, 924, 1,200, 200 and 1,358 columns, and every one was equal to the model. In ``-written`` the group running during the table writes is compared with its latched table, and compared with the new table it gives 200 failing columns.
+The channel LLRs are compared at the combiners' outputs in ``test-top-widest-read``, ``test-top-widest-mixed``, ``test-top-widest-written``, ``test-top-widest-written-held`` and ``test-top-soft-client``. A monitor in the testbench (``grl_tb_llr_mon``) writes every soft column that the dispatcher accepts, with its tag, bank, code, column, flags, hard bits and LLRs, and ``dv/tb/llr_check.py`` compares them after the run with the columns built from the model's LLRs and center sense: columns from the first unshortened one, positions below S as hard 0 and +15, lanes at or above Z as zero. A missing, extra or different column fails the test, as do a missing or empty dump and a scenario without a checked group. A scenario that asks for the comparison always leaves its expectation file, an empty one when no job of it has a soft group, and an empty expectation fails, so the comparison cannot be skipped. Scenarios that never ask leave no file and run no comparison. The five tests compare 22, 30, 5, 2 and 29 soft groups, 924, 1,200, 200, 80 and 1,358 columns, and every one was equal to the model. In ``-written`` the group running during the table writes is compared with its latched table, and compared with the new table it gives 200 failing columns.
+
+A write or an abort that a scenario places inside a 15-sense group by a beat or request count is also checked where it lands. The script command ``expect_below`` follows the write or the abort at once and fails unless the job's request or beat count is still below a bound, which is taken from the code's beats per sense (40 for ``z256``) and the group size. In ``test-top-widest-written`` the step and table writes must come before the group's 15th request and its last beat, and the threshold write before the last beat of its group. In ``test-top-widest-abort`` every abort must come before the group's last beat (beat 600, or 720 after three hard reads), the abort with the center offered before the first request is taken, the one with senses outstanding before the 15th request, and the one while merging within the first four senses (160 beats). In the runs of ``make test-top-widest-written`` and ``make test-top-widest-abort`` the writes came at request 3 and beat 26, and the aborts at beats 0, 134, 529 and 120 (three hard reads and no beat of the group). Both tests and ``test-top-widest-written-held`` also passed on seeds 2 to 4, with ``SEED`` and ``SIM_SEED`` set alike.
+
+Each of these checks was shown to fail on a copy with a fault planted in the scenario. An empty job list for the comparison in ``-written-held`` failed the LLR check, and the same fault in ``-written`` passes on the generator without the empty file. The step and table writes moved after the group's last beat, the last-senses abort moved after it into the decode, and the merging abort moved to the sixth sense each failed ``expect_below``, and the first two pass without it. In ``-written-held`` a threshold written after the job completed, and a job modelled with the old threshold, each failed on the senses issued.
 
 NAND channel time-out
 ~~~~~~~~~~~~~~~~~~~~~
@@ -367,7 +371,7 @@ Read flow and decoders
      - ``test-top-soft-tables-*``. Each page is chosen so that the tables a wrong choice would use decode it otherwise. ``test-top-widest-mixed`` writes a 16-entry table of its own for every page type and wordline group and compares the channel LLRs of every group with the model, and ``test-top-widest-written`` writes ``LLR_WIDEST`` during a group
      - none
    * - soft merge of up to 15 senses into region indices and ones counts
-     - every soft read test, whose decodes and payloads follow the model's merge and mapping of every sense. ``test-top-soft-erasure-*`` and ``test-top-soft-saturated-*`` place hand-made bits in the weakest and the strongest regions. ``test-comb`` and ``test-comb-widest`` check every lane's LLR, the region counts and the ones counts at the combiner port, cut senses included, and four top-level tests compare the channel LLRs at the combiners' outputs (see Tests)
+     - every soft read test, whose decodes and payloads follow the model's merge and mapping of every sense. ``test-top-soft-erasure-*`` and ``test-top-soft-saturated-*`` place hand-made bits in the weakest and the strongest regions. ``test-comb`` and ``test-comb-widest`` check every lane's LLR, the region counts and the ones counts at the combiner port, cut senses included, and five top-level tests compare the channel LLRs at the combiners' outputs (see Tests)
      - none
    * - bank grants for the hard decoder and every soft core, round robin between streams and cores, two output buffers
      - ``test-top-soft-mixed`` (both streams into both soft cores, with hard decodes between), ``test-top-traffic-*``, ``test-top-miscorrect`` (two failed checks in one job, which would hold both output buffers). ``test-disp`` fails when a waiting stream sees more than two groups of the other stream start first, or when the soft groups of the two cores differ by more than a factor of 3, and requires every decoder to be drained
@@ -431,6 +435,9 @@ Read flow and decoders
      - none
    * - a soft step written during a soft group
      - ``test-top-walk-written-step-*``: ``SOFT_CFG`` is written while a soft group's center sense is held on the port, and every pair of the group must still lie at one step from the center
+     - none
+   * - a widest threshold written before the deciding read's last beat
+     - ``test-top-widest-written-held``: the stream is held with ready low until the deciding read is offered, first a retry after the default read's last beat and then a default read, and ``SOFT_WIDEST`` is written before the hold is released. The threshold raised from 300 to its reset value must give 7 senses, and lowered back to 300 it must give 15. The generator requires that the old value gives the other width in each case
      - none
    * - refused descriptors behind a full completion ring
      - ``test-top-stall-refused-*``: with the ring full and every job slot free, ``SQ_HEAD`` stops after exactly four refusals, and every entry is written once when firmware consumes again

@@ -25,6 +25,8 @@ HOST_READ_ERROR, HOST_WRITE_ERROR, INVALID_DESC, BAD_CODE, TAG_IN_USE = 5, 6, 7,
 STEP_SOFT, STEP_NONE = 9, 15
 
 MODE_EXACT, MODE_ANY = 0, 1
+# job progress counts of the testbench
+PROGRESS = dict(nreq=0, nbeat=1, nlast=2, aw=3, w=4, done=5)
 
 SQ_BASE = 0x0000_0001_0000_0000
 CQ_BASE = 0x0000_0000_8000_0000
@@ -86,6 +88,10 @@ SOFT_CORES = {False: 1, True: 2}
 
 def load_code(name):
     return Code.load(CODES / f"{name}.json")
+
+
+def sense_beats(code):
+    return (code.n - code.shorten) // 256
 
 
 def bits_to_beats(bits):
@@ -248,6 +254,7 @@ class Scenario:
         self.widest_step = [0] * 4
         self.llr_widest = {}
         self.llr_jobs = []
+        self.llr_asked = False
         if self.enterprise:
             self.llr_widest = {(p, g): list(mapper.DEFAULT_WIDEST_TABLES[p])
                                for p in range(4) for g in range(groups)}
@@ -627,6 +634,7 @@ class Scenario:
         """Compare the channel LLRs of the soft groups of these jobs at the combiners' outputs.
         Every soft group of the test must be among them, because any other is an extra one."""
         last = self.next_job - 1 if last is None else last
+        self.llr_asked = True
         for idx in range(first, last + 1):
             if self.jobs[idx].get("outcome", {}).get("soft") is not None:
                 self.llr_jobs.append(idx)
@@ -656,8 +664,11 @@ class Scenario:
             self.cmd("doorbell")
 
     def wait_job(self, idx, what, count, limit=60000):
-        codes = dict(nreq=0, nbeat=1, nlast=2, aw=3, w=4, done=5)
-        self.cmd("wait_job", idx, codes[what], count, limit)
+        self.cmd("wait_job", idx, PROGRESS[what], count, limit)
+
+    def below(self, idx, what, bound):
+        """Fail unless the job's count is still under the bound where the script reaches this."""
+        self.cmd("expect_below", idx, PROGRESS[what], bound)
 
     def wait_all(self, limit=400000):
         self.cmd("wait_all", limit)
@@ -691,7 +702,8 @@ class Scenario:
         with open(self.out / "payload.hex", "w") as handle:
             for beat in self.payload_beats or [0]:
                 handle.write(f"{beat:064x}\n")
-        if self.llr_jobs:
+        # an empty expectation is written too, so llr_check.py fails a scenario with no group
+        if self.llr_asked:
             self.write_llrs()
 
     def write_llrs(self):

@@ -374,6 +374,7 @@ task automatic run_script();
       end
       "abort_near": abort_near(int'(a[0]), int'(a[1]), a[2] != 0, int'(a[3]), int'(a[4]));
       "abort_order": abort_order(int'(a[0]), int'(a[1]));
+      "wait_offered": wait_offered(int'(a[0]), int'(a[1]), int'(a[2]));
       "walk_abort":
       walk_abort(int'(a[0]), int'(a[1]), int'(a[2]), int'(a[3]), int'(a[4]), int'(a[5]));
       "consumer": consumer_on = a[0] != 0;
@@ -442,6 +443,14 @@ task automatic run_script();
         if (jobs[int'(a[0])].nand_reqs != int'(a[1]))
           fail($sformatf(
                "job %0d issued %0d senses, expected %0d", a[0], jobs[int'(a[0])].nand_reqs, a[1]));
+      end
+      "expect_below": begin
+        int seen;
+        seen = job_progress(int'(a[0]), int'(a[1]));
+        if (seen >= int'(a[2]))
+          fail($sformatf("job %0d: progress %0d at %0d, expected below %0d", a[0], a[1], seen, a[2]
+               ));
+        note($sformatf("job %0d: progress %0d at %0d, bound %0d", a[0], a[1], seen, a[2]));
       end
       "expect_reset_held": begin
         if (reset_held_senses < int'(a[0]) || reset_open_reads < int'(a[1]))

@@ -79,3 +79,18 @@ task automatic walk_abort(input int j, input int s, input int mode, input int ho
   if (nand_req_valid[s] && 32'(nand_req[s][64:59]) == job_tag(j))
     fail($sformatf("job %0d completed with a sense offered", j));
 endtask
+
+task automatic wait_offered(input int j, input int s, input int limit);
+  int waited;
+  waited = 0;
+  while (!walk_offers(
+      s, j
+  )) begin
+    @(negedge clk);
+    waited++;
+    if (waited > limit) begin
+      fail($sformatf("job %0d: no sense offered on stream %0d", j, s));
+      return;
+    end
+  end
+endtask

@@ -25,8 +25,8 @@ fi
 if [ -n "${SIM_SEED:-}" ]; then
   sim_flags="$(echo "$sim_flags" | sed "s/+verilator+seed+[0-9]*//") +verilator+seed+$SIM_SEED"
 fi
-# a scenario that checks the channel llrs leaves their expected values, and the monitor then
-# writes what the combiners hand on
+# a scenario that checks the channel llrs leaves their expected values, an empty file when it has
+# no soft group, and the monitor then writes what the combiners hand on
 if [ -f "$dir/llr_expect.txt" ]; then
   sim_flags="$sim_flags +llr_dump"
 fi

@@ -5,7 +5,7 @@ import numpy as np
 
 from gen_top import (ABORT_FIELDS, ABORTED, NAND_ERROR, OK, REG_STATUS, STEP_SOFT,
                      WIDEST, WIDEST_THRESHOLD_RESET, group_offsets, hdec, llr_addr, llr_widest_addr,
-                     mapper, s8, seqmodel, signed8, soft_widest_addr, standard_codes)
+                     mapper, s8, sense_beats, seqmodel, signed8, soft_widest_addr, standard_codes)
 from grl_model.stats import Stats
 import plant
 from sc_soft import CODE_INDEX, require, submit_chunks
@@ -27,6 +27,8 @@ LIGHT = (3e-3, 1.0)
 HARDER = (1.2e-2, 1.0)
 RETRY_MAX = 8
 BEATS = 40
+# senses of a 15-sense group that count as its start
+EARLY = 4
 
 
 def id_value(enterprise):
@@ -101,6 +103,14 @@ def shape(sc, j):
     outcome = sc.jobs[j]["outcome"]
     group = outcome["soft"].senses if outcome["soft"] is not None else 0
     return outcome["sensed"] - group, group
+
+
+def in_group(sc, j, senses=None):
+    """Fail unless the job's group (or its first senses) has not yet delivered its last beat
+    where the script reaches this."""
+    hard, group = shape(sc, j)
+    senses = group if senses is None else senses
+    sc.below(j, "nbeat", (hard + senses) * sense_beats(sc.jobs[j]["code_obj"]))
 
 
 def finish_jobs(sc, first, limit=2_000_000):
@@ -304,6 +314,7 @@ def sc_widest_abort(sc):
     side = bystander()
     sc.cmd("wait_cycles", 300)
     sc.cmd("abort", tag)
+    sc.below(j, "nreq", 1)
     sc.cmd("wait_cycles", 100)
     sc.cmd("hold_nand", 0, 0)
     sc.wait_job(j, "done", 1, 200000)
@@ -325,6 +336,9 @@ def sc_widest_abort(sc):
         side = bystander()
         sc.wait_job(j, what, count, 200000)
         sc.cmd("abort", tag)
+        if stage == "senses outstanding":
+            sc.below(j, "nreq", WIDEST)
+        in_group(sc, j, EARLY if stage == "merging" else None)
         sc.wait_job(j, "done", 1, 200000)
         sc.cmd("expect_ignored", j)
         sc.cmd("expect_reqs", j, WIDEST)
@@ -341,6 +355,7 @@ def sc_widest_abort(sc):
     sc.submit(j)
     sc.wait_job(j, "nreq", 6, 200000)
     sc.cmd("abort", tag)
+    in_group(sc, j)
     sc.wait_job(j, "done", 1, 200000)
     sc.cmd("expect_ignored", j)
     sc.cmd("expect_reqs", j, 3 + WIDEST)
@@ -437,6 +452,8 @@ def sc_widest_written(sc):
     sc.wait_job(during, "nbeat", 1, 20000)
     sc.soft_widest_write(page_type, step=new_step)
     sc.llr_widest_write(page_type, wl_group, new_table)
+    sc.below(during, "nreq", WIDEST)
+    in_group(sc, during)
     sc.wait_job(during, "done", 1, 200000)
     changed = other_outcome(sc, during, WIDEST, widest_step=new_step, llr_widest=new_table)
     kept = sc.jobs[during]["outcome"]["soft"]
@@ -469,6 +486,7 @@ def sc_widest_written(sc):
     sc.submit(during)
     sc.wait_job(during, "nbeat", 1, 20000)
     sc.soft_widest_write(0, threshold=WIDEST_THRESHOLD_RESET)
+    in_group(sc, during)
     nxt = heavy_read(sc, 1, 0, retries=1, budget=31)
     require(shape(sc, during) == (0, WIDEST) and shape(sc, nxt) == (2, 7),
             "15 senses before the threshold write and 7 after it")
@@ -483,6 +501,56 @@ def sc_widest_written(sc):
     sc.apbr(REG_STATUS, 0, 0x7F07)
     # the group during the writes is checked against its latched step and table
     sc.check_llrs(0)
+
+
+def sc_widest_written_held(sc):
+    """A widest threshold written while a read job's deciding read is held on the port applies
+    to that job's width choice: raised with the retry offered, the job reads 7 senses where the
+    old threshold gives 15, and lowered with the default read offered, the next job reads 15
+    where the old one gives 7."""
+    widest_setup(sc)
+    sc.cmd("cfg_axi", 80, 8, 10)
+    sc.cmd("cfg_nand", 0, 20, 0, 100)
+    page_type = 0
+    low, high = sc.widest[page_type], WIDEST_THRESHOLD_RESET
+    first = sc.next_job
+
+    # each job is modelled with the threshold written while it runs
+    sc.note("widest threshold raised with the retry offered")
+    sc.widest[page_type] = high
+    raised = heavy_read(sc, 0, page_type, retries=1, budget=31, above=low)
+    require(shape(sc, raised) == (2, 7), "7 senses at the written threshold")
+    require(other_walk(sc, raised, widest_threshold=low).soft.senses == WIDEST,
+            "15 senses at the old threshold")
+    sc.submit(raised)
+    sc.wait_job(raised, "nlast", 1)
+    sc.cmd("hold_nand", 0, 1)
+    sc.cmd("wait_offered", raised, 0, 20000)
+    sc.soft_widest_write(page_type)
+    sc.below(raised, "nreq", 2)
+    sc.cmd("hold_nand", 0, 0)
+    sc.wait_job(raised, "done", 1, 200000)
+
+    sc.note("widest threshold lowered with the default read offered")
+    sc.widest[page_type] = low
+    lowered = heavy_read(sc, 0, page_type, retries=0, budget=31, above=low)
+    require(shape(sc, lowered) == (1, WIDEST), "15 senses at the written threshold")
+    require(other_walk(sc, lowered, widest_threshold=high).soft.senses == 7,
+            "7 senses at the old threshold")
+    sc.cmd("hold_nand", 0, 1)
+    sc.submit(lowered)
+    sc.cmd("wait_offered", lowered, 0, 20000)
+    sc.soft_widest_write(page_type)
+    sc.below(lowered, "nreq", 1)
+    sc.cmd("hold_nand", 0, 0)
+    sc.wait_job(lowered, "done", 1, 200000)
+
+    sc.wait_all()
+    for j in range(first, sc.next_job):
+        sc.cmd("expect_reqs", j, len(sc.jobs[j]["senses"]))
+    sc.apbr(soft_widest_addr(page_type), (low << 16) | sc.widest_step[page_type])
+    sc.apbr(REG_STATUS, 0, 0x7F07)
+    sc.check_llrs(first)
 
 
 def sc_widest_stats(sc):
@@ -738,4 +806,5 @@ WIDEST_SCENARIOS = {
     "widest_stats": sc_widest_stats,
     "widest_tmo": sc_widest_tmo,
     "widest_written": sc_widest_written,
+    "widest_written_held": sc_widest_written_held,
 }
