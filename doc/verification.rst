@@ -143,7 +143,7 @@ The channel LLRs are compared at the combiners' outputs in ``test-top-widest-rea
 
 A write or an abort that a scenario places inside a 15-sense group by a beat or request count is also checked where it lands. The script command ``expect_below`` follows the write or the abort at once and fails unless the job's request or beat count is still below a bound, which is taken from the code's beats per sense (40 for ``z256``) and the group size. In ``test-top-widest-written`` the step and table writes must come before the group's 15th request and its last beat, and the threshold write before the last beat of its group. In ``test-top-widest-abort`` every abort must come before the group's last beat (beat 600, or 720 after three hard reads), the abort with the center offered before the first request is taken, the one with senses outstanding before the 15th request, and the one while merging within the first four senses (160 beats). In the runs of ``make test-top-widest-written`` and ``make test-top-widest-abort`` the writes came at request 3 and beat 26, and the aborts at beats 0, 134, 529 and 120 (three hard reads and no beat of the group). Both tests and ``test-top-widest-written-held`` also passed on seeds 2 to 4, with ``SEED`` and ``SIM_SEED`` set alike.
 
-Each of these checks was shown to fail on a copy with a fault planted in the scenario. An empty job list for the comparison in ``-written-held`` failed the LLR check, and the same fault in ``-written`` passes on the generator without the empty file. The step and table writes moved after the group's last beat, the last-senses abort moved after it into the decode, and the merging abort moved to the sixth sense each failed ``expect_below``, and the first two pass without it. In ``-written-held`` a threshold written after the job completed, and a job modelled with the old threshold, each failed on the senses issued.
+Each of these checks was shown to fail on a copy with a fault planted in the scenario. An empty job list for the comparison in ``-written-held`` failed the LLR check, and the same fault in ``-written`` passed when the generator left no file for an empty list. The step and table writes moved after the group's last beat, the last-senses abort moved after it into the decode, and the merging abort moved to the sixth sense each failed ``expect_below``, and the first two passed without it. In ``-written-held`` a threshold written after the job completed, and a job modelled with the old threshold, each failed on the senses issued.
 
 NAND channel time-out
 ~~~~~~~~~~~~~~~~~~~~~
