@@ -68,6 +68,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - host interface alone in the client build: every PSLVERR rule, ring wraps and phase, CQ full, 64 tags, descriptor checks, abort races, fetch and completion errors, payload bursts across 4 KiB, reset in mid-traffic. A second bench runs the register file of both builds side by side against its own copy of the register map: the ID version of each build, ``SOFT_WIDEST`` at its reset value after every reset while the other tables keep their contents, 6,000 random accesses with partial strobes and -16 refusals, every ``LLR_WIDEST`` word, the table outputs before and at ``pready``, and ``SOFT_WIDEST`` and ``LLR_WIDEST`` unmapped in the client build
    * - ``test-seq``
      - sequencer alone in both builds: 8,000 jobs each against a policy model, every status, the budget rule, aborts at every stage, same-cycle events; the width choice of 15, 7 and 3 senses over budgets 7 to 24 and R = 0 to 8 with weights below, at, between and above both thresholds, start-at-soft requests of every width, offsets saturated at both ends, and 15-sense groups cut by an abort, a NAND error and a time-out, each sense and completion against the model
+   * - ``test-seq-grid``
+     - the sequencer's width choice in both builds against ``seqmodel``: every page type, budgets 7 to 24, R = 0 to 8 and seven weights at and around each page type's thresholds, and start-at-soft requests of 3, 7 and 15 senses, the last with and without soft wide, at budgets 1 to 31, each job's sense requests and completion replayed by the model after the run
    * - ``test-comb``
      - combiner: column assembly for every shortening case, flags, ones counts, gaps and backpressure, error flags
    * - ``test-comb-widest``
@@ -140,6 +142,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - hard decode cycles per default codeword measured at the top level, NAND returning one beat per cycle
 
 The channel LLRs are compared at the combiners' outputs in ``test-top-widest-read``, ``test-top-widest-mixed``, ``test-top-widest-written`` and ``test-top-soft-client``. A monitor in the testbench (``grl_tb_llr_mon``) writes every soft column that the dispatcher accepts, with its tag, bank, code, column, flags, hard bits and LLRs, and ``dv/tb/llr_check.py`` compares them after the run with the columns built from the model's LLRs and center sense: columns from the first unshortened one, positions below S as hard 0 and +15, lanes at or above Z as zero. A missing, extra or different column fails the test, as do a missing or empty dump and a scenario without a checked group. The four tests compare 22, 30, 5 and 29 soft groups, 924, 1,200, 200 and 1,358 columns, and every one was equal to the model. In ``-written`` the group running during the table writes is compared with its latched table, and compared with the new table it gives 200 failing columns.
+
+The sequencer's width choice is compared with ``seqmodel`` in ``test-seq-grid``, on a build of the unit testbench of its own. ``dv/unit/seq/grid_check.py`` writes a plan of 5,032 jobs into the build folder: 4,536 that take the hard steps (page types 0 to 3, budgets 7 to 24, R = 0 to 8 and seven lowest initial weights for each page type) and 496 that start at soft (page types 0 to 3, budgets 1 to 31, requests of 3, 7 and 15 senses and of 15 with soft wide). The weights are 0, 150, 151, 400, 600, 601 and 8191 for page type 0, 0, 300, 301, 350, 400, 401 and 8191 for page type 1, and 0, 1, 2, 600, 4000, 8190 and 8191 for page types 2 and 3, whose wide and widest thresholds are 0 and 8191 and the reverse. With ``+seq_grid`` each build runs the plan's jobs alone, against the policy model as in ``test-seq``, without random jobs, random time-outs or the reset in mid-traffic. With ``+seq_dump`` each build writes the page tables it programmed and, for each job, its descriptor, scripted hard reads, completion and every sense request seen at the port. The script then replays each job with ``seqmodel.predict_read_job`` on those tables, with the hard reads failing as scripted, and compares the hard-read count, the group size, each offset, position and group size, and the completion's senses, step, best offset and initial weight. The status is compared only for a job without a soft read, because the soft outcome is scripted. The model's flows are written to ``expect.client.txt`` and ``expect.enterprise.txt`` beside the dumps. A missing or unfinished dump, a line it cannot read, thresholds other than those the weights were chosen for, a plan job missing or repeated and any difference fail the test. On seed 1 both builds were equal to the model in all 5,032 jobs, with groups of 3, 7 and 15 senses after the hard steps in 1,762, 1,688 and 1,086 enterprise jobs. The counts move with the seed, because the script places the lowest weight on a random read that a short budget may never reach. Its first run failed in the testbench, whose script could give a hard read a weight above 8191 beside a plan weight of 8152 to 8190, which reached the port truncated. The script now caps the weight and keeps its draws, so ``test-seq`` gives the same log as before on seeds 1 to 6. On the dumps of seed 6, each fault planted in a scratch copy of the model was reported: a 15-sense group refused with exactly 15 senses left (624 differences), the widest threshold compared with at or above (122), soft widest alone not falling to 7 (32), 15-sense offsets wrapping instead of saturating (1,186) and a retry refused when it would leave exactly the senses the soft read needs (588 client, 1,267 enterprise). So were a changed offset, a dropped job, a missing end line, a changed threshold and an unreadable line in a copy of the dumps.
 
 NAND channel time-out
 ~~~~~~~~~~~~~~~~~~~~~

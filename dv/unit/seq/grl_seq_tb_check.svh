@@ -37,6 +37,12 @@ function automatic void check_request(int stream, sense_req_t request);
     fail($sformatf("sense for tag %0d not in flight", tag));
     return;
   end
+  if (k < SENSE_SLOTS) begin
+    jobs[tag].seen_offset[k] = request.req.voffset;
+    jobs[tag].seen_pos[k] = int'(request.req.position);
+    jobs[tag].seen_size[k] = int'(request.req.group_size);
+    jobs[tag].seen_soft[k] = request.is_soft;
+  end
   if (k >= rec.expected_senses) begin
     fail($sformatf("tag %0d sense %0d beyond the %0d expected", tag, k, rec.expected_senses));
     return;
@@ -202,6 +208,7 @@ function automatic void check_completion(cpl_req_t got);
       fail($sformatf("tag %0d %s completion %s, want %s", tag, describe(rec), show(got), show(want)
            ));
     end
+    if (!fault_form) dump_job(rec, got);
     if (want.status == ST_OK && want.step != STEP_DEFAULT) cover_retry_pass++;
     if (want.status == ST_OK && rec.outcome[0] == MISCORRECT) cover_miscorrect_then_pass++;
     if (rec.job.flag_stop_default) cover_stop_default++;
@@ -269,4 +276,124 @@ function automatic void clear_models();
   fault_on = '0;
   fault_on_seen = '0;
   fault_force = '0;
+endfunction
+
+// dump for the reference model's check after the run
+function automatic void open_dump();
+  string path;
+  dump_file = 0;
+  dumped = 0;
+  if (!$value$plusargs("seq_dump=%s", path)) return;
+  if (ENTERPRISE) path = {path, ".enterprise.txt"};
+  else path = {path, ".client.txt"};
+  dump_file = $fopen(path, "w");
+  if (dump_file == 0) $fatal(1, "cannot write %s", path);
+endfunction
+
+function automatic void dump_page_cfg();
+  string line;
+  if (dump_file == 0) return;
+  for (int page = 0; page < PAGE_TYPES; page++) begin
+    line = $sformatf("cfg %0d", page);
+    for (int k = 0; k < READS; k++) begin
+      line = {line, $sformatf(" %0d", signed_offset(hif_seq_page_cfg[page].offsets[k]))};
+    end
+    line = {
+      line,
+      $sformatf(
+          " %0d %0d %0d %0d",
+          hif_seq_page_cfg[page].soft_step,
+          hif_seq_page_cfg[page].wide_threshold,
+          hif_seq_page_cfg[page].widest_step,
+          hif_seq_page_cfg[page].widest_threshold
+      )
+    };
+    $fdisplay(dump_file, "%s", line);
+  end
+endfunction
+
+// a directed job that ran its whole flow: its plan, descriptor, scripted hard reads, the
+// completion and every sense request seen
+function automatic void dump_job(job_rec_t rec, cpl_req_t got);
+  string line;
+  if (dump_file == 0 || !(rec.kind inside {PLAN_GRID, PLAN_START, PLAN_SATURATE})) return;
+  line = $sformatf(
+      "job %0d %0d %0d %0d %0d %0d %0d ;",
+      int'(rec.kind),
+      rec.plan.page,
+      rec.plan.budget,
+      rec.plan.retries,
+      rec.plan.weight,
+      rec.plan.asked,
+      rec.plan.asked_wide
+  );
+  line = {
+    line,
+    $sformatf(
+        " %0d %0d %0d %0d %0d %0d %0d %0d ;",
+        rec.job.page_type,
+        rec.job.budget,
+        rec.job.retries,
+        rec.job.flag_stop_default,
+        rec.job.flag_start_soft,
+        rec.job.flag_soft_wide,
+        rec.job.flag_soft_widest,
+        signed_offset(
+            rec.job.soft_center
+        )
+    )
+  };
+  for (int k = 0; k < READS; k++) begin
+    line = {line, $sformatf(" %0d %0d", rec.initial_weight[k], int'(rec.outcome[k]))};
+  end
+  line = {
+    line,
+    $sformatf(
+        " ; %0d %0d %0d %0d %0d ;",
+        got.senses,
+        got.step,
+        signed_offset(
+            got.best_offset
+        ),
+        got.initial_weight,
+        int'(got.status)
+    )
+  };
+  for (int k = 0; k < rec.issued && k < SENSE_SLOTS; k++) begin
+    line = {
+      line,
+      $sformatf(
+          " %0d %0d %0d %0d",
+          signed_offset(
+              rec.seen_offset[k]
+          ),
+          rec.seen_pos[k],
+          rec.seen_size[k],
+          rec.seen_soft[k]
+      )
+    };
+  end
+  $fdisplay(dump_file, "%s", line);
+  dumped++;
+endfunction
+
+// grid run: every job of the plan checked, none lost
+function automatic void check_plan();
+  $display("plan jobs checked: grid %0d of %0d, start %0d of %0d, dumped %0d",
+           cover_plan_checked[PLAN_GRID], directed_count[PLAN_GRID],
+           cover_plan_checked[PLAN_START], directed_count[PLAN_START], dumped);
+  if (directed_total == 0) fail("empty plan");
+  for (int kind = int'(PLAN_GRID); kind < int'(PLAN_KINDS); kind++) begin
+    if (cover_plan_checked[kind] != directed_count[kind]) begin
+      fail($sformatf(
+           "plan jobs of kind %0d: %0d of %0d checked",
+           kind,
+           cover_plan_checked[kind],
+           directed_count[kind]
+           ));
+    end
+  end
+  if (dump_file != 0 && dumped != directed_total) begin
+    fail($sformatf("%0d of %0d plan jobs dumped", dumped, directed_total));
+  end
 endfunction

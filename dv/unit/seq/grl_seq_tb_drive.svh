@@ -353,7 +353,7 @@ always @(posedge clk) begin
           fault_on[stream] = 1'b0;
           comb_seq_fault[stream] <= 1'b0;
         end
-      end else if (fault_force[stream] || (cycle > 100 && pick(
+      end else if (fault_force[stream] || (!grid_run && cycle > 100 && pick(
               0, sensing[stream].size() != 0 ? 1499 : 7999
           ) == 0)) begin
         fault_force[stream] = 1'b0;

@@ -80,6 +80,7 @@ module grl_seq_tb_env
     // -1 or +1 where a 15-sense offset was clipped, -2 or +2 where a 3/7-sense offset wrapped
     int expected_clip[SENSE_SLOTS];
     int flow[$];
+    plan_t plan;
     int soft_size;
     bit soft_wide_by_weight;
     bit soft_widest_by_weight;
@@ -88,6 +89,10 @@ module grl_seq_tb_env
     cpl_req_t expected;
     // observed
     int issued;
+    logic [VOFFSET_W-1:0] seen_offset[SENSE_SLOTS];
+    int seen_pos[SENSE_SLOTS];
+    int seen_size[SENSE_SLOTS];
+    bit seen_soft[SENSE_SLOTS];
     int outstanding;
     int busy;
     bit aborted;
@@ -216,6 +221,12 @@ module grl_seq_tb_env
   int job_total;
   int reset_at_job;
 
+  // grid run: the directed jobs of a plan file alone, each written to a dump with its senses
+  bit grid_run;
+  string grid_plan;
+  int dump_file;
+  int dumped;
+
   longint cycle;
   int submitted;
   int completed;
@@ -333,9 +344,11 @@ module grl_seq_tb_env
 
   initial begin
     finished = 1'b0;
+    grid_run = $value$plusargs("seq_grid=%s", grid_plan);
+    open_dump();
     make_directed();
     directed_total = directed.size();
-    job_total = directed_total + JOBS;
+    job_total = directed_total + (grid_run ? 0 : JOBS);
     reset_at_job = directed_total + JOBS / 2;
     cycle = 0;
     submitted = 0;
@@ -371,14 +384,17 @@ module grl_seq_tb_env
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    dump_page_cfg();
 
     // one reset in mid-traffic, then the rest of the jobs
-    wait (submitted >= reset_at_job);
-    repeat (pick(1, 50)) @(posedge clk);
-    rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    reset_done = 1'b1;
+    if (!grid_run) begin
+      wait (submitted >= reset_at_job);
+      repeat (pick(1, 50)) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+      reset_done = 1'b1;
+    end
 
     wait (submitted >= job_total);
     while (1) begin
@@ -396,132 +412,142 @@ module grl_seq_tb_env
       fail("port still active after the last job");
     end
     $display("streams %0d: jobs %0d completed %0d", STREAMS, submitted, completed);
-    $display("status OK %0d UNC %0d CM %0d ABORT %0d NAND %0d HWE %0d", cover_status[0],
-             cover_status[1], cover_status[2], cover_status[3], cover_status[4], cover_status[6]);
-    $display("abort stages wait %0d sense %0d decode %0d checked %0d write %0d any %0d ignored %0d",
-             cover_stage[STAGE_WAIT], cover_stage[STAGE_SENSE], cover_stage[STAGE_DECODE],
-             cover_stage[STAGE_CHECKED], cover_stage[STAGE_WRITE], cover_stage[STAGE_ANY],
-             cover_abort_ignored);
-    $display("budget cuts wide %0d narrow %0d, stop default %0d, start soft %0d", cover_cut_wide,
-             cover_cut_narrow, cover_stop_default, cover_start_soft);
-    $display("retry pass %0d, miscorrect then pass %0d", cover_retry_pass,
-             cover_miscorrect_then_pass);
-    $display("cycles with 4+ event sources %0d, done+decode same job %0d, abort+event same job %0d",
-             cover_busy_sources, cover_done_decode_same_job, cover_abort_same_job);
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      $display("stream %0d back-to-back senses %0d", stream, cover_back_to_back[stream]);
-      if (cover_back_to_back[stream] == 0) fail("no back-to-back senses");
-    end
-    for (int status = 0; status <= 4; status++) begin
-      if (cover_status[status] == 0) fail($sformatf("status %0d never seen", status));
-    end
-    if (cover_status[ST_HOST_WRITE_ERR] == 0) fail("host write error never seen");
-    for (int stage = int'(STAGE_WAIT); stage <= int'(STAGE_ANY); stage++) begin
-      if (cover_stage[stage] == 0) fail($sformatf("abort stage %0d never seen", stage));
-    end
-    if (ENTERPRISE && cover_cut_wide == 0) fail("no retry cut by the wide need");
-    if (cover_cut_narrow == 0) fail("no retry cut by the narrow need");
-    if (cover_stop_default == 0 || cover_start_soft == 0) fail("a flag was never seen");
-    $display("soft reads of 3 %0d of 7 %0d, 7 by weight %0d, 3 by budget though wide %0d",
-             cover_soft_size[3], cover_soft_size[7], cover_soft_wide_weight,
-             cover_soft_narrow_budget);
-    $display("soft status OK %0d UNC %0d CM %0d NAND %0d HWE %0d", cover_soft_status[0],
-             cover_soft_status[1], cover_soft_status[2], cover_soft_status[4],
-             cover_soft_status[6]);
-    $display("start at soft: none %0d, 3 %0d, 7 %0d", cover_start_soft_size[0],
-             cover_start_soft_size[3], cover_start_soft_size[7]);
-    $display(
-        "soft aborts wait %0d sense %0d decode %0d checked %0d write %0d any %0d, mid group %0d",
-        cover_soft_abort_stage[STAGE_WAIT], cover_soft_abort_stage[STAGE_SENSE],
-        cover_soft_abort_stage[STAGE_DECODE], cover_soft_abort_stage[STAGE_CHECKED],
-        cover_soft_abort_stage[STAGE_WRITE], cover_soft_abort_stage[STAGE_ANY],
-        cover_soft_abort_mid_group);
-    if (cover_soft_size[3] == 0 || (ENTERPRISE && cover_soft_size[7] == 0))
-      fail("a soft group size never seen");
-    if (!ENTERPRISE && cover_soft_size[7] != 0) fail("7 senses in the client build");
-    if (!ENTERPRISE && cover_soft_size[15] != 0) fail("15 senses in the client build");
-    if (ENTERPRISE && (cover_soft_wide_weight == 0 || cover_soft_narrow_budget == 0)) begin
-      fail("the wide rule was not exercised both ways");
-    end
-    for (int status = 0; status <= 2; status++) begin
-      if (cover_soft_status[status] == 0) fail($sformatf("soft status %0d never seen", status));
-    end
-    if (cover_soft_nand == 0 || cover_soft_status[ST_HOST_WRITE_ERR] == 0)
-      fail("soft error outcomes not seen");
-    if (cover_start_soft_size[0] == 0 || cover_start_soft_size[3] == 0
-        || (ENTERPRISE && cover_start_soft_size[7] == 0)) begin
-      fail("a start-at-soft case never seen");
-    end
-    for (int stage = int'(STAGE_WAIT); stage <= int'(STAGE_WRITE); stage++) begin
-      if (cover_soft_abort_stage[stage] == 0)
-        fail($sformatf("soft abort stage %0d never seen", stage));
-    end
-    if (cover_soft_abort_mid_group == 0) fail("no abort in the middle of a soft group");
-    if (cover_retry_pass == 0 || cover_miscorrect_then_pass == 0) fail("no pass after a retry");
-    if (cover_busy_sources == 0 || cover_done_decode_same_job == 0 || cover_abort_same_job == 0) begin
-      fail("same-cycle events not seen");
-    end
-    $display(
-        "time-outs %0d: jobs cut %0d, stopped before a sense %0d, cut and aborted %0d, cycles with a clear refused %0d",
-        cover_fault_entries, cover_fault_cut, cover_fault_stopped, cover_fault_aborted,
-        cover_fault_refused);
-    if (cover_fault_entries == 0 || cover_fault_cut == 0 || cover_fault_stopped == 0
-        || cover_fault_refused == 0) begin
-      fail("time-out cases not reached");
-    end
-
-    // 15-sense read
-    $display(
-        "soft reads of 15 %0d, by weight %0d, widest weight on 7 %0d and on 3 %0d, between on 3 %0d",
-        cover_soft_size[15], cover_widest_weight, cover_widest_to_wide, cover_widest_to_narrow,
-        cover_between_to_narrow);
-    $display("retries cut by the 15-sense need %0d", cover_cut_widest);
-    $display("start at soft asking 15: none %0d, 3 %0d, 7 %0d, 15 %0d", cover_start_widest[0],
-             cover_start_widest[3], cover_start_widest[7], cover_start_widest[15]);
-    $display("15-sense offsets clipped low %0d high %0d, 3/7-sense offsets wrapped %0d",
-             cover_clip_low, cover_clip_high, cover_wrap);
-    $display("15-sense groups: abort mid group %0d, nand error mid group %0d",
-             cover_widest_abort_mid_group, cover_widest_nand_mid_group);
-    $display("time-outs mid group: 3 %0d, 7 %0d, 15 %0d", cover_fault_mid_group[3],
-             cover_fault_mid_group[7], cover_fault_mid_group[15]);
-    $display(
-        "directed jobs checked: grid %0d of %0d, start %0d of %0d, saturate %0d of %0d, nand %0d of %0d, time-out %0d of %0d",
-        cover_plan_checked[PLAN_GRID], directed_count[PLAN_GRID], cover_plan_checked[PLAN_START],
-        directed_count[PLAN_START], cover_plan_checked[PLAN_SATURATE],
-        directed_count[PLAN_SATURATE], cover_plan_checked[PLAN_NAND], directed_count[PLAN_NAND],
-        cover_plan_checked[PLAN_TIMEOUT], directed_count[PLAN_TIMEOUT]);
-    for (int kind = int'(PLAN_GRID); kind < int'(PLAN_KINDS); kind++) begin
-      if (kind != int'(PLAN_ABORT) && cover_plan_checked[kind] != directed_count[kind]) begin
-        fail($sformatf(
-             "directed jobs of kind %0d: %0d of %0d checked",
-             kind,
-             cover_plan_checked[kind],
-             directed_count[kind]
-             ));
+    if (grid_run) begin
+      check_plan();
+    end else begin
+      $display("status OK %0d UNC %0d CM %0d ABORT %0d NAND %0d HWE %0d", cover_status[0],
+               cover_status[1], cover_status[2], cover_status[3], cover_status[4], cover_status[6]);
+      $display(
+          "abort stages wait %0d sense %0d decode %0d checked %0d write %0d any %0d ignored %0d",
+          cover_stage[STAGE_WAIT], cover_stage[STAGE_SENSE], cover_stage[STAGE_DECODE],
+          cover_stage[STAGE_CHECKED], cover_stage[STAGE_WRITE], cover_stage[STAGE_ANY],
+          cover_abort_ignored);
+      $display("budget cuts wide %0d narrow %0d, stop default %0d, start soft %0d", cover_cut_wide,
+               cover_cut_narrow, cover_stop_default, cover_start_soft);
+      $display("retry pass %0d, miscorrect then pass %0d", cover_retry_pass,
+               cover_miscorrect_then_pass);
+      $display(
+          "cycles with 4+ event sources %0d, done+decode same job %0d, abort+event same job %0d",
+          cover_busy_sources, cover_done_decode_same_job, cover_abort_same_job);
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        $display("stream %0d back-to-back senses %0d", stream, cover_back_to_back[stream]);
+        if (cover_back_to_back[stream] == 0) fail("no back-to-back senses");
       end
-    end
-    if (cover_start_widest[3] == 0 || cover_start_widest[0] == 0)
-      fail("start at soft asking 15 never fell back");
-    if (cover_wrap == 0) fail("no 3/7-sense offset wrapped");
-    if (cover_fault_mid_group[GROUP_MAX] == 0) begin
-      fail("no time-out in the middle of a group");
-    end
-    if (ENTERPRISE) begin
-      if (cover_widest_weight == 0 || cover_widest_to_wide == 0 || cover_widest_to_narrow == 0
-          || cover_between_to_narrow == 0) begin
-        fail("the 15-sense width choice was not exercised every way");
+      for (int status = 0; status <= 4; status++) begin
+        if (cover_status[status] == 0) fail($sformatf("status %0d never seen", status));
       end
-      if (cover_cut_widest == 0) fail("no retry cut by the 15-sense need");
-      if (cover_start_widest[7] == 0 || cover_start_widest[15] == 0)
-        fail("start at soft asking 15 not seen with 7 and 15");
-      if (cover_clip_low == 0 || cover_clip_high == 0) fail("15-sense offsets never clipped");
-      if (cover_widest_abort_mid_group == 0 || cover_widest_nand_mid_group == 0)
-        fail("15-sense group not cut by an abort or a nand error");
-    end
+      if (cover_status[ST_HOST_WRITE_ERR] == 0) fail("host write error never seen");
+      for (int stage = int'(STAGE_WAIT); stage <= int'(STAGE_ANY); stage++) begin
+        if (cover_stage[stage] == 0) fail($sformatf("abort stage %0d never seen", stage));
+      end
+      if (ENTERPRISE && cover_cut_wide == 0) fail("no retry cut by the wide need");
+      if (cover_cut_narrow == 0) fail("no retry cut by the narrow need");
+      if (cover_stop_default == 0 || cover_start_soft == 0) fail("a flag was never seen");
+      $display("soft reads of 3 %0d of 7 %0d, 7 by weight %0d, 3 by budget though wide %0d",
+               cover_soft_size[3], cover_soft_size[7], cover_soft_wide_weight,
+               cover_soft_narrow_budget);
+      $display("soft status OK %0d UNC %0d CM %0d NAND %0d HWE %0d", cover_soft_status[0],
+               cover_soft_status[1], cover_soft_status[2], cover_soft_status[4],
+               cover_soft_status[6]);
+      $display("start at soft: none %0d, 3 %0d, 7 %0d", cover_start_soft_size[0],
+               cover_start_soft_size[3], cover_start_soft_size[7]);
+      $display(
+          "soft aborts wait %0d sense %0d decode %0d checked %0d write %0d any %0d, mid group %0d",
+          cover_soft_abort_stage[STAGE_WAIT], cover_soft_abort_stage[STAGE_SENSE],
+          cover_soft_abort_stage[STAGE_DECODE], cover_soft_abort_stage[STAGE_CHECKED],
+          cover_soft_abort_stage[STAGE_WRITE], cover_soft_abort_stage[STAGE_ANY],
+          cover_soft_abort_mid_group);
+      if (cover_soft_size[3] == 0 || (ENTERPRISE && cover_soft_size[7] == 0))
+        fail("a soft group size never seen");
+      if (!ENTERPRISE && cover_soft_size[7] != 0) fail("7 senses in the client build");
+      if (!ENTERPRISE && cover_soft_size[15] != 0) fail("15 senses in the client build");
+      if (ENTERPRISE && (cover_soft_wide_weight == 0 || cover_soft_narrow_budget == 0)) begin
+        fail("the wide rule was not exercised both ways");
+      end
+      for (int status = 0; status <= 2; status++) begin
+        if (cover_soft_status[status] == 0) fail($sformatf("soft status %0d never seen", status));
+      end
+      if (cover_soft_nand == 0 || cover_soft_status[ST_HOST_WRITE_ERR] == 0)
+        fail("soft error outcomes not seen");
+      if (cover_start_soft_size[0] == 0 || cover_start_soft_size[3] == 0
+          || (ENTERPRISE && cover_start_soft_size[7] == 0)) begin
+        fail("a start-at-soft case never seen");
+      end
+      for (int stage = int'(STAGE_WAIT); stage <= int'(STAGE_WRITE); stage++) begin
+        if (cover_soft_abort_stage[stage] == 0)
+          fail($sformatf("soft abort stage %0d never seen", stage));
+      end
+      if (cover_soft_abort_mid_group == 0) fail("no abort in the middle of a soft group");
+      if (cover_retry_pass == 0 || cover_miscorrect_then_pass == 0) fail("no pass after a retry");
+      if (cover_busy_sources == 0 || cover_done_decode_same_job == 0 || cover_abort_same_job == 0) begin
+        fail("same-cycle events not seen");
+      end
+      $display(
+          "time-outs %0d: jobs cut %0d, stopped before a sense %0d, cut and aborted %0d, cycles with a clear refused %0d",
+          cover_fault_entries, cover_fault_cut, cover_fault_stopped, cover_fault_aborted,
+          cover_fault_refused);
+      if (cover_fault_entries == 0 || cover_fault_cut == 0 || cover_fault_stopped == 0
+          || cover_fault_refused == 0) begin
+        fail("time-out cases not reached");
+      end
 
-    if (!reset_done) fail("no reset in mid-traffic");
+      // 15-sense read
+      $display(
+          "soft reads of 15 %0d, by weight %0d, widest weight on 7 %0d and on 3 %0d, between on 3 %0d",
+          cover_soft_size[15], cover_widest_weight, cover_widest_to_wide, cover_widest_to_narrow,
+          cover_between_to_narrow);
+      $display("retries cut by the 15-sense need %0d", cover_cut_widest);
+      $display("start at soft asking 15: none %0d, 3 %0d, 7 %0d, 15 %0d", cover_start_widest[0],
+               cover_start_widest[3], cover_start_widest[7], cover_start_widest[15]);
+      $display("15-sense offsets clipped low %0d high %0d, 3/7-sense offsets wrapped %0d",
+               cover_clip_low, cover_clip_high, cover_wrap);
+      $display("15-sense groups: abort mid group %0d, nand error mid group %0d",
+               cover_widest_abort_mid_group, cover_widest_nand_mid_group);
+      $display("time-outs mid group: 3 %0d, 7 %0d, 15 %0d", cover_fault_mid_group[3],
+               cover_fault_mid_group[7], cover_fault_mid_group[15]);
+      $display(
+          "directed jobs checked: grid %0d of %0d, start %0d of %0d, saturate %0d of %0d, nand %0d of %0d, time-out %0d of %0d",
+          cover_plan_checked[PLAN_GRID], directed_count[PLAN_GRID], cover_plan_checked[PLAN_START],
+          directed_count[PLAN_START], cover_plan_checked[PLAN_SATURATE],
+          directed_count[PLAN_SATURATE], cover_plan_checked[PLAN_NAND], directed_count[PLAN_NAND],
+          cover_plan_checked[PLAN_TIMEOUT], directed_count[PLAN_TIMEOUT]);
+      for (int kind = int'(PLAN_GRID); kind < int'(PLAN_KINDS); kind++) begin
+        if (kind != int'(PLAN_ABORT) && cover_plan_checked[kind] != directed_count[kind]) begin
+          fail($sformatf(
+               "directed jobs of kind %0d: %0d of %0d checked",
+               kind,
+               cover_plan_checked[kind],
+               directed_count[kind]
+               ));
+        end
+      end
+      if (cover_start_widest[3] == 0 || cover_start_widest[0] == 0)
+        fail("start at soft asking 15 never fell back");
+      if (cover_wrap == 0) fail("no 3/7-sense offset wrapped");
+      if (cover_fault_mid_group[GROUP_MAX] == 0) begin
+        fail("no time-out in the middle of a group");
+      end
+      if (ENTERPRISE) begin
+        if (cover_widest_weight == 0 || cover_widest_to_wide == 0 || cover_widest_to_narrow == 0
+            || cover_between_to_narrow == 0) begin
+          fail("the 15-sense width choice was not exercised every way");
+        end
+        if (cover_cut_widest == 0) fail("no retry cut by the 15-sense need");
+        if (cover_start_widest[7] == 0 || cover_start_widest[15] == 0)
+          fail("start at soft asking 15 not seen with 7 and 15");
+        if (cover_clip_low == 0 || cover_clip_high == 0) fail("15-sense offsets never clipped");
+        if (cover_widest_abort_mid_group == 0 || cover_widest_nand_mid_group == 0)
+          fail("15-sense group not cut by an abort or a nand error");
+      end
+
+    end
+    if (!grid_run && !reset_done) fail("no reset in mid-traffic");
     $display("dropped at reset %0d", dropped);
     if (completed + dropped != submitted) fail("jobs lost");
+    if (dump_file != 0) begin
+      $fdisplay(dump_file, "end %0d", dumped);
+      $fclose(dump_file);
+    end
     if (errors != 0) begin
       $fatal(1, "FAIL %0d errors", errors);
     end

@@ -12,6 +12,27 @@ function automatic plan_t plan_of(plan_e kind, int page, int budget, int retries
   return plan;
 endfunction
 
+// plan lines: page, budget, retries, weight, senses asked and the soft wide flag beside a
+// request of 15, one job each, a request of 0 taking the hard steps
+function automatic void read_plan(ref plan_t list[$]);
+  int file;
+  int fields[6];
+  plan_e kind;
+  file = $fopen(grid_plan, "r");
+  if (file == 0) $fatal(1, "cannot read plan %s", grid_plan);
+  while ($fscanf(
+      file, "%d %d %d %d %d %d", fields[0], fields[1], fields[2], fields[3], fields[4], fields[5]
+  ) == 6) begin
+    kind = (fields[4] == 0) ? PLAN_GRID : PLAN_START;
+    list.push_back(
+        plan_of(
+        kind, fields[0], fields[1], fields[2], fields[3], fields[4], fields[5] != 0, pick(-128, 127)
+        ));
+  end
+  if (!$feof(file)) $fatal(1, "unparsed line in plan %s", grid_plan);
+  $fclose(file);
+endfunction
+
 // directed jobs, shuffled within each kind
 function automatic void make_directed();
   plan_t list[$];
@@ -21,6 +42,14 @@ function automatic void make_directed();
   int asks[4] = '{3, 7, 15, 15};
 
   directed = {};
+  if (grid_run) begin
+    read_plan(list);
+    list.shuffle();
+    directed = list;
+    foreach (directed[index]) directed_count[directed[index].kind]++;
+    return;
+  end
+
   for (int page = 0; page < 2; page++) begin
     for (int budget = 7; budget <= 24; budget++) begin
       for (int retries = 0; retries <= RETRY_MAX; retries++) begin
@@ -84,7 +113,10 @@ function automatic void script_hard(ref job_rec_t rec, input int weight, input i
     if (k == best_read || chance(20)) begin
       rec.initial_weight[k] = weight;
     end else begin
+      // cap at 8191, because the test and the value take separate draws and a weight of 8152 to
+      // 8190 could pass it and reach the port truncated; both draws stay to keep the stimulus
       rec.initial_weight[k] = (weight + pick(1, 40) > 8191) ? 8191 : weight + pick(1, 40);
+      if (rec.initial_weight[k] > 8191) rec.initial_weight[k] = 8191;
     end
     rec.outcome[k] = (rec.initial_weight[k] == 0 || chance(20)) ? MISCORRECT : NOT_CONVERGED;
     rec.iterations[k] = pick(1, 30);
@@ -107,6 +139,7 @@ function automatic void new_job(int tag);
   end
   rec = jobs[tag];
   rec.kind = plan.kind;
+  rec.plan = plan;
   rec.active = 1'b1;
   rec.admitted = 1'b0;
   rec.job = '0;
