@@ -68,6 +68,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - host interface alone in the client build: every PSLVERR rule, ring wraps and phase, CQ full, 64 tags, descriptor checks, abort races, fetch and completion errors, payload bursts across 4 KiB, reset in mid-traffic. A second bench runs the register file of both builds side by side against its own copy of the register map: the ID version of each build, ``SOFT_WIDEST`` at its reset value after every reset while the other tables keep their contents, 6,000 random accesses with partial strobes and -16 refusals, every ``LLR_WIDEST`` word, the table outputs before and at ``pready``, and ``SOFT_WIDEST`` and ``LLR_WIDEST`` unmapped in the client build
    * - ``test-seq``
      - sequencer alone in both builds: 8,000 jobs each against a policy model, every status, the budget rule, aborts at every stage, same-cycle events; the width choice of 15, 7 and 3 senses over budgets 7 to 24 and R = 0 to 8 with weights below, at, between and above both thresholds, start-at-soft requests of every width, offsets saturated at both ends, and 15-sense groups cut by an abort, a NAND error and a time-out, each sense and completion against the model
+   * - ``test-seq-grid``
+     - the sequencer's width choice in both builds against ``seqmodel``: every page type, budgets 7 to 24, R = 0 to 8 and seven weights at and around each page type's thresholds, and start-at-soft requests of 3, 7 and 15 senses, the last with and without soft wide, at budgets 1 to 31, each job's sense requests and completion replayed by the model after the run
    * - ``test-comb``
      - combiner: column assembly for every shortening case, flags, ones counts, gaps and backpressure, error flags
    * - ``test-comb-widest``
@@ -144,6 +146,8 @@ The channel LLRs are compared at the combiners' outputs in ``test-top-widest-rea
 A write or an abort that a scenario places inside a 15-sense group by a beat or request count is also checked where it lands. The script command ``expect_below`` follows the write or the abort at once and fails unless the job's request or beat count is still below a bound, which is taken from the code's beats per sense (40 for ``z256``) and the group size. In ``test-top-widest-written`` the step and table writes must come before the group's 15th request and its last beat, and the threshold write before the last beat of its group. In ``test-top-widest-abort`` every abort must come before the group's last beat (beat 600, or 720 after three hard reads), the abort with the center offered before the first request is taken, the one with senses outstanding before the 15th request, and the one while merging within the first four senses (160 beats). In the runs of ``make test-top-widest-written`` and ``make test-top-widest-abort`` the writes came at request 3 and beat 26, and the aborts at beats 0, 134, 529 and 120 (three hard reads and no beat of the group). Both tests and ``test-top-widest-written-held`` also passed on seeds 2 to 4, with ``SEED`` and ``SIM_SEED`` set alike.
 
 Each of these checks was shown to fail on a copy with a fault planted in the scenario. An empty job list for the comparison in ``-written-held`` failed the LLR check, and the same fault in ``-written`` passed when the generator left no file for an empty list. The step and table writes moved after the group's last beat, the last-senses abort moved after it into the decode, and the merging abort moved to the sixth sense each failed ``expect_below``, and the first two passed without it. In ``-written-held`` a threshold written after the job completed, and a job modelled with the old threshold, each failed on the senses issued.
+
+The sequencer's width choice is compared with ``seqmodel`` in ``test-seq-grid``, on a build of the unit testbench of its own. ``dv/unit/seq/grid_check.py`` writes a plan of 5,032 jobs into the build folder: 4,536 that take the hard steps (page types 0 to 3, budgets 7 to 24, R = 0 to 8 and seven lowest initial weights for each page type) and 496 that start at soft (page types 0 to 3, budgets 1 to 31, requests of 3, 7 and 15 senses and of 15 with soft wide). The weights are 0, 150, 151, 400, 600, 601 and 8191 for page type 0, 0, 300, 301, 350, 400, 401 and 8191 for page type 1, and 0, 1, 2, 600, 4000, 8190 and 8191 for page types 2 and 3, whose wide and widest thresholds are 0 and 8191 and the reverse. With ``+seq_grid`` each build runs the plan's jobs alone, against the policy model as in ``test-seq``, without random jobs, random time-outs or the reset in mid-traffic. With ``+seq_dump`` each build writes the page tables it programmed and, for each job, its descriptor, scripted hard reads, completion and every sense request seen at the port. The script then replays each job with ``seqmodel.predict_read_job`` on those tables, with the hard reads failing as scripted, and compares the hard-read count, the group size, each offset, position and group size, and the completion's senses, step, best offset and initial weight. The status is compared only for a job without a soft read, because the soft outcome is scripted. The model's flows are written to ``expect.client.txt`` and ``expect.enterprise.txt`` beside the dumps. A missing or unfinished dump, a line it cannot read, thresholds other than those the weights were chosen for, a plan job missing or repeated and any difference fail the test. On seed 1 both builds were equal to the model in all 5,032 jobs, with groups of 3, 7 and 15 senses after the hard steps in 1,762, 1,688 and 1,086 enterprise jobs. The counts move with the seed, because the script places the lowest weight on a random read that a short budget may never reach. Its first run failed in the testbench, whose script could give a hard read a weight above 8191 beside a plan weight of 8152 to 8190, which reached the port truncated. The script now caps the weight and keeps its draws, so ``test-seq`` gives the same log as before on seeds 1 to 6. On the dumps of seed 6, each fault planted in a scratch copy of the model was reported: a 15-sense group refused with exactly 15 senses left (624 differences), the widest threshold compared with at or above (122), soft widest alone not falling to 7 (32), 15-sense offsets wrapping instead of saturating (1,186) and a retry refused when it would leave exactly the senses the soft read needs (588 client, 1,267 enterprise). So were a changed offset, a dropped job, a missing end line, a changed threshold and an unreadable line in a copy of the dumps.
 
 NAND channel time-out
 ~~~~~~~~~~~~~~~~~~~~~
