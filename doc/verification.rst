@@ -71,7 +71,7 @@ A unit test is run on another seed with two make variables, for example ``make t
    * - ``test-comb``
      - combiner: column assembly for every shortening case, flags, ones counts, gaps and backpressure, error flags
    * - ``test-comb-widest``
-     - the combiner of the enterprise build: the cases of ``test-comb``, then 15-sense groups model-exact in every column, ones count and all 16 region counts, under backpressure, with an error mid-group and in the final sense, a time-out in the 8th and the 15th sense, an ``LLR_WIDEST`` write at the center's first beat and during the group, shortened codes, Z = 256, and 3-, 7- and 15-sense groups back to back; then ``comb-cycles``
+     - the combiner of the enterprise build: the cases of ``test-comb``, then 15-sense groups model-exact in every column, ones count and all 16 region counts, under backpressure, with an error or channel fault mid-group and in the final sense, the error flag alone on one beat and on the last beat of a middle sense and of the final sense (each of the four cases counted, and a case not reached fails the test), a time-out in the 8th and the 15th sense, an ``LLR_WIDEST`` write at the center's first beat and during the group, shortened codes, Z = 256, and 3-, 7- and 15-sense groups back to back; then ``comb-cycles``
    * - ``test-comb-gapless``, ``test-comb-gapless-widest``
      - pages with no idle cycle between them in both builds: hard reads and soft groups of every size on every page shape, at full rate and with column backpressure
    * - ``comb-cycles``

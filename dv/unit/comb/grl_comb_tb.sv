@@ -72,6 +72,9 @@ module grl_comb_tb #(
     int unsigned taken_cycle;
     int unsigned done_cycle;
     int unsigned last_col_cycle;
+    bit done_seen;
+    bit last_col_seen;
+    sense_c group_senses[$];
 
     function int first_col_index();
       return (int'(sense.geom.shorten) * Z_HALF) / (sense.geom.z512 ? Z_MAX : Z_HALF);
@@ -189,6 +192,10 @@ module grl_comb_tb #(
   int unsigned widest_short_checked = 0;
   int unsigned widest_z256_checked = 0;
   int unsigned widest_error_groups = 0;
+  int unsigned widest_final_one = 0;
+  int unsigned widest_final_last = 0;
+  int unsigned widest_middle_one = 0;
+  int unsigned widest_middle_last = 0;
   int unsigned widest_writes_after_take = 0;
   int unsigned widest_group_writes = 0;
   int unsigned error_cols_seen = 0;
@@ -769,6 +776,21 @@ module grl_comb_tb #(
     wait_drained("after reset in fault");
     hif_comb_timeout = NAND_TIMEOUT_RESET;
 
+    // the error flag alone in the final sense and in a middle sense of a 15-sense group, on a beat
+    // before the last and on the last beat
+    // these groups are planned last, so that every draw of the phases before stays as it was
+    if (WIDEST) begin
+      col_ready_pct = 70;
+      data_gap_pct  = 10;
+      for (int i = 0; i < 2; i++) begin
+        plan_widest(0, 1'b0, SENSES_WIDEST - 1, FAULT_ERROR_ONE);
+        plan_widest(0, 1'b0, SENSES_WIDEST - 1, FAULT_ERROR_LAST);
+        plan_widest(0, 1'b0, 1 + $urandom % (SENSES_WIDEST - 2), FAULT_ERROR_ONE);
+        plan_widest(0, 1'b0, 1 + $urandom % (SENSES_WIDEST - 2), FAULT_ERROR_LAST);
+      end
+      wait_drained("widest error flags");
+    end
+
     expected_faults  = WIDEST ? 8 : 6;
     $display("time-outs %0d, senses cut %0d, pages filled %0d, beats dropped in fault %0d",
              faults_checked, cut_senses, cut_fills, late_taken);
@@ -803,6 +825,13 @@ module grl_comb_tb #(
       if (soft_groups_checked[SET_WIDEST] < widest_groups.size() || widest_short_checked == 0
           || widest_z256_checked == 0 || widest_error_groups == 0) begin
         fail("15-sense cases not reached");
+      end
+      $display(
+          "15-sense groups with one error flag: final sense %0d on a beat, %0d on the last beat, middle sense %0d on a beat, %0d on the last beat",
+          widest_final_one, widest_final_last, widest_middle_one, widest_middle_last);
+      if (widest_final_one == 0 || widest_final_last == 0 || widest_middle_one == 0
+          || widest_middle_last == 0) begin
+        fail("a 15-sense error flag case not reached");
       end
     end else if (soft_groups_checked[SET_WIDEST] != 0) begin
       fail("15-sense group in the client build");

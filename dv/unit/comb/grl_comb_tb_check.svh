@@ -67,6 +67,10 @@ task automatic check_column();
   if (s.sense.is_soft) soft_cols_checked++;
   cols_checked++;
   if (last) s.last_col_cycle = cycle;
+  if (last && s.group != null && s.group.g == SENSES_WIDEST) begin
+    s.last_col_seen = 1'b1;
+    if (s.done_seen) count_widest_error(s);
+  end
   if (last) void'(col_q.pop_front());
   else s.next_col++;
 endtask
@@ -126,12 +130,47 @@ always @(negedge clk) begin
         if (s.group.g == SENSES_WIDEST && error) widest_error_groups++;
         if (s.group.g == SENSES_WIDEST && s.group.shape.shorten != 0) widest_short_checked++;
         if (s.group.g == SENSES_WIDEST && !s.group.shape.z512) widest_z256_checked++;
+        if (s.group.g == SENSES_WIDEST) begin
+          s.done_seen = 1'b1;
+          if (s.last_col_seen) count_widest_error(s);
+        end
       end
       s.done_cycle = cycle;
       dones_checked++;
     end
   end
 end
+
+// a 15-sense group whose one fault is a single error flag, counted by the sense and beat it fell
+// on once the final sense's done and last column have both been checked
+function automatic void count_widest_error(sense_c s);
+  sense_c faulty;
+  int faulty_senses = 0;
+  int error_beats = 0;
+  int beats;
+  int position;
+  foreach (s.group_senses[p]) begin
+    if (s.group_senses[p].any_fault()) begin
+      faulty = s.group_senses[p];
+      faulty_senses++;
+    end
+  end
+  if (s.cut || faulty_senses != 1) return;
+  beats = faulty.beat.size();
+  foreach (faulty.beat[b]) begin
+    if (faulty.tag_bad[b] || faulty.last_bad[b]) return;
+    if (faulty.error[b]) error_beats++;
+  end
+  if (error_beats != 1 || faulty.served != beats) return;
+  position = int'(faulty.sense.req.position);
+  if (position == SENSES_WIDEST - 1) begin
+    if (faulty.error[beats-1]) widest_final_last++;
+    else widest_final_one++;
+  end else if (position != 0) begin
+    if (faulty.error[beats-1]) widest_middle_last++;
+    else widest_middle_one++;
+  end
+endfunction
 
 // time-out monitor
 // every sense taken whose last beat was not taken before the fault is cut, and a final sense

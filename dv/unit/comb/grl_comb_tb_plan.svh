@@ -90,6 +90,13 @@ function automatic void add_faults(sense_c s, fault_e kind);
   endcase
 endfunction
 
+// the error flag on a beat before the last, or on the last beat
+function automatic void force_error(sense_c s, fault_e kind);
+  int beats = s.beat.size();
+  if (kind == FAULT_ERROR_LAST) s.error[beats-1] = 1'b1;
+  else s.error[$urandom%(beats-1)] = 1'b1;
+endfunction
+
 function automatic fault_e random_fault(int unsigned fault_pct, bit channel_only);
   if (!chance(fault_pct)) return FAULT_NONE;
   if (channel_only) return fault_e'(FAULT_TAG + $urandom % 3);
@@ -152,10 +159,11 @@ function automatic sense_c make_sense(shape_t shape, fault_e kind);
 endfunction
 
 // a whole group, its senses in position order, each with its own faults, and one chosen
-// position that always carries a fault
+// position that always carries a fault, of a given error kind or of a random kind
 task automatic plan_group_of(group_c group, int unsigned fault_pct, bit channel_only,
-                             int fault_position = -1);
+                             int fault_position = -1, fault_e fault_kind = FAULT_NONE);
   sense_c first;
+  sense_c senses[$];
   bit fault_so_far = 1'b0;
   for (int p = 0; p < group.g; p++) begin
     sense_c s = new_sense(group.shape);
@@ -177,9 +185,12 @@ task automatic plan_group_of(group_c group, int unsigned fault_pct, bit channel_
     s.final_sense = (p == group.g - 1);
     s.prior_fault = fault_so_far;
     s.write_during = chance(50);
-    if (p == fault_position) add_faults(s, random_fault(100, channel_only));
+    if (p == fault_position && fault_kind != FAULT_NONE) force_error(s, fault_kind);
+    else if (p == fault_position) add_faults(s, random_fault(100, channel_only));
     else add_faults(s, random_fault(fault_pct, channel_only));
     fault_so_far = fault_so_far || s.any_fault();
+    senses.push_back(s);
+    if (s.final_sense) s.group_senses = senses;
     plan_q.push_back(s);
   end
 endtask
@@ -189,8 +200,9 @@ task automatic plan_group(int unsigned fault_pct, bit channel_only);
   next_group++;
 endtask
 
-task automatic plan_widest(int unsigned fault_pct, bit channel_only, int fault_position = -1);
+task automatic plan_widest(int unsigned fault_pct, bit channel_only, int fault_position = -1,
+                          fault_e fault_kind = FAULT_NONE);
   plan_group_of(widest_groups[next_widest%widest_groups.size()], fault_pct, channel_only,
-                fault_position);
+                fault_position, fault_kind);
   next_widest++;
 endtask
