@@ -791,7 +791,7 @@ module grl_comb_tb #(
       wait_drained("widest error flags");
     end
 
-    expected_faults  = WIDEST ? 8 : 6;
+    expected_faults = WIDEST ? 8 : 6;
     $display("time-outs %0d, senses cut %0d, pages filled %0d, beats dropped in fault %0d",
              faults_checked, cut_senses, cut_fills, late_taken);
     if (faults_checked != expected_faults || cut_fills < (WIDEST ? 3 : 2) || late_taken == 0) begin

@@ -201,7 +201,7 @@ task automatic plan_group(int unsigned fault_pct, bit channel_only);
 endtask
 
 task automatic plan_widest(int unsigned fault_pct, bit channel_only, int fault_position = -1,
-                          fault_e fault_kind = FAULT_NONE);
+                           fault_e fault_kind = FAULT_NONE);
   plan_group_of(widest_groups[next_widest%widest_groups.size()], fault_pct, channel_only,
                 fault_position, fault_kind);
   next_widest++;
