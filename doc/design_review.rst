@@ -124,7 +124,7 @@ The 15-sense read of the enterprise build was reviewed against the architecture 
    * - A budget of 15, R = 8 and a weight above the widest threshold: after the default read 14 are left, a retry would leave 13, fewer than 15, so no retry runs, and the soft read then cannot afford 15 and runs 7. Budgets of 9 to 15 lose their retries against release 1.0.
      - medium
      - The retry need is the width the soft read would choose with the budget left now, and 15 applies only while 15 are left.
-     - ``test-seq`` (budgets 7 to 24 and R = 0 to 8), ``test-top-widest-budgets`` (budgets 17 to 14)
+     - ``test-seq`` (budgets 7 to 24 and R = 0 to 8), ``test-seq-grid`` (the same grid for every page type, replayed with the model), ``test-top-widest-budgets`` (budgets 17 to 14)
    * - Widening the position field to 4 bits in both builds moves every field of the client's NAND request, so a release 1.0 channel interface reads a retry offset of -20 as -40. In the enterprise build a 3-bit group size truncates 15 to 7, the group ends at position 6 and eight orphan senses follow.
      - medium
      - Position and group size are 4 bits inside the block, and the port carries them by build: the release 1.0 request in the client build, and in the enterprise build the same request with the two high bits above it, so no release 1.0 field moves.

@@ -192,7 +192,7 @@ The client build passed these runs of ``make regress``, with every bound checker
 
 Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
 
-On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waited forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain when the scenario stopped the consumer in between. The host model now keeps a drain owed from the clear until the consumer runs again. The fault depends on timing. Seed 6 failed on the simulator built with coverage, while the plain build passes it even without the fix and shows the fault with scenario seed 6 and simulator seeds 3, 7 and 12 of the 16 tried (for example ``make test-top-tags-full-client SEED=6 SIM_SEED=3``). With the fix all 16 of those runs passed, ``make test-top-tags-full-client`` passed on seeds 1 to 10 with ``SEED`` and ``SIM_SEED`` both set to the seed, as ``make regress`` sets them, and ``test-top-rings``, ``test-top-tags-full-enterprise`` and the ``tmo-clear``, ``tmo-crowd``, ``cq-full-abort``, ``tags-reset``, ``cq-full``, ``cq-full-encode``, ``stall-refused`` and ``axi-limits`` targets of both builds passed on seeds 1 to 3 (54 runs). Every other client target, the recovery slices included, passed on seeds 2 to 4 on a simulator built without coverage (47 targets, 141 runs), and the cycle figures stayed at 504, 1,147 and 128.0 on every seed. The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11.
+On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waited forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain when the scenario stopped the consumer in between. The host model now keeps a drain owed from the clear until the consumer runs again. The fault depends on timing. Seed 6 failed on the simulator built with coverage, while the plain build passes it even without the fix and shows the fault with scenario seed 6 and simulator seeds 3, 7 and 12 of the 16 tried (for example ``make test-top-tags-full-client SEED=6 SIM_SEED=3``). With the fix all 16 of those runs passed, ``make test-top-tags-full-client`` passed on seeds 1 to 10 with ``SEED`` and ``SIM_SEED`` both set to the seed, as ``make regress`` sets them, and ``test-top-rings``, ``test-top-tags-full-enterprise`` and the ``tmo-clear``, ``tmo-crowd``, ``cq-full-abort``, ``tags-reset``, ``cq-full``, ``cq-full-encode``, ``stall-refused`` and ``axi-limits`` targets of both builds passed on seeds 1 to 3 (54 runs). Every other client target, the recovery slices included, passed on seeds 2 to 4 on a simulator built without coverage (47 targets, 141 runs), and the cycle figures stayed at 504, 1,147 and 128.0 on every seed. The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11. The tests added after those runs passed on other seeds as well, each with ``SEED`` and ``SIM_SEED`` (or ``UNIT_SEED`` and ``SIM_SEED``) set to the seed: ``test-top-widest-nand-error`` on seeds 2 to 10, ``test-top-widest-written-held`` and the placement checks of ``-written`` and ``-abort`` on seeds 2 to 4, ``test-seq-grid`` on seeds 2 to 6 with no difference from the model in any of its 5,032 jobs a build, and the combiner tests with the four error-flag cases of ``test-comb-widest`` on seeds 2 to 6.
 
 Test plan
 ---------
@@ -1314,6 +1314,10 @@ The sequencer unit test accepts, for a job that was in flight while its stream w
 The clear test keeps a caught job from completing by a full completion ring. A clear is refused while a caught job still holds a decoder bank, because the caught bit stays set until the job's completion is offered and a completion waits until the dispatcher holds nothing for the job. The tests reach that case only when the firmware model's first clear happens to come early enough, and no test requires it.
 
 The die model flags every sense of a page offset, and the center of a soft group after hard reads repeats the offset of a hard read, so no top-level test flags the center sense of such a group. ``test-top-widest-nand-error`` flags the center of start-at-soft groups only, and positions 7 and 14 after hard reads.
+
+``test-seq-grid`` places the lowest weight of a job on one of its reads drawn at random, and a short budget may never reach that read, so some pairs of weight and budget are reached on some seeds only. Each seed's run still covers every plan line, and the model replays whatever was reached.
+
+No bound checker ties the table that a combiner latches at a group's center sense to its source (``LLR_WIDEST`` of the page type and wordline group for 15 senses, ``LLR`` of the sense count otherwise). The combiner's unit test and every top-level test that checks channel LLRs compare each lane's LLR with the model, so a table taken from the wrong source fails those tests.
 
 The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot, and counter saturation is checked only in the unit test.
 
