@@ -748,7 +748,7 @@ M46 changes the reset value of the combiner's LLR table, and its sequential proo
 Formal
 ------
 
-``make formal`` runs the SymbiYosys jobs of ``dv/formal``, one ``.sby`` file per unit, through ``dv/formal/run.sh``. Each job reads the unit's RTL unchanged with ``read_slang`` and places it in a harness (``grl_<unit>_formal``) that drives every input freely, holds reset in the first cycle only and states the properties as immediate assertions. A proof with ``abc pdr`` is unbounded. A proof by k-induction in ``smtbmc`` with yices is unbounded as well once the induction step passes at the depth given. A cover job per unit reaches the case each bound is about, so the assumptions are known to leave it reachable. A job that fails, times out or ends undecided fails the target. The same properties are written as concurrent assertions in the unit's bound checker, so every simulation checks them too. In simulation the FIFO checker compares every word with a model queue instead of following two marked words. The soft decoder's prefetch queue has its own bound checker (``grl_sdec_issue_sva``): no push when full, no pop when empty, the count within its four entries and equal to the transfers, and every fetched edge issued once and in order. In the host interface, ``grl_hif_bus_sva`` checks the fetch and completion address requests and the encode read request between its blocks with the valid/ready rule, the one-beat skid entry of the write arbiter, and the three queues whose room is reserved before the push (write order, encode jobs, encode done). Each of these assertions was shown to fail once on a copy with a fault planted in the RTL.
+``make formal`` runs the SymbiYosys jobs of ``dv/formal``, one ``.sby`` file per unit, through ``dv/formal/run.sh``. Each job reads the unit's RTL unchanged with ``read_slang`` and places it in a harness (``grl_<unit>_formal``) that drives every input freely, holds reset in the first cycle only and states the properties as immediate assertions. A proof with ``abc pdr`` is unbounded. A proof by k-induction in ``smtbmc`` with yices is unbounded as well once the induction step passes at the depth given. A cover job per unit reaches the case each bound is about, so the assumptions are known to leave it reachable. A job that fails, times out or ends undecided fails the target. The same properties are written as concurrent assertions in the unit's bound checker, so every simulation checks them too. In simulation the FIFO checker compares every word with a model queue instead of following two marked words. The soft decoder's prefetch queue has its own bound checker (``grl_sdec_issue_sva``): no push when full, no pop when empty, the count within its four entries and equal to the transfers, and every fetched edge issued once and in order. In the host interface, ``grl_hif_bus_sva`` checks the fetch and completion address requests and the encode read request between its blocks with the valid/ready rule, the one-beat skid entry of the write arbiter, and the three queues whose room is reserved before the push (write order, encode jobs, encode done). The combiner's bound checker (``grl_comb_sva``) asserts that the table latched at a group's center sense equals, one cycle later, the ``LLR_WIDEST`` table of the group's page type and wordline group for 15 senses, and otherwise the ``LLR`` table of its page type, sense count and wordline group placed at entries 8h + a in the enterprise build (``table_latched_from_source``). Each of these assertions was shown to fail once on a copy with a fault planted in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1316,8 +1316,6 @@ The clear test keeps a caught job from completing by a full completion ring. A c
 The die model flags every sense of a page offset, and the center of a soft group after hard reads repeats the offset of a hard read, so no top-level test flags the center sense of such a group. ``test-top-widest-nand-error`` flags the center of start-at-soft groups only, and positions 7 and 14 after hard reads.
 
 ``test-seq-grid`` places the lowest weight of a job on one of its reads drawn at random, and a short budget may never reach that read, so some pairs of weight and budget are reached on some seeds only. Each seed's run still covers every plan line, and the model replays whatever was reached.
-
-No bound checker ties the table that a combiner latches at a group's center sense to its source (``LLR_WIDEST`` of the page type and wordline group for 15 senses, ``LLR`` of the sense count otherwise). The combiner's unit test and every top-level test that checks channel LLRs compare each lane's LLR with the model, so a table taken from the wrong source fails those tests.
 
 The statistics unit's snapshot taken while jobs complete is checked at the top level only in the bits that cannot change during the snapshot, and counter saturation is checked only in the unit test.
 

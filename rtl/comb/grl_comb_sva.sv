@@ -34,11 +34,16 @@ module grl_comb_sva
     input logic [  PAGE_BEAT_W-1:0]            head_beats,
     input logic [  SENSE_POS_W-1:0]            head_position,
     input logic [  SENSE_POS_W-1:0]            head_group_size,
+    input logic [  PAGE_TYPE_W-1:0]            head_page_type,
+    input logic [   WL_GROUP_W-1:0]            head_wl_group,
     input logic [  PAGE_BEAT_W-1:0]            beat_count,
     input logic                                head_is_soft,
     input logic [TABLE_ENTRIES-1:0][LLR_W-1:0] table_latched,
     input logic                                col_push_valid,
     input logic                                col_push_ready,
+
+    input llr_table_t [PAGE_TYPES-1:0][LLR_SENSE_SETS-1:0][WL_GROUPS-1:0] hif_comb_llr,
+    input llr_table_widest_t [PAGE_TYPES-1:0][WL_GROUPS-1:0] hif_comb_llr_widest,
 
     // time-out
     input logic [NAND_TIMEOUT_W-1:0] hif_comb_timeout,
@@ -53,6 +58,8 @@ module grl_comb_sva
 );
 
   localparam logic [LLR_W-1:0] LLR_REFUSED = 5'b10000;
+  localparam int unsigned HALF_NARROW = REGIONS_NARROW / 2;
+  localparam int unsigned HALF_LATCHED = TABLE_ENTRIES / 2;
 
   typedef struct packed {
     logic valid;
@@ -85,6 +92,12 @@ module grl_comb_sva
   logic cut_end;
   ended_t ended_now;
   ended_t [DONE_LATENCY-1:0] ended;
+  logic group_widest;
+  logic sense_set;
+  llr_table_t source_narrow;
+  llr_table_t other_narrow;
+  llr_table_widest_t source_widest;
+  logic [TABLE_ENTRIES-1:0][LLR_W-1:0] table_expected;
 
   assign sense_take = seq_comb_sense_valid && comb_seq_sense_ready;
   // beats taken in fault are discarded and belong to no page
@@ -165,6 +178,30 @@ module grl_comb_sva
     for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
       if (comb_disp_col.llr[lane] == LLR_REFUSED) begin
         llr_refused_seen = 1'b1;
+      end
+    end
+  end
+
+  // source of the latched table
+  // an 8-entry table holds 4h + a and is latched at 8h + a in the enterprise build, which leaves
+  // a = 4 to 7 zero
+  assign group_widest = WIDEST && (head_group_size == SENSE_POS_W'(SENSES_WIDEST));
+  assign sense_set = (head_group_size == SENSE_POS_W'(SENSES_WIDE));
+  assign source_narrow = hif_comb_llr[head_page_type][sense_set][head_wl_group];
+  assign other_narrow = hif_comb_llr[head_page_type][!sense_set][head_wl_group];
+  assign source_widest = hif_comb_llr_widest[head_page_type][head_wl_group];
+
+  always_comb begin
+    table_expected = '0;
+    if (group_widest) begin
+      for (int unsigned entry = 0; entry < TABLE_ENTRIES; entry++) begin
+        table_expected[entry] = source_widest[entry];
+      end
+    end else begin
+      for (int unsigned center = 0; center < 2; center++) begin
+        for (int unsigned agree = 0; agree < HALF_NARROW; agree++) begin
+          table_expected[center*HALF_LATCHED+agree] = source_narrow[center*HALF_NARROW+agree];
+        end
       end
     end
   end
@@ -271,6 +308,13 @@ module grl_comb_sva
       table_latched
   ));
 
+  // a register write in the latch cycle belongs to the next group, so the source is taken in
+  // the latch cycle and compared one cycle later
+  table_latched_from_source :
+  assert property (@(posedge clk) disable iff (!rst_n) table_latch |=> table_latched == $past(
+      table_expected
+  ));
+
   column_room :
   assert property (@(posedge clk) disable iff (!rst_n) col_push_valid |-> col_push_ready);
 
@@ -296,6 +340,10 @@ module grl_comb_sva
   cover_comb_widest_error :
   cover property (@(posedge clk) disable iff (!rst_n)
     comb_seq_done_valid && comb_seq_done.error && ended[DONE_LATENCY-1].widest);
+
+  cover_comb_table_sets_differ :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    table_latch && !group_widest && source_narrow != other_narrow);
 
   // request handshakes with their withdrawals
   // the request port may drop an offered request only in the cycle its stream enters fault, and

@@ -197,7 +197,6 @@ Weaknesses found:
 - The top declares `nand_req` as a plain vector of 65 or 67 bits a stream, where release 1.0 declared it as the packed request struct, because a port's type cannot follow the build parameter. The client build's bits and width are those of release 1.0, so a connection by port is unchanged, but a hierarchical reference or a bind to a field of the port no longer compiles.
 - No top-level test raises the NAND error flag on the center sense of a 15-sense group that follows hard reads, because the die model flags every sense of a page offset and that center repeats a hard read's offset (see Verification, Weaknesses). `test-top-widest-nand-error` flags the center of start-at-soft groups and positions 7 and 14 after hard reads.
 - `test-seq-grid` reaches some pairs of weight and budget on some seeds only, because the read given the lowest weight is drawn at random (see Verification, Weaknesses). Every plan line runs on every seed and is replayed with the model.
-- No bound checker ties the table a combiner latches at a group's center to its source register (see Verification, Weaknesses). Every lane's LLR is compared with the model in the combiner's unit test and the top-level LLR checks.
 - The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
 - A soft group that has begun runs to its end after an abort or a NAND error, as the specification says, because the combiner merges whole groups (see Architecture, Sequencer). It is latency of at most 14 senses (six in a 7-sense group), and a time-out still ends the group.
 - The proofs run at small sizes, and two soft core properties are bounded to 20 cycles only (see Verification, Formal). The checks are weaker, and the same properties are asserted in every simulation.
