@@ -192,7 +192,7 @@ The client build passed these runs of ``make regress``, with every bound checker
 
 Seed 5 of ``test-top-soft-nand-error-client`` first failed in the generator, which has been fixed. The generator gives an error or fault flag to a page offset, so it refused a job whose flagged offset came again in the job's whole flow, although the sense in error ends the job before the repeat (a retry chosen as the soft center). It now checks only the senses that the job issues, and refuses an error placed after the job's last sense instead of leaving it out.
 
-On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waited forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain when the scenario stopped the consumer in between. The host model now keeps a drain owed from the clear until the consumer runs again. The fault depends on timing. Seed 6 failed on the simulator built with coverage, while the plain build passes it even without the fix and shows the fault with scenario seed 6 and simulator seeds 3, 7 and 12 of the 16 tried (for example ``make test-top-tags-full-client SEED=6 SIM_SEED=3``). With the fix all 16 of those runs passed, ``make test-top-tags-full-client`` passed on seeds 1 to 10 with ``SEED`` and ``SIM_SEED`` both set to the seed, as ``make regress`` sets them, and ``test-top-rings``, ``test-top-tags-full-enterprise`` and the ``tmo-clear``, ``tmo-crowd``, ``cq-full-abort``, ``tags-reset``, ``cq-full``, ``cq-full-encode``, ``stall-refused`` and ``axi-limits`` targets of both builds passed on seeds 1 to 3 (54 runs). Every other client target, the recovery slices included, passed on seeds 2 to 4 on a simulator built without coverage (47 targets, 141 runs), and the cycle figures stayed at 504, 1,147 and 128.0 on every seed. The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11. The tests added after those runs passed on other seeds as well, each with ``SEED`` and ``SIM_SEED`` (or ``UNIT_SEED`` and ``SIM_SEED``) set to the seed: ``test-top-widest-nand-error`` on seeds 2 to 10, ``test-top-widest-written-held`` and the placement checks of ``-written`` and ``-abort`` on seeds 2 to 4, ``test-seq-grid`` on seeds 2 to 6 with no difference from the model in any of its 5,032 jobs a build, and the combiner tests with the four error-flag cases of ``test-comb-widest`` on seeds 2 to 6.
+On release 1.1 the 15-sense targets of both builds ran on seeds 2 to 10 (117 runs), the soft, abort, NAND error, time-out, statistics and tag targets of both builds on seeds 2 to 6 (410 runs) and every other enterprise target except the recovery slices on seeds 2 to 4 (117 runs), on simulators built with coverage from the same sources. 641 of 643 runs passed and each failure repeats exactly. Seed 2 of ``test-top-widest-written`` stopped in the generator, because on its page the halved table gave the same decode as the old one, so the run could not show which table the group used. The generator now draws the page until the model's 15-sense read decodes otherwise with the new table, and seed 1 gives the same scenario as before. The same run then failed the LLR check on a column the monitor took at the first clock edge, before the reset edge had cleared the random power-up state, and the monitor now skips that edge and reset as the port checks do. Seed 6 of ``test-top-tags-full-client`` waited forever for a completion that the design wrote, because the testbench's host model cleared the interrupt and then skipped its drain when the scenario stopped the consumer in between. The host model now keeps a drain owed from the clear until the consumer runs again. The fault depends on timing. Seed 6 failed on the simulator built with coverage, while the plain build passes it even without the fix and shows the fault with scenario seed 6 and simulator seeds 3, 7 and 12 of the 16 tried (for example ``make test-top-tags-full-client SEED=6 SIM_SEED=3``). With the fix all 16 of those runs passed, ``make test-top-tags-full-client`` passed on seeds 1 to 10 with ``SEED`` and ``SIM_SEED`` both set to the seed, as ``make regress`` sets them, and ``test-top-rings``, ``test-top-tags-full-enterprise`` and the ``tmo-clear``, ``tmo-crowd``, ``cq-full-abort``, ``tags-reset``, ``cq-full``, ``cq-full-encode``, ``stall-refused`` and ``axi-limits`` targets of both builds passed on seeds 1 to 3 (54 runs). Every other client target, the recovery slices included, passed on seeds 2 to 4 on a simulator built without coverage (47 targets, 141 runs), and the cycle figures stayed at 504, 1,147 and 128.0 on every seed. The unit tests of the combiner, sequencer, statistics unit and host interface passed on seeds 2 to 11. The tests added after those runs passed on other seeds as well, each with ``SEED`` and ``SIM_SEED`` (or ``UNIT_SEED`` and ``SIM_SEED``) set to the seed: ``test-top-widest-nand-error`` on seeds 2 to 10, ``test-top-widest-written-held`` and the placement checks of ``-written`` and ``-abort`` on seeds 2 to 4, ``test-seq-grid`` on seeds 2 to 6 with no difference from the model in any of its 5,032 jobs a build, and the combiner tests with the four error-flag cases of ``test-comb-widest`` on seeds 2 to 6. With the center flagged after three hard reads added, ``test-top-widest-nand-error`` passed on seeds 1 to 6 with ``SEED`` and ``SIM_SEED`` set to the seed. The added case failed on copies of the scenario that expected one sense fewer, flagged no sense or flagged every sense at the center's offset, which ended the job at its hard read.
 
 Test plan
 ---------
@@ -298,7 +298,7 @@ Host interface and errors
      - ``test-top-axi-errors`` (SLVERR and DECERR on payload writes, under backpressure), ``test-top-enc-errors-*`` (errors on an encode's payload reads and on its CRC and parity writes), ``test-top-fatal`` (a submission fetch error and a completion write error, each fatal, then reset)
      - ``cover_seq_status_host_write_error``, ``cover_tb_cpl_host_read_error``
    * - NAND errors and data-channel faults
-     - ``test-top-nand-error-*``, ``test-top-soft-nand-error-*``, ``test-top-nand-fault-*``, ``test-top-widest-nand-error`` (an error flag on sense position 0, 7 or 14 of a 15-sense group, from the start and after three failing hard reads, on both streams. Every sense of the group must be requested and its last beat taken before the completion entry is written. The completion is NAND_ERROR with every field from the model, the statistics count the job and its senses but no soft decode or check, and the record of the stream and page type keeps the clean group read before. Each tag then runs a 15-sense job that must be model-exact, and the records must follow those groups)
+     - ``test-top-nand-error-*``, ``test-top-soft-nand-error-*``, ``test-top-nand-fault-*``, ``test-top-widest-nand-error`` (an error flag on sense position 0, 7 or 14 of a 15-sense group, from the start and after three failing hard reads, on both streams. The center after hard reads repeats the offset of one of them, so the die model is given the flagged sense by its index among the job's requests and leaves that hard read clean, where other tests flag every sense of a page offset. Every sense of the group must be requested and its last beat taken before the completion entry is written. The completion is NAND_ERROR with every field from the model, the statistics count the job and its senses but no soft decode or check, and the record of the stream and page type keeps the clean group read before. Each tag then runs a 15-sense job that must be model-exact, and the records must follow those groups)
      - ``cover_comb_nand_error``, ``cover_comb_sense_error``, ``cover_seq_status_nand_error``, ``cover_disp_hdec_stop``
    * - NAND channel time-out
      - ``test-top-tmo-*`` (25 targets: the 19 described under NAND channel time-out, ``test-top-tmo-crowd-*``, and ``test-top-tmo-masked-*`` and ``test-top-tmo-meet-*`` below)
@@ -1312,8 +1312,6 @@ A bank or output buffer of the dispatcher is always owned by a tag (``tag_busy_c
 The sequencer unit test accepts, for a job that was in flight while its stream was in fault and had no sense cut, either its normal completion or the NAND_ERROR completion of a job stopped before its next sense, because the test does not follow the sequencer's picks. Jobs with a cut sense are checked exactly, and the top-level time-out tests check every job against the time-out rules of the reference model.
 
 The clear test keeps a caught job from completing by a full completion ring. A clear is refused while a caught job still holds a decoder bank, because the caught bit stays set until the job's completion is offered and a completion waits until the dispatcher holds nothing for the job. The tests reach that case only when the firmware model's first clear happens to come early enough, and no test requires it.
-
-The die model flags every sense of a page offset, and the center of a soft group after hard reads repeats the offset of a hard read, so no top-level test flags the center sense of such a group. ``test-top-widest-nand-error`` flags the center of start-at-soft groups only, and positions 7 and 14 after hard reads.
 
 ``test-seq-grid`` places the lowest weight of a job on one of its reads drawn at random, and a short budget may never reach that read, so some pairs of weight and budget are reached on some seeds only. Each seed's run still covers every plan line, and the model replays whatever was reached.
 

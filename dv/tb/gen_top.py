@@ -342,13 +342,15 @@ class Scenario:
 
     # pages
     def add_page(self, stream, addr, offset, bits, page_type, wl_group, err_beat=-1,
-                 channel=(0, 0)):
+                 channel=(0, 0), err_sense=None):
         beats = bits_to_beats(bits)
         start = len(self.page_beats)
         self.page_beats += beats
-        self.page_lines.append(f"{stream} {addr:08x} {offset:02x} {start} {len(beats)} "
-                               f"{err_beat & 0xFFFF_FFFF:08x} {page_type} {wl_group} "
-                               f"{channel[0]} {channel[1]}")
+        line = (f"{stream} {addr:08x} {offset:02x} {start} {len(beats)} "
+                f"{err_beat & 0xFFFF_FFFF:08x} {page_type} {wl_group} {channel[0]} {channel[1]}")
+        if err_sense is not None:
+            line += f" {err_sense}"
+        self.page_lines.append(line)
 
     def codeword(self, code):
         return encoder.random_codeword(code, self.rng)
@@ -442,11 +444,13 @@ class Scenario:
     def read_job(self, code_name, plan, bank=None, code_index=0, tag=None, stream=None,
                  page_type=None, wl_group=None, retries=None, budget=31, stop_default=0,
                  err=None, aged=None, start_soft=0, soft_wide=0, soft_center=0, fault=None,
-                 word=None, pages=None, cell=None, hard_cache=None, soft_widest=0):
+                 word=None, pages=None, cell=None, hard_cache=None, soft_widest=0,
+                 err_alone=False):
         """A read job whose sense at retry entry k returns a page of plan[k]. With
         aged=(rber, retention) the plant's page answers every other offset, soft senses
         included; pages maps further offsets to given images. err=(sense, beat) flags a beat
-        of the job's sense of that index, fault=(sense, kind, beat) breaks its channel."""
+        of the job's sense of that index, on every sense of its offset unless err_alone, and
+        fault=(sense, kind, beat) breaks its channel."""
         bank = self.active if bank is None else bank
         code = self.banks[bank][code_index]
         assert code.name == code_name, (code.name, code_name)
@@ -496,20 +500,24 @@ class Scenario:
         ended, step = len(sensed), STEP_SOFT
         if broken is not None and outcome["groups"][broken] == 1:
             ended, step = broken + 1, broken
-        # the die flags every sense of a page offset, so the flagged offset must not recur
-        # among the senses the job issues (a later soft center may repeat it)
+        # the die flags every sense of a page offset unless told the sense, so without that the
+        # flagged offset must not recur among the senses the job issues (a later soft center
+        # may repeat it)
         issued = sensed[:ended]
         err_offset = fault_offset = None
         if err_at is not None:
             err_offset = sensed[err_at]
-            assert issued.count(err_offset) == 1, "an error beat must hit one sense only"
+            assert err_alone or issued.count(err_offset) == 1, \
+                "an error beat must hit one sense only"
         if fault_at is not None:
             fault_offset = sensed[fault_at]
             assert issued.count(fault_offset) == 1, "a fault must hit one sense only"
         for key, bits in images.items():
             err_beat = err[1] if key == err_offset else -1
+            err_sense = err_at if err_alone and key == err_offset else None
             channel = (fault[1], fault[2]) if key == fault_offset else (0, 0)
-            self.add_page(stream, addr, key, bits, page_type, wl_group, err_beat, channel)
+            self.add_page(stream, addr, key, bits, page_type, wl_group, err_beat, channel,
+                          err_sense)
         self.jobs[idx]["outcome"] = outcome
         self.jobs[idx]["code_obj"] = code
         self.jobs[idx]["bank"] = bank

@@ -85,9 +85,24 @@ task automatic load_jobs();
   $fclose(fd);
 endtask
 
+function automatic int field_count(input string line);
+  int count = 0;
+  bit blank = 1'b1;
+  foreach (line[i]) begin
+    if (line[i] inside {" ", "\t", "\n", "\r"}) blank = 1'b1;
+    else if (blank) begin
+      count++;
+      blank = 1'b0;
+    end
+  end
+  return count;
+endfunction
+
 task automatic load_pages();
   int fd;
   int n;
+  int fields;
+  string line;
   int stream;
   logic [31:0] addr;
   logic [31:0] offset;
@@ -98,13 +113,24 @@ task automatic load_pages();
   int wl_group;
   int fault_kind;
   int fault_beat;
+  int err_sense;
   page_entry_t entry;
   fd = $fopen({test_dir, "/pages.txt"}, "r");
   if (fd == 0) return;
-  forever begin
-    n = $fscanf(
-        fd,
-        "%d %h %h %d %d %h %d %d %d %d",
+  while (!$feof(
+      fd
+  )) begin
+    line = "";
+    n = $fgets(line, fd);
+    fields = field_count(line);
+    if (n == 0 || fields == 0) continue;
+
+    // an eleventh field names the one sense of the job, in request order, that carries the
+    // error flag; without it every sense of the page does
+    if (fields == 10) line = {line, " -1"};
+    n = $sscanf(
+        line,
+        "%d %h %h %d %d %h %d %d %d %d %d",
         stream,
         addr,
         offset,
@@ -114,10 +140,11 @@ task automatic load_pages();
         page_type,
         wl_group,
         fault_kind,
-        fault_beat
+        fault_beat,
+        err_sense
     );
-    if (n != 10) begin
-      if (n > 0) fail("pages.txt: a line is cut short");
+    if (!(fields inside {10, 11}) || n != 11) begin
+      fail($sformatf("pages.txt: a line of %0d fields, %0d read: %s", fields, n, line));
       break;
     end
     entry.start = start;
@@ -127,6 +154,7 @@ task automatic load_pages();
     entry.wl_group = wl_group;
     entry.fault_kind = fault_kind;
     entry.fault_beat = fault_beat;
+    entry.err_sense = err_sense;
     pages[page_key(stream, addr, offset[7:0])] = entry;
   end
   $fclose(fd);

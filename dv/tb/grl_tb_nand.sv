@@ -61,8 +61,10 @@ module grl_tb_nand
     sense_t s;
     string key;
     int j;
+    int index;
     key = page_key(int'(STREAM), r.page_addr, r.voffset);
     j = page_job.exists(r.page_addr) ? page_job[r.page_addr] : -1;
+    index = j >= 0 ? jobs[j].nand_reqs : -1;
     s.req = r;
     s.job = j;
     s.beat = 0;
@@ -72,7 +74,8 @@ module grl_tb_nand
     if (pages.exists(key)) begin
       s.start = pages[key].start;
       s.beats = pages[key].beats;
-      s.err_beat = pages[key].err_beat;
+      s.err_beat = pages[key].err_sense < 0 || pages[key].err_sense == index ?
+          pages[key].err_beat : -1;
       s.fault_kind = pages[key].fault_kind;
       s.fault_beat = pages[key].fault_beat;
       if (int'(r.beats) != s.beats)

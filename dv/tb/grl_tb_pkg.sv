@@ -88,6 +88,7 @@ package grl_tb_pkg;
     int wl_group;
     int fault_kind;
     int fault_beat;
+    int err_sense;
   } page_entry_t;
 
   // channel faults a page can carry on one beat

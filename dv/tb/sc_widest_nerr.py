@@ -17,10 +17,10 @@ HARD_READS = 3
 FIRST_TAG = 40
 
 # flagged position and beat on streams 0 and 1, for start-at-soft jobs and for jobs with hard
-# reads first. The die model flags every sense of an offset, and the center of a group after hard
-# reads repeats a hard offset, so that center cannot be flagged alone.
+# reads first. The center of a group after hard reads repeats a hard offset, so the die is told
+# the flagged sense by its index in the job and leaves that hard read clean.
 START_CASES = ((0, 0, BEATS - 1), (7, BEATS // 2, 5), (WIDEST - 1, BEATS - 1, 0))
-HARD_CASES = ((7, BEATS - 1, 0), (WIDEST - 1, 20, BEATS - 1))
+HARD_CASES = ((7, BEATS - 1, 0), (WIDEST - 1, 20, BEATS - 1), (0, 0, BEATS - 1))
 
 
 def record_of(sc, j):
@@ -59,7 +59,8 @@ def snapshot(sc, model, first):
 
 def sc_widest_nand_error(sc):
     """An error flag on the center, the eighth and the last sense of a 15-sense group, in
-    start-at-soft jobs and after three failing hard reads, on both streams. Every sense of the
+    start-at-soft jobs and after three failing hard reads, on both streams. The center after
+    hard reads repeats the offset of one of them, which stays unflagged. Every sense of the
     group is requested and its last beat taken before the completion, which is NAND_ERROR with
     every field from the model. The statistics count the job but no soft decode, and the record
     of its stream and page type keeps the clean group before it. Each tag then runs a 15-sense
@@ -96,12 +97,17 @@ def sc_widest_nand_error(sc):
             cache = {}
             if hard:
                 j = heavy_read(sc, stream, page_type, retries=HARD_READS - 1, budget=31,
-                               wl_group=wl_group, tag=tag, err=err, hard_cache=cache)
+                               wl_group=wl_group, tag=tag, err=err, err_alone=True,
+                               hard_cache=cache)
             else:
                 j = soft_job(sc, stream, page_type=page_type, wl_group=wl_group,
-                             center=int(sc.rng.integers(-5, 1)), tag=tag, err=err)
+                             center=int(sc.rng.integers(-5, 1)), tag=tag, err=err,
+                             err_alone=True)
             sc.jobs[j]["hard_cache"] = cache
             require(shape(sc, j) == (hard, WIDEST), f"{hard} hard reads, then 15 senses")
+            offsets = sc.jobs[j]["outcome"]["offsets"]
+            require(not hard or offsets[hard] in offsets[:hard],
+                    "a center after hard reads at the offset of one of them")
             errored(sc, j)
             require(record_of(sc, j) != records[(stream, page_type)],
                     "a group whose record would differ from the clean one")

@@ -195,7 +195,6 @@ Weaknesses found:
 - A combiner whose fault is cleared while a group cut by a time-out still has senses queued finishes that group from region buffer words that were never written, in this release as in release 1.0 (see Verification, Client build against release 1.0). The host interface refuses such a clear until every caught job has completed, so the product never does it.
 - The testbench's host model could leave completions in the ring. Its consumer cleared the completion interrupt and then skipped the drain when a slow-host toggle turned it off in between, and no later completion raised the interrupt again, so `test-top-tags-full-client` waited forever on seed 6 although the design had written all 64 completions. It was a testbench fault and has been fixed. A cleared interrupt now leaves a drain owed, which the consumer makes as soon as it runs again. With the fix, `make test-top-tags-full-client` passed on seeds 1 to 10 and the other targets whose scenarios stop the consumer or slow the host memory passed on seeds 1 to 3 (see Verification, Other seeds).
 - The top declares `nand_req` as a plain vector of 65 or 67 bits a stream, where release 1.0 declared it as the packed request struct, because a port's type cannot follow the build parameter. The client build's bits and width are those of release 1.0, so a connection by port is unchanged, but a hierarchical reference or a bind to a field of the port no longer compiles.
-- No top-level test raises the NAND error flag on the center sense of a 15-sense group that follows hard reads, because the die model flags every sense of a page offset and that center repeats a hard read's offset (see Verification, Weaknesses). `test-top-widest-nand-error` flags the center of start-at-soft groups and positions 7 and 14 after hard reads.
 - `test-seq-grid` reaches some pairs of weight and budget on some seeds only, because the read given the lowest weight is drawn at random (see Verification, Weaknesses). Every plan line runs on every seed and is replayed with the model.
 - No bound checker ties the table a combiner latches at a group's center to its source register (see Verification, Weaknesses). Every lane's LLR is compared with the model in the combiner's unit test and the top-level LLR checks.
 - The dispatcher drains the default code in about 136 cycles, two a column at Z = 512, hidden behind the other bank's decode (see Architecture, Dispatcher). It costs no throughput.
