@@ -655,7 +655,7 @@ Twelve of them belong to the 15-sense read. ``cover_seq_soft_group_15`` is a sen
 Results
 ~~~~~~~
 
-The clean-clone run of ``.ci/run`` on this release (commit 735cdf6) measured the figures below over the 217 tests of the list, and every one of the 67 cover points was hit. The bound checkers, counted apart, were at 96.3 % or more in every unit.
+The clean-clone run of ``.ci/run`` on this release (commit 03f5bd8) measured the figures below over the 217 tests of the list, and every one of the 67 cover points was hit. The bound checkers, counted apart, were at 96.7 % or more in every unit.
 
 .. list-table::
    :header-rows: 1
@@ -1257,7 +1257,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of ``.ci/run`` on a clean clone of this release (commit 735cdf6), with an empty HOME and nothing else on the machine, took 22.8 minutes (``make ci`` reported 1,356 s), against 32.2 minutes for an earlier run of this release that shared the machine with a gate-level run and its synthesis for 19 minutes, and 19.2 minutes on release 1.0. The commit after it changes documents only. The phases of this run took:
+One run of ``.ci/run`` on a clean clone of this release (commit 03f5bd8), with an empty HOME and nothing else on the machine, took 22.0 minutes (``make ci`` reported 1,312 s), against 32.2 minutes for an earlier run of this release that shared the machine with a gate-level run and its synthesis for 19 minutes, and 19.2 minutes on release 1.0. The commit after it changes documents only. The phases of this run took:
 
 .. list-table::
    :header-rows: 1
@@ -1270,23 +1270,23 @@ One run of ``.ci/run`` on a clean clone of this release (commit 735cdf6), with a
    * - lint, both builds with either RAM body, and Verible's format
      - ``make lint``
      - 4
-     - 7.7
+     - 6.0
    * - formal, 55 tasks
      - ``make formal``
      - 4
-     - 7.4
+     - 7.6
    * - elaboration, the three cores alone and both builds around them
      - ``make elab``
      - 3
-     - 8.4
+     - 7.4
    * - tests with coverage, 217 tests
      - ``make coverage``
      - 1
-     - 22.6
+     - 21.9
    * - mutants, 70 rows
      - ``make mutants``
      - 2
-     - 14.2
+     - 13.2
 
 The coverage lane was the longest, and within it the recovery slices are the longest tests.
 

@@ -92,7 +92,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 735cdf6), with an empty HOME and nothing else on the machine. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the release 1.0 figures of the two rows of tests on other seeds, the row of mixed interactions and the model sweeps of the hard decoder and of the 5-bit and 7-sense inputs (`make hdec-sweep`, `make sdec-sweep`) are from earlier releases (see Known issues).
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 03f5bd8), with an empty HOME and nothing else on the machine. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the release 1.0 figures of the two rows of tests on other seeds, the row of mixed interactions and the model sweeps of the hard decoder and of the 5-bit and 7-sense inputs (`make hdec-sweep`, `make sdec-sweep`) are from earlier releases (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -117,10 +117,10 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests of mixed interactions (`dv/tb/sc_mix.py`) | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass, no RTL fault found | `make test-top-tags-full-client` and the others, `make regress SEEDS="1 2 3"` |
 | top-level tests on other seeds | none stated | release 1.0: client 541 of 541 runs, enterprise 390 of 390 runs; this release: 782 of 784 runs of both builds (the 15-sense targets on seeds 2 to 10, soft, abort, NAND, time-out, statistics and tag targets on 2 to 6, the other targets on 2 to 4, the recovery slices in the client build only), the two failures in the scenario generator (fixed) and the testbench's host model (fixed), no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found; this release: the combiner, sequencer, statistics and host interface tests on seeds 2 to 11, 50 of 50 | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | lint 0 findings, 217 of 217 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 22.8 minutes for the whole `.ci/run` against the aim of half an hour | `make ci` |
+| lint, tests, formal, elaboration | pass | lint 0 findings, 217 of 217 tests, 55 of 55 formal tasks and the elaboration of both builds pass, in 22.0 minutes for the whole `.ci/run` against the aim of half an hour | `make ci` |
 | client build against release 1.0 | the release 1.0 behaviour | the combiner proved equal to release 1.0's in every cycle, in the client build and in the enterprise build without 15-sense groups (16 lanes, region buffer of 16 words), and equal in every cycle of 1.2 million simulated cycles in each build at full size; bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8; release 1.0's enterprise top gave the same completions, payloads, sense requests and statistics on the command file of the release 1.0 register test, scenario seeds 1 to 5 | `make equiv-client`, `make lockstep-comb`, `make rel10-top REL10_SEED=n` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
-| line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.3% or more, 67 of 67 cover points hit, the 12 of the 15-sense read among them | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.4% (2,473 of 2,489 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.7% or more, 67 of 67 cover points hit, the 12 of the 15-sense read among them | `make coverage` |
 | deliberate test bugs killed | 30, at most two waived | 70 rows: 62 killed, 6 proved equivalent, M07 and M27 waived | `make mutants` |
 | synthesis of the whole client build, ASAP7, before placement | 400 MHz, no negative slack | 1,648,128 cells, 464 platform macros, 356,597 square microns, setup +530.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-client` |
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
