@@ -25,8 +25,8 @@ HOST_READ_ERROR, HOST_WRITE_ERROR, INVALID_DESC, BAD_CODE, TAG_IN_USE = 5, 6, 7,
 STEP_SOFT, STEP_NONE = 9, 15
 
 MODE_EXACT, MODE_ANY = 0, 1
-# job progress counts of the testbench
-PROGRESS = dict(nreq=0, nbeat=1, nlast=2, aw=3, w=4, done=5)
+# job progress counts of the testbench's wait_job and expect_below
+PROGRESS = dict(nreq=0, nbeat=1, nlast=2, aw=3, w=4, done=5, ar=6, r=7, cpl=8)
 
 SQ_BASE = 0x0000_0001_0000_0000
 CQ_BASE = 0x0000_0000_8000_0000
@@ -1309,11 +1309,11 @@ def sc_reset(sc):
     sc.wait_all()
 
     # reset with an encode's payload reads held in the host memory, then its tag reused
-    from sc_encode import PROGRESS_AR, encode_job, wait_progress, write_encodes
+    from sc_encode import encode_job, write_encodes
     sc.cmd("hold_reads", 1)
     held = encode_job(sc, "z256", code_index=0, tag=5)
     sc.submit(held)
-    wait_progress(sc, held, PROGRESS_AR, 1)
+    sc.wait_job(held, "ar", 1)
     sc.cmd("wait_cycles", 20)
     sc.cmd("reset", 4, 1)
     sc.cmd("hold_reads", 0)

@@ -19,10 +19,6 @@ CRC_BITS = 32
 SETS = 2
 PAGE_BYTES = 4096
 
-# progress codes of the testbench's wait_job beyond the named ones of gen_top
-PROGRESS_AR = 6
-PROGRESS_R = 7
-
 HC_CHECK = Path(__file__).resolve().parents[1] / "model" / "hc_check.py"
 
 
@@ -123,10 +119,6 @@ def write_encodes(sc):
         json.dump(dict(codes=codes, jobs=of_job, required=required), handle)
 
 
-def wait_progress(sc, idx, code, count, limit=60000):
-    sc.cmd("wait_job", idx, code, count, limit)
-
-
 def read_of_word(sc, code_name, word, plan, code_index, stream=0):
     """A read job of pages sensed from a known codeword. Each page image holds only its error
     pattern, and the testbench xors an encoded buffer into it before the sense."""
@@ -184,7 +176,7 @@ def sc_enc_stall(sc):
     sc.cmd("hold_writes", 1)
     first, second, third = (encode_job(sc, "default", code_index=2) for _ in range(3))
     sc.submit(first, third)
-    wait_progress(sc, second, PROGRESS_R, beats)
+    sc.wait_job(second, "r", beats)
     sc.cmd("wait_cycles", 500)
     sc.cmd("enc_expect_ars", third, 0)
     sc.apbr(REG_STATUS, 3 << 8, 0x7F00)
@@ -219,7 +211,7 @@ def sc_enc_abort(sc):
     first, second, waiting = (encode_job(sc, "default", code_index=2, tag=t) for t in (45, 46, 47))
     encode_outcome(sc, waiting, ABORTED)
     sc.submit(first, waiting)
-    wait_progress(sc, second, PROGRESS_R, beats)
+    sc.wait_job(second, "r", beats)
     sc.cmd("wait_cycles", 200)
     sc.cmd("enc_expect_ars", waiting, 0)
     sc.cmd("abort", 47)
@@ -235,7 +227,7 @@ def sc_enc_abort(sc):
     j = encode_job(sc, "default", code_index=2, tag=50)
     encode_outcome(sc, j, ABORTED)
     sc.submit(j)
-    wait_progress(sc, j, PROGRESS_AR, 1)
+    sc.wait_job(j, "ar", 1)
     sc.cmd("wait_cycles", 20)
     sc.cmd("abort", 50)
     sc.cmd("wait_cycles", 300)
@@ -248,7 +240,7 @@ def sc_enc_abort(sc):
     j = encode_job(sc, "default", code_index=2, tag=51)
     encode_outcome(sc, j, ABORTED)
     sc.submit(j)
-    wait_progress(sc, j, PROGRESS_R, beats // 3)
+    sc.wait_job(j, "r", beats // 3)
     sc.cmd("abort", 51)
     sc.wait_job(j, "done", 1)
     sc.cmd("cfg_axi", 100, 0, 0)
@@ -261,7 +253,7 @@ def sc_enc_abort(sc):
     j = encode_job(sc, "default", code_index=2, tag=52)
     encode_outcome(sc, j, ABORTED)
     sc.submit(ahead, j)
-    wait_progress(sc, j, PROGRESS_R, beats)
+    sc.wait_job(j, "r", beats)
     sc.cmd("wait_cycles", 300)
     sc.cmd("abort", 52)
     sc.cmd("wait_cycles", 50)
@@ -355,7 +347,7 @@ def sc_enc_errors(sc):
     sc.cmd("axi_err", low, low + 32, 3, 0)
     encode_outcome(sc, j, ABORTED)
     sc.submit(j)
-    wait_progress(sc, j, PROGRESS_AR, 1)
+    sc.wait_job(j, "ar", 1)
     sc.cmd("abort", 61)
     sc.cmd("wait_cycles", 100)
     sc.cmd("hold_reads", 0)

@@ -20,9 +20,6 @@ RESERVED = [0x00E8_C000, 0, 0xFF00_FE00, 0, 0, 0, 0xFFFF_FFFF, 0xFFFF_FFFF]
 BAD_OPCODES = [0x00, 0x03, 0x04, 0x05, 0x09, 0x0A, 0x11, 0x12, 0x21, 0x41, 0x42, 0x80, 0x81,
                0x82, 0xFE, 0xFF]
 
-# progress code of the testbench's wait_job: the completion entry's beat taken
-PROGRESS_CPL = 8
-
 AXI_ID_FETCH = 0
 AXI_ID_COMPLETION = 4
 
@@ -226,7 +223,7 @@ def sc_tag_reuse(sc):
         sc.cmd("release_after", a, d, 3000)
         sc.submit(a, d)
         sc.wait_job(d, "done", 1, 3000)
-        sc.cmd("wait_job", a, PROGRESS_CPL, 1, 3000)
+        sc.wait_job(a, "cpl", 1, 3000)
         sc.apbr(REG_CQ_TAIL, ((1 ^ (d // 128) & 1) << 16) | (d % 128), 0x1_0FFF)
         sc.wait_job(d, "done", 1, 200000)
         sc.wait_job(a, "done", 1, 200000)

@@ -13,9 +13,6 @@ from sc_soft import submit_chunks
 TAGS = 64
 AXI_LIMIT = 8
 
-# progress code of the testbench's wait_job: the completion entry's beat taken
-PROGRESS_CPL = 8
-
 
 def start(sc, sq_n, cq_n):
     sc.setup(standard_codes(), sq_n=sq_n, cq_n=cq_n)
@@ -154,7 +151,7 @@ def fill_ring(sc):
     fill = [sc.read_job("z256", [("ok",)], stream=0) for _ in range(3)]
     sc.submit(fill[0], fill[-1])
     for j in fill:
-        sc.cmd("wait_job", j, PROGRESS_CPL, 1, 60000)
+        sc.wait_job(j, "cpl", 1, 60000)
     # CQ_TAIL moves with the entry's write response, which follows its beat
     sc.cmd("wait_cycles", 500)
     sc.cmd("expect_cq_fills", 1)

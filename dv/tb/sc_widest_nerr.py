@@ -9,10 +9,6 @@ from sc_widest import BEATS, heavy_read, shape, soft_job, widest_setup
 
 SNAPSHOT, CLEAR = 1, 2
 
-# progress codes of the testbench's wait_job: last beats of the job's senses, completion written
-PROGRESS_LAST = 2
-PROGRESS_CPL = 8
-
 HARD_READS = 3
 FIRST_TAG = 40
 
@@ -117,8 +113,8 @@ def sc_widest_nand_error(sc):
         sc.submit(pair[0], pair[1])
         for j in pair:
             senses = len(sc.jobs[j]["senses"])
-            sc.cmd("wait_job", j, PROGRESS_CPL, 1, 200000)
-            sc.cmd("wait_job", j, PROGRESS_LAST, senses, 0)
+            sc.wait_job(j, "cpl", 1, 200000)
+            sc.wait_job(j, "nlast", senses, 0)
     sc.wait_all()
     for j in range(first, sc.next_job):
         sc.cmd("expect_reqs", j, len(sc.jobs[j]["senses"]))
