@@ -114,7 +114,7 @@ A descriptor is 32 bytes, one AXI beat. Fields not listed are reserved and must 
    * - 0
      - 27:26
      - wordline group
-     - selects the LLR table in the enterprise build, ignored by the client build
+     - selects the LLR table in the enterprise build (the client build uses group 0), and is passed in the NAND request in both builds
    * - 0
      - 28
      - stop after default
@@ -641,7 +641,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - CTRL
      - RW
      - 0
-     - 0 ENABLE: fetch descriptors
+     - 0 ENABLE: fetch descriptors; clearing it stops fetching only, and descriptors already fetched are admitted
    * - 0x008
      - STATUS
      - RO
@@ -686,7 +686,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - CQ_SIZE
      - RW
      - 0
-     - 3:0 n; a write clears CQ_HEAD and CQ_TAIL and sets the phase to 1
+     - 3:0 n, entries 2^n, 1 to 12 (other values are refused); a write clears CQ_HEAD and CQ_TAIL and sets the phase to 1
    * - 0x04C
      - CQ_HEAD
      - RW
@@ -726,7 +726,7 @@ All registers are 32 bits. Writes must set all four byte strobes. An access to a
      - CT_DATA
      - RW
      - 
-     - image word at CT_ADDR; an accepted access advances INDEX by one
+     - image word at CT_ADDR; an accepted access advances INDEX by one, from 0x1FFF to 0, and leaves BANK unchanged
    * - 0x090
      - NAND_TIMEOUT
      - RW
@@ -856,7 +856,7 @@ Where requests meet
    * - CQ full and finished jobs
      - completions wait in order, job slots stay taken, fetch stops when no slot is free
    * - CQ full and refused descriptors
-     - the block queues up to 4 completions ahead of the CQ, job completions and refusals alike. A descriptor that fails a check is refused only once its completion can be queued. Until then it waits at admission with ``SQ_HEAD`` on it, the descriptors behind it wait too, and fetches go on while the fetched descriptors leave job slots free
+     - while the CQ is full, the block holds 4 completions, job completions and refusals alike. A descriptor that fails a check is refused only once its completion can be queued. Until then it waits at admission with ``SQ_HEAD`` on it, the descriptors behind it wait too, and fetches go on while the fetched descriptors leave job slots free
    * - encode jobs and read jobs
      - they run independently and complete in the order they finish. No order between an encode job and a read job is kept, whatever their admission order
    * - two encode jobs
