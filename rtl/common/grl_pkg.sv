@@ -24,7 +24,7 @@ package grl_pkg;
   localparam int unsigned EDGE_IDX_W = 8;
   localparam int unsigned EDGE_CNT_W = 9;
   localparam int unsigned COL_WEIGHT_MAX = 8;
-  localparam int unsigned ROW_WEIGHT_MAX = 64;
+  localparam int unsigned ROW_WEIGHT_MAX = 79;
   localparam int unsigned SHORTEN_W = 8;
   localparam int unsigned SYN_WEIGHT_W = 13;
   localparam int unsigned POPCOUNT_STAGES = 4;

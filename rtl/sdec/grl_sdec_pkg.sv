@@ -17,8 +17,13 @@ package grl_sdec_pkg;
   localparam int unsigned OPEN_LAYERS_MAX = LAYER_SLOTS + 1;
   localparam int unsigned OPEN_W = $clog2(OPEN_LAYERS_MAX + 1);
 
-  // message fifo, as deep as the largest layer plus the pipeline ahead of phase b
-  localparam int unsigned MSG_DEPTH = 72;
+  // cycles from the issue of a layer's last edge to its first pop (a1 to a4, move, commit)
+  localparam int unsigned PHASE_A_CYCLES = 6;
+
+  // message fifo, as deep as the largest layer plus the words issued behind it in those cycles;
+  // a word holds its column until its posterior write, so more than NB_MAX are never held
+  localparam int unsigned MSG_LAYER_DEPTH = ROW_WEIGHT_MAX + PHASE_A_CYCLES;
+  localparam int unsigned MSG_DEPTH = (MSG_LAYER_DEPTH < NB_MAX) ? MSG_LAYER_DEPTH : NB_MAX;
   localparam int unsigned MSG_PTR_W = $clog2(MSG_DEPTH);
   localparam int unsigned MSG_COUNT_W = $clog2(MSG_DEPTH + 1);
   localparam int unsigned MSG_LANE_W = POST_W + 1;
