@@ -158,7 +158,28 @@ def limits_code():
                  soft_iter=20, offsets=SOFT_OFFSETS, **HARD_LIMITS)
 
 
-BUILDERS = (default_code, z256_code, shortened_code, limits_code)
+def limits_row_code():
+    # the smallest M at full width, so the middle row takes every information column and
+    # reaches N_b - M + 3 = 79 edges, with the other rows filled to 256 edges in all
+    m, info_cols = 4, 76
+    rng = np.random.default_rng(1005)
+    weight4 = set(rng.permutation(info_cols)[:19].tolist())
+    row_load = np.zeros(m, dtype=np.int64)
+    forced = []
+    for c in range(info_cols):
+        need = 3 if c in weight4 else 2
+        options = list(itertools.combinations((0, 2, 3), need))
+        costs = [sum(row_load[r] for r in rows) + rng.random() for rows in options]
+        rows = options[int(np.argmin(costs))]
+        for r in rows:
+            row_load[r] += 1
+        forced.append(tuple(sorted((1,) + rows)))
+    weights = [len(rows) for rows in forced]
+    return build("limits_row", 1005, 512, m, weights, a=133, mid=1, spread=False, forced=forced,
+                 soft_iter=20, offsets=SOFT_OFFSETS, **HARD_LIMITS)
+
+
+BUILDERS = (default_code, z256_code, shortened_code, limits_code, limits_row_code)
 
 
 def verify(code, rng):

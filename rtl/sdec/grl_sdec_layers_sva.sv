@@ -155,6 +155,19 @@ module grl_sdec_layers_sva
   issue_within_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) post_read |-> alloc_q < COUNT_W'(MSG_DEPTH));
 
+  // a word holds its column until the write, so the fifo never holds more words than columns
+  logic [COUNT_W-1:0] columns_held;
+
+  always_comb begin
+    columns_held = '0;
+    for (int c = 0; c < NB_MAX; c++) begin
+      columns_held = columns_held + COUNT_W'(in_flight_q[c] != '0);
+    end
+  end
+
+  fifo_words_within_held_columns :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_q <= columns_held);
+
   issue_within_open_layers :
   assert property (@(posedge clk) disable iff (!rst_n)
     post_read && post_read_edge.first |-> open_q < COUNT_W'(OPEN_LAYERS_MAX));

@@ -17,6 +17,7 @@ from grl_model.code import Code, to_columns  # noqa: E402
 from grl_model.encoder import random_codeword  # noqa: E402
 from grl_model.image import layer_words, record_words  # noqa: E402
 from grl_model.sdec import decode_batch  # noqa: E402
+from gen_codes import SOFT_OFFSETS, build  # noqa: E402
 from gen_conflict_code import conflict_code  # noqa: E402
 
 CODES_DIR = os.path.join(ROOT, "dv", "tests", "cases", "codes")
@@ -38,9 +39,23 @@ VARIANTS = (
 )
 CODE_NAMES = tuple(v[0] for v in VARIANTS)
 
+# the codes with the longest rows, a row of 79 edges and one of 65, beside four table codes
+ROW_VARIANTS = (
+    ("limits_row", "limits_row", {}),
+    ("limits_row_l1", "limits_row", {"soft_iter": 1}),
+    ("row65", "row65", {}),
+    ("row65_l1", "row65", {"soft_iter": 1}),
+    ("default", "default", {}),
+    ("limits", "limits", {}),
+    ("z256", "z256", {}),
+    ("shortened", "shortened", {}),
+)
+
 # random codewords per code at 2,000 in all, and the noise drawn for them
 MIX = {"default": 480, "z256": 430, "shortened": 380, "limits": 190, "sdec_conflict": 280,
        "default_l5": 80, "z256_offsets": 100, "shortened_l0": 60}
+ROW_MIX = {"limits_row": 80, "limits_row_l1": 20, "row65": 80, "row65_l1": 20, "default": 10,
+           "limits": 10, "z256": 10, "shortened": 10}
 SIGMAS = (0.30, 0.38, 0.42, 0.45, 0.47, 0.49, 0.52)
 SIGMA_WEIGHTS = (0.08, 0.14, 0.24, 0.24, 0.15, 0.10, 0.05)
 STOP_FRACTION = 0.06
@@ -72,12 +87,23 @@ class Case:
     returns: int = 0
 
 
-def load_codes():
+def row65_code():
+    """Z = 256, M = 4, N_b = 67, every information column in row 0 and one other row."""
+    m, info_cols = 4, 63
+    forced = [(0, 1 + c % (m - 1)) for c in range(info_cols)]
+    return build("row65", 1101, 256, m, [2] * info_cols, a=19, mid=2, spread=False, forced=forced,
+                 soft_iter=20, offsets=SOFT_OFFSETS)
+
+
+def load_codes(variants=VARIANTS):
     if Code.load(os.path.join(CODES_DIR, "sdec_conflict.json")) != conflict_code():
         raise RuntimeError("sdec_conflict.json differs from gen_conflict_code.py output")
     codes = []
-    for name, base, changes in VARIANTS:
-        code = Code.load(os.path.join(CODES_DIR, f"{base}.json"))
+    for name, base, changes in variants:
+        if base == "row65":
+            code = row65_code()
+        else:
+            code = Code.load(os.path.join(CODES_DIR, f"{base}.json"))
         code = dataclasses.replace(code, name=name, **changes)
         code.validate()
         # carried over to the lane counts of the package the test is built with
@@ -109,6 +135,8 @@ def bits_hex(column):
 
 
 def write_codes(path, codes):
+    with open(os.path.join(os.path.dirname(path), "names.txt"), "w") as handle:
+        handle.writelines(f"{code.name}\n" for code in codes)
     with open(path, "w") as handle:
         handle.write(f"{len(codes)}\n")
         for code in codes:
@@ -183,11 +211,11 @@ def sign_returns(code, llr):
     return summaries, returns
 
 
-def random_cases(codes, rng, total):
-    scale = total / sum(MIX.values())
+def random_cases(codes, rng, total, mix=MIX):
+    scale = total / sum(mix.values())
     cases = []
     for code_index, code in enumerate(codes):
-        count = max(1, round(MIX[code.name] * scale))
+        count = max(1, round(mix[code.name] * scale))
         for i in range(count):
             sigma = 0.25 if i == 0 else rng.choice(SIGMAS, p=SIGMA_WEIGHTS)
             cases.append(Case(code_index, channel(code, rng, sigma), "random"))
@@ -328,10 +356,12 @@ def main():
     parser.add_argument("--no-directed", action="store_true")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--cycles-only", action="store_true")
+    parser.add_argument("--long-rows", action="store_true",
+                        help="random codewords of the codes with the longest rows, no directed cases")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     rng = np.random.default_rng(args.seed)
-    codes = load_codes()
+    codes = load_codes(ROW_VARIANTS if args.long_rows else VARIANTS)
     write_codes(os.path.join(args.out, "codes.txt"), codes)
     if args.cycles_only:
         cycles = cycle_cases(codes, rng, args.cycle_count)
@@ -339,8 +369,8 @@ def main():
         print(f"{len(cycles)} default codewords at 5 iterations, seed {args.seed}")
         return 0
 
-    cases = random_cases(codes, rng, args.codewords)
-    groups = [] if args.no_directed else directed_cases(codes, rng)
+    cases = random_cases(codes, rng, args.codewords, ROW_MIX if args.long_rows else MIX)
+    groups = [] if args.no_directed or args.long_rows else directed_cases(codes, rng)
     decode_all(codes, cases + [c for g in groups for c in g], args.jobs)
     assign_stops(cases, rng)
     for group in groups:

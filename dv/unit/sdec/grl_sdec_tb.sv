@@ -123,16 +123,7 @@ module grl_sdec_tb;
   code_rec_t code_rec[CODES];
   int unsigned code_edges[CODES];
   logic [CT_WORD_W-1:0] code_list[CODES][EDGE_MAX];
-  string code_name[CODES] = '{
-      "default",
-      "z256",
-      "shortened",
-      "limits",
-      "sdec_conflict",
-      "default_l5",
-      "z256_offsets",
-      "shortened_l0"
-  };
+  string code_name[CODES];
 
   function automatic int unsigned code_z(int unsigned code);
     return code_rec[code].z512 ? Z_MAX : Z_HALF;

@@ -25,6 +25,14 @@ task automatic read_vectors();
   logic [Z_MAX-1:0][LLR_W-1:0] llr;
   logic [CT_WORD_W-1:0] word;
 
+  fd = $fopen({vector_dir, "/names.txt"}, "r");
+  if (fd == 0) $fatal(1, "cannot open %s/names.txt", vector_dir);
+  for (int c = 0; c < CODES; c++) begin
+    if ($fscanf(fd, "%s", token) != 1) $fatal(1, "names.txt holds %0d names", c);
+    code_name[c] = token;
+  end
+  $fclose(fd);
+
   fd = $fopen({vector_dir, "/codes.txt"}, "r");
   if (fd == 0) $fatal(1, "cannot open %s/codes.txt", vector_dir);
   if ($fscanf(fd, "%d", count) != 1 || count != CODES)

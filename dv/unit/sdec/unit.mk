@@ -1,12 +1,12 @@
-TESTS += test-sdec test-sdec-b sdec-cycles
+TESTS += test-sdec test-sdec-b test-sdec-rows sdec-cycles
 
 SDEC_TB_BUILD := $(BUILD)/model/sdec
 SDEC_TB_RTL := -f rtl/sdec/sdec.f -f rtl/sdec/sva.f
 SDEC_TB_FILES := -Idv/unit/sdec -f rtl/common.f rtl/common/grl_hs_sva.sv rtl/common/grl_fifo_sva.sv \
 	rtl/bind/grl_common_bind.sv $(SDEC_TB_RTL) dv/unit/sdec/grl_sdec_tb.sv
-SDEC_TB_DEPS := dv/unit/sdec/gen_vectors.py $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
+SDEC_TB_DEPS := dv/unit/sdec/gen_vectors.py dv/model/gen_codes.py $(wildcard dv/model/grl_model/*.py) $(wildcard dv/tests/cases/codes/*.json)
 
-# the halves and the cycle run take UNIT_SEED and the two seeds after it
+# the halves, the cycle run and the long rows take UNIT_SEED and the three seeds after it
 SDEC_TB_SEED := $(or $(UNIT_SEED),2026)
 SDEC_TB_SUFFIX := $(if $(UNIT_SEED),-seed$(UNIT_SEED))
 
@@ -16,6 +16,10 @@ $(SDEC_TB_BUILD)/vectors-a$(SDEC_TB_SUFFIX)/cases.txt: $(SDEC_TB_DEPS)
 
 $(SDEC_TB_BUILD)/vectors-b$(SDEC_TB_SUFFIX)/cases.txt: $(SDEC_TB_DEPS)
 	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(@D) --seed $$(($(SDEC_TB_SEED) + 1)) --codewords 1000 --no-directed
+
+# codewords of the codes with rows of 79 and 65 edges
+$(SDEC_TB_BUILD)/vectors-rows$(SDEC_TB_SUFFIX)/cases.txt: $(SDEC_TB_DEPS)
+	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(@D) --seed $$(($(SDEC_TB_SEED) + 3)) --codewords 240 --long-rows
 
 $(SDEC_TB_BUILD)/vectors-cycles$(SDEC_TB_SUFFIX)/cycles.txt: $(SDEC_TB_DEPS)
 	$(PYTHON) dv/unit/sdec/gen_vectors.py --out $(@D) --seed $$(($(SDEC_TB_SEED) + 2)) --cycles-only
@@ -44,6 +48,10 @@ test-sdec:
 test-sdec-b:
 	$(call SDEC_TB_RUN,b)
 	@echo "PASS test-sdec-b"
+
+test-sdec-rows:
+	$(call SDEC_TB_RUN,rows)
+	@echo "PASS test-sdec-rows"
 
 sdec-cycles:
 	$(SDEC_TB_SIM)
