@@ -210,7 +210,7 @@ Each layer runs in two phases. Phase A reads the posteriors of each edge, subtra
 
 Issue is the module ``grl_sdec_issue``. The control of the layer pipeline, the min update's layer, the two layer slots, the commits and pops of phase B and the FIFO edge fields are in ``grl_sdec_slots``, and the datapath around them in ``grl_sdec_core``.
 
-The lanes are split into eight slices of 64. Each slice has a kernel (``grl_sdec_kernel``) with the subtract, magnitude and compare of phase A and the add of phase B, and an auxiliary unit (``grl_sdec_aux``) with the layer state, the two layer slots and the message reconstruction of both phases. This follows the split into node update kernels and auxiliary units in the paper on partially parallel QC-LDPC decoders with node update kernels (abstract). There the sharing of check and variable node units is chosen from the ratio of row weight to column weight. In the layered schedule both updates of an edge fall on the same lane, so one kernel serves as check node in phase A and as variable node in phase B. The row weight (up to 64) sets the length of a phase and the width of the stored index of min1, and the column weight sets how often a column comes back, which is what the scoreboard guards.
+The lanes are split into eight slices of 64. Each slice has a kernel (``grl_sdec_kernel``) with the subtract, magnitude and compare of phase A and the add of phase B, and an auxiliary unit (``grl_sdec_aux``) with the layer state, the two layer slots and the message reconstruction of both phases. This follows the split into node update kernels and auxiliary units in the paper on partially parallel QC-LDPC decoders with node update kernels (abstract). There the sharing of check and variable node units is chosen from the ratio of row weight to column weight. In the layered schedule both updates of an edge fall on the same lane, so one kernel serves as check node in phase A and as variable node in phase B. The row weight (up to 79) sets the length of a phase and the width of the stored index of min1, and the column weight sets how often a column comes back, which is what the scoreboard guards.
 
 Pipeline
 ~~~~~~~~
@@ -242,7 +242,7 @@ Pipeline
 
 The cuts follow the row and column weight analysis above. A layer's edges stream through phase A at one per cycle, and the layer's state is complete only after its last edge, so the stages between the read and the min update are cut as finely as the 2.5 ns cycle needs: each holds one 512-lane step, either half of the nine mux levels of the shifter, a 10-bit subtract with saturation, or a 5-bit compare and select. Phase B is cut after the reconstruction, which follows the FIFO's macro output, and after the add, so the posterior write leaves a register. A layer's first edge is written 9 cycles after the layer's last issue and the others follow one per cycle. With the project's edge order (columns shared with the next row first, those shared with the previous row last) the next layer rarely reads a column before its write.
 
-Every array of the core is written one cycle after the stage that produces the write. ``grl_sdec_ram`` registers the write enable, address and data in front of ``grl_ram_1r1w`` and splits the array by width into slices of 8 to 17 platform macros (eight bits of flops for the FIFO edge fields). Each slice has its own copy of the write enable and address in a ``grl_keep_reg`` instance, which synthesis keeps as a separate hierarchy, so the copies are not merged and no control net drives more than one slice. The read addresses of the row state, the edge signs and the message FIFO are copied per slice in the same way. The FIFO arrays are read every cycle at the copied read pointer, and only the words of a pop are used. The commit's choice of slot is copied per auxiliary unit, and the layer's checks enter their popcount from a register. Loads and commands are registered at the core's ports and take effect one cycle after they are accepted.
+Every array of the core is written one cycle after the stage that produces the write. ``grl_sdec_ram`` registers the write enable, address and data in front of ``grl_ram_1r1w`` and splits the array by width into slices of 8 to 18 platform macros (eight bits of flops for the FIFO edge fields). Each slice has its own copy of the write enable and address in a ``grl_keep_reg`` instance, which synthesis keeps as a separate hierarchy, so the copies are not merged and no control net drives more than one slice. The read addresses of the row state, the edge signs and the message FIFO are copied per slice in the same way. The FIFO arrays are read every cycle at the copied read pointer, and only the words of a pop are used. The commit's choice of slot is copied per auxiliary unit, and the layer's checks enter their popcount from a register. Loads and commands are registered at the core's ports and take effect one cycle after they are accepted.
 
 The late writes need no extra stall except on the posteriors. A row's state is next read by the row's first edge in the next iteration, which waits at issue for the write of its column, at least three cycles after the commit. An edge's signs are next read after the edge's own column write, two cycles after B1, and a FIFO entry is popped at least two cycles after its write. These distances are checked by the bound assertions of the core.
 
@@ -296,7 +296,7 @@ Posteriors are stored in the orientation of their last write. Each bank has a ro
 Layers and iterations
 ~~~~~~~~~~~~~~~~~~~~~
 
-A layer is open from the issue of its first edge until its last edge has left B1, and at most three layers are open: one in the min update and two in slots. The issue of a new layer waits for that limit and for FIFO space, and the FIFO has room for the largest layer and the pipeline ahead of phase B. Since a code has at least four rows, a row's state and its edges' signs are written before that row is read again.
+A layer is open from the issue of its first edge until its last edge has left B1, and at most three layers are open: one in the min update and two in slots. The issue of a new layer waits for that limit and for FIFO space. A layer stays whole in the FIFO for the six cycles from its last issue to its first pop (A1 to A4, the move to a slot and the commit) while the next layer issues. Every word in the FIFO also holds its column on the scoreboard until its write, so the FIFO never holds more words than the code has columns. Its 80 words (the largest layer of 79 edges plus six, but no more than ``NB_MAX``) therefore never hold back an edge that the scoreboard lets issue. Since a code has at least four rows, a row's state and its edges' signs are written before that row is read again.
 
 Phase A writes nothing. Row state (offsets already applied), edge signs, posteriors and rotations are written only in phase B. The first layer of an iteration starts phase B only once the previous iteration is known to go on, which is as soon as any check of that iteration is 1 or any posterior sign changed. Otherwise the decision waits for the iteration's last write. An iteration with no check and no sign change ends the decode, as does the iteration limit (where no further edge is issued) or a stop. The speculative work of the next iteration is then dropped: the prefetch queue, the pipeline, the layer slots, the message FIFO and the scoreboard are cleared, and none of it has written anything.
 
@@ -324,11 +324,11 @@ Memories
      - ``grl_sdec_ram``
      - load, drain (corrected count)
    * - message FIFO
-     - 72 x 4,608
+     - 80 x 4,608
      - ``grl_sdec_ram``
      - q and old posterior sign per lane
    * - FIFO edge fields
-     - 72 x 47
+     - 80 x 48
      - ``grl_sdec_ram``
      - column, shift, edge index and flags
    * - edge signs
@@ -336,7 +336,7 @@ Memories
      - ``grl_sdec_ram``
      - sign of q per edge and lane
    * - row state
-     - 8 x 8,704
+     - 8 x 9,216
      - ``grl_sdec_ram``
      - min1, min2 (after the offset), index of min1, sign product per lane
    * - edge lists, per copy
@@ -354,7 +354,7 @@ Banks, commands, done reports, code copies and stops of queued banks work as in 
 Throughput
 ~~~~~~~~~~
 
-Each edge takes one cycle per iteration when it does not wait. An iteration of the default code (220 edges) takes 221 cycles, and a default codeword at five iterations takes 1,147 cycles per codeword back to back at the core's ports, against a requirement of 1,700 (``make sdec-cycles``). The codes with the longest rows wait more: the 256-edge test code ``limits`` takes 342 cycles per iteration (``make test-sdec``).
+Each edge takes one cycle per iteration when it does not wait. An iteration of the default code (220 edges) takes 221 cycles, and a default codeword at five iterations takes 1,147 cycles per codeword back to back at the core's ports, against a requirement of 1,700 (``make sdec-cycles``). The codes with the longest rows wait more: the 256-edge test code ``limits`` takes 342 cycles per iteration (``make test-sdec``), and ``limits_row`` (256 edges, a row of 79) takes 311 (``make test-sdec-rows``).
 
 Synthesis of the core alone (``make synth-sdec``) gives 659,184 cells, 189,002 square microns and 372 register-file macros, with a worst setup slack of +1,051.9 ps at the slow corner before placement (a shortest period of 1,448 ps) and a worst hold slack of +47.3 ps. The worst paths start at the drain's ready port, whose input delay takes 40% of the cycle, and the worst register-to-register path has +1,331.5 ps. A first run, before the write registers, copies and port registers described under Pipeline, gave -2,673.5 ps, on nets of large fanout into the macro grids. In the whole builds (``make synth-client``, ``make synth-enterprise``) no path of the core is among the ten worst.
 

@@ -35,7 +35,7 @@ Reference model
    * - ``stats``
      - the statistics registers: counters, histograms, soft-read records, snapshot and clear
 
-The code family is made by ``dv/model/gen_codes.py`` with fixed seeds and committed in ``dv/tests/cases/codes``: the default code (8 by 72 at Z = 512, 220 circulants, girth at least 6, no column in three consecutive layers), a Z = 256 code, a shortened code (S = 3,328) and a code at the limits (80 columns, 256 circulants, a row of weight 64, a column of weight 8). ``make rank-check`` checks with galois that every parity part has full rank over GF(2) and in NumPy that H c = 0 for encoded codewords.
+The code family is made by ``dv/model/gen_codes.py`` with fixed seeds and committed in ``dv/tests/cases/codes``: the default code (8 by 72 at Z = 512, 220 circulants, girth at least 6, no column in three consecutive layers), a Z = 256 code, a shortened code (S = 3,328) and two codes at the limits: ``limits`` (8 by 80, 256 circulants, a row of weight 64, a column of weight 8) and ``limits_row`` (4 by 80, 256 circulants, a row of weight 79, the largest that the interface specification allows). ``make rank-check`` checks with galois that every parity part has full rank over GF(2) and in NumPy that H c = 0 for encoded codewords.
 
 The NAND plant ``dv/plant/plant.py`` draws threshold voltages from Gaussian distributions per stored bit with a retention shift of the means, calibrated so that the default offset gives the requested raw bit error rate on a fresh page.
 
@@ -92,6 +92,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - the soft decoder model against a plain scalar version of the same specification text on four codes, and its simple facts
    * - ``test-sdec``, ``test-sdec-b``
      - soft decoder core on 2,041 model codewords over five codes and many noise levels (every iteration's summary compared), and directed cases: erasures, saturated wrong signs, shortening, a code whose columns sit in three consecutive layers, mid-limit convergence followed by a clean codeword, alternating banks, the old sign, stops in every phase, code reload and invalidation, backpressure, reset
+   * - ``test-sdec-rows``
+     - soft decoder core on 240 model codewords, 200 of them on codes with a row of 79 edges and a row of 65 edges at soft limits of 20 and 1 (every iteration's summary compared)
    * - ``sdec-cycles``
      - soft decode cycles per default codeword at five iterations, back to back, at the core's ports
    * - ``test-sdec-smoke``
@@ -1246,7 +1248,7 @@ The five CI phases are ``make lint``, ``make coverage``, ``make formal``, ``make
 Test runs
 ~~~~~~~~~
 
-``make coverage`` runs the whole test list once with Verilator's line and user coverage, so one run gives both the closing count and the figures. Every top-level test of a build shares one simulator, and the tests of a unit testbench share that testbench's simulator (``test-sdec``, ``test-sdec-b`` and ``sdec-cycles`` share one, as do ``test-hdec`` and ``hdec-cycles``, ``test-enc`` and ``enc-cycles``, and the RAM tests). The first test to need a shared simulator builds it under a lock while the others wait, so no test list has to be built ahead. The longest tests and the first users of the large builds start first (``TEST_FIRST`` in the Makefile), ``TEST_PARALLEL`` at a time (6 by default). A test that has no result within ``TEST_TIMEOUT`` seconds (2,400 by default) fails, and a top-level simulation has its own limit.
+``make coverage`` runs the whole test list once with Verilator's line and user coverage, so one run gives both the closing count and the figures. Every top-level test of a build shares one simulator, and the tests of a unit testbench share that testbench's simulator (``test-sdec``, ``test-sdec-b``, ``test-sdec-rows`` and ``sdec-cycles`` share one, as do ``test-hdec`` and ``hdec-cycles``, ``test-enc`` and ``enc-cycles``, and the RAM tests). The first test to need a shared simulator builds it under a lock while the others wait, so no test list has to be built ahead. The longest tests and the first users of the large builds start first (``TEST_FIRST`` in the Makefile), ``TEST_PARALLEL`` at a time (6 by default). A test that has no result within ``TEST_TIMEOUT`` seconds (2,400 by default) fails, and a top-level simulation has its own limit.
 
 The simulators compile their run-time code at ``-O1`` and the code that runs once at ``-O0``, with no machine-specific flags. The C++ compiler goes through ccache, with its cache in ``build/ccache``, which the mutant copies share.
 
