@@ -118,6 +118,8 @@ A unit test is run on another seed with two make variables, for example ``make t
      - soft reads of hand-made sense pages on which every sense agrees, with up to 200 bits at the largest channel value of the wrong sign
    * - ``test-top-soft-conflict-*``
      - soft reads and hard reads of the column-conflict code, whose columns sit in two and three consecutive layers, beside the default code
+   * - ``test-top-long-rows-*``
+     - codes with a row of 65, 79 and 74 edges, the last at Z = 512, loaded into the idle bank and flipped in, in both builds: hard reads, encode jobs and 3-sense start-at-soft reads of every code on every stream, among them a one-iteration read with a budget of 3 and a second read queued behind it. Every completion, payload and channel LLR must equal the model's, and each wait for completions is limited to 20,000 cycles
    * - ``test-top-tags-full-*``
      - every tag in flight in both builds, with hard, retry, soft and (second wave) encode jobs, a completion ring of 8 entries that the host drains only in short bursts, and AXI latency of up to 48 cycles with backpressure. ``STATUS`` must show 64 jobs while the streams are held and 57 once the ring is full, and a second wave of 64 jobs takes each tag as soon as its job has completed
    * - ``test-top-soft-abort-mix-*``

@@ -378,3 +378,8 @@ $(eval $(call TOP_TEST,test-top-widest-saturate,enterprise,widest_saturate))
 $(eval $(call TOP_TEST,test-top-widest-start-client,client,widest_client_start))
 $(eval $(call TOP_TEST,test-top-widest-regs-client,client,widest_client_regs))
 $(eval $(call TOP_TEST,test-top-widest-layout-client,client,widest_client_layout))
+
+# codes with rows of 65, 79 and 74 edges flipped in from the idle bank: hard reads, encodes and
+# start-at-soft reads of them, one queued behind another
+$(eval $(call ENC_TEST,test-top-long-rows-client,client,long_rows))
+$(eval $(call ENC_TEST,test-top-long-rows-enterprise,enterprise,long_rows))
