@@ -318,6 +318,12 @@ Host interface and errors
    * - bank flip against the descriptor fetch
      - ``test-top-flip-live-*``: a flip written while a fetch waits on the bus, two refused repeat requests that keep the flip point, ``CT_DATA`` refused and both banks read while pending, three flips among per-descriptor doorbells with AXI latency up to 40 cycles, and a flip with an empty ring while held jobs keep the old bank
      - none
+   * - bank flip pending across an ``SQ_SIZE`` write
+     - ``test-top-flip-size-*``: a flip requested over three unfetched reads, then ``SQ_SIZE`` written at its own size and at 4 entries, which leaves the recorded tail outside the ring. The five jobs submitted after each write, reads and in the second an encode, must all use the new bank, ``CT_DATA`` writes to it are refused before the enable, and ``CT_CTRL`` shows the flip taken once they have run. ``CT_CTRL`` and writes to bank 0 are not checked between the size write and the enable, because the specification does not say whether the emptied ring takes the flip at the write or at the next admission. Without a size write, the same flip keeps three queued jobs on the old bank and moves the five behind them to the new one
+     - none
+   * - reset during a code-table load
+     - ``test-top-reset-ct-*``: ``rst_n`` falls at 11 points of a ``CT_DATA`` write to bank 1, from its setup phase to the third cycle after the cycle that accepts it, on a record word and on an edge word of each list. After each reset bank 0 is active, every word of both banks reads back as written except a word whose write the reset cut short, and a job of bank 0 matches the model. The simulation has no gate delays, so it cannot show a race between the reset and a clock edge
+     - none
    * - stalls of the block's own, and a time-out meeting an error flag
      - ``test-top-tmo-masked-*``: a limit of 150 cycles against data-ready-low stalls of 1,084 cycles (client) and 1,508 and 2,094 (enterprise), with no fault and every job model-exact. ``test-top-tmo-meet-*``: an error flag and a time-out on the same sense at the default read and at a retry, both NAND_ERROR with the same step and senses, and encode jobs naming the faulted stream completing while it is in fault
      - ``cover_tb_nand_timeout``

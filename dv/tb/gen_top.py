@@ -1439,6 +1439,7 @@ from sc_ring import RING_SCENARIOS  # noqa: E402
 from sc_walk import WALK_SCENARIOS  # noqa: E402
 from sc_widest import WIDEST_SCENARIOS  # noqa: E402
 from sc_widest_nerr import NERR_SCENARIOS  # noqa: E402
+from sc_ct import CT_SCENARIOS  # noqa: E402
 
 
 def main():
@@ -1450,7 +1451,8 @@ def main():
                         + sorted(RULES_SCENARIOS) + sorted(GATE_SCENARIOS)
                         + sorted(EDGE_SCENARIOS) + sorted(HOST_SCENARIOS)
                         + sorted(RING_SCENARIOS) + sorted(WALK_SCENARIOS)
-                        + sorted(WIDEST_SCENARIOS) + sorted(NERR_SCENARIOS))
+                        + sorted(WIDEST_SCENARIOS) + sorted(NERR_SCENARIOS)
+                        + sorted(CT_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1487,6 +1489,8 @@ def main():
         seed = args.seed * 1000 + 270 + sorted(WIDEST_SCENARIOS).index(args.scenario)
     elif args.scenario in NERR_SCENARIOS:
         seed = args.seed * 1000 + 290 + sorted(NERR_SCENARIOS).index(args.scenario)
+    elif args.scenario in CT_SCENARIOS:
+        seed = args.seed * 1000 + 150 + sorted(CT_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
@@ -1495,7 +1499,8 @@ def main():
     {**SCENARIOS, **ENCODE_SCENARIOS, **SOFT_SCENARIOS, **STATS_SCENARIOS,
      **STRESS_SCENARIOS, **TMO_SCENARIOS, **CORNER_SCENARIOS, **MIX_SCENARIOS,
      **RULES_SCENARIOS, **GATE_SCENARIOS, **EDGE_SCENARIOS, **HOST_SCENARIOS,
-     **RING_SCENARIOS, **WALK_SCENARIOS, **WIDEST_SCENARIOS, **NERR_SCENARIOS}[args.scenario](sc)
+     **RING_SCENARIOS, **WALK_SCENARIOS, **WIDEST_SCENARIOS, **NERR_SCENARIOS,
+     **CT_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 

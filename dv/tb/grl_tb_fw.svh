@@ -320,7 +320,12 @@ task automatic run_script();
         n = $sscanf(line, "%s %h %s", cmd, a[0], argument_text);
         ct_load(int'(a[0]), argument_text);
       end
+      "ctcheck": begin
+        n = $sscanf(line, "%s %h %s", cmd, a[0], argument_text);
+        ct_check(int'(a[0]), argument_text);
+      end
       "rings": rings_setup(a[0], int'(a[1]), a[2], int'(a[3]));
+      "sq_size": sq_resize(int'(a[0]), a[1] != 0);
       "irq_mode": begin
         irq_mode = a[0] != 0;
         apb_write(REG_INT_ENABLE, irq_mode ? (a[1] != 0 ? a[1][31:0] : 32'h3) : 32'h0, 1'b0);
@@ -401,6 +406,8 @@ task automatic run_script();
       "reset_twice": reset_twice(int'(a[0]), int'(a[1]));
       "reset_short": reset_short(int'(a[0]));
       "reset_write": reset_write(int'(a[0]), a[1][11:0], a[2][31:0]);
+      "ct_reset_write": ct_reset_write(int'(a[0][31:0]), a[1][31:0], a[2][31:0]);
+      "expect_ct_resets": expect_ct_resets(int'(a[0]), int'(a[1]), int'(a[2]));
       "expect_masked": begin
         if (masked_max[a[0][0]] < int'(a[1]))
           fail($sformatf(

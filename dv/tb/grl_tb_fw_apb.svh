@@ -173,3 +173,31 @@ task automatic ct_load(input int bank, input string file);
   end
   $fclose(fd);
 endtask
+
+// every word of an image file read back from a bank
+task automatic ct_check(input int bank, input string file);
+  int fd;
+  int n;
+  int words;
+  logic [31:0] index;
+  logic [31:0] word;
+  logic [31:0] next_index;
+  fd = $fopen({test_dir, "/", file}, "r");
+  if (fd == 0) begin
+    fail($sformatf("cannot open %s", file));
+    return;
+  end
+  next_index = '1;
+  words = 0;
+  forever begin
+    n = $fscanf(fd, "%h %h\n", index, word);
+    if (n != 2) break;
+    if (index != next_index) apb_write(REG_CT_ADDR, (32'(bank) << 16) | index, 1'b0);
+    apb_expect(REG_CT_DATA, word, '1, 1'b0);
+    next_index = index + 1;
+    words++;
+  end
+  $fclose(fd);
+  if (words == 0) fail($sformatf("%s holds no word to read back", file));
+  note($sformatf("%0d words of bank %0d read back from %s", words, bank, file));
+endtask

@@ -26,6 +26,18 @@ task automatic rings_setup(input longint unsigned sq, input int sq_size, input l
   rings_ok = 1'b1;
 endtask
 
+// an SQ_SIZE write empties the submission ring, whatever descriptors firmware had left in it
+task automatic sq_resize(input int sq_size, input bit expected_error);
+  apb_write(REG_SQ_SIZE, 32'(sq_size), expected_error);
+  if (expected_error) return;
+  sq_entries = 1 << sq_size;
+  sq_tail = 0;
+  for (int i = 0; i < sq_entries; i++) begin
+    if (!host_readable.exists(at(sq_base >> 5, i))) host_mem[at(sq_base>>5, i)] = '0;
+    host_readable[at(sq_base>>5, i)] = 1'b1;
+  end
+endtask
+
 // jobs file
 // a line holds the index, mode, status mask, payload start and beats, then the descriptor,
 // the expected completion, the compared fields and the expected sense offsets

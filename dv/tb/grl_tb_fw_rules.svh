@@ -141,3 +141,95 @@ task automatic reset_write(input int cycles, input logic [11:0] addr, input logi
     fail($sformatf("write of %h to %h in the first cycle after reset got pslverr", data, addr));
   else apb_written(addr, data);
 endtask
+
+// resets placed against a CT_DATA write: before its pready, in the cycle that accepts it, or
+// after that cycle
+int ct_resets_before = 0;
+int ct_resets_inside = 0;
+int ct_resets_after = 0;
+
+// one CT_DATA write with the timing of apb_transfer and rst_n falling at falling edge fall_edge
+// of the write, where edge 0 is in the setup phase, or never when fall_edge is negative.
+// ready_edge is the edge that first saw pready, so the next rising edge accepts the write.
+task automatic ct_write_driven(input logic [31:0] data, input int fall_edge, output int ready_edge);
+  ready_edge = -1;
+  @(posedge clk);
+  apb_psel    <= 1'b1;
+  apb_penable <= 1'b0;
+  apb_pwrite  <= 1'b1;
+  apb_paddr   <= REG_CT_DATA;
+  apb_pwdata  <= data;
+  apb_pstrb   <= 4'hF;
+  apb_pprot   <= '0;
+  for (int edges = 0; edges <= 1000; edges++) begin
+    @(negedge clk);
+    if (edges > 0 && ready_edge < 0 && apb_pready) begin
+      ready_edge = edges;
+      if (apb_pslverr) fail($sformatf("CT_DATA write of %h got pslverr", data));
+    end
+    if (edges == fall_edge) begin
+      reset_fall();
+      apb_psel = 1'b0;
+      apb_penable = 1'b0;
+      return;
+    end
+    @(posedge clk);
+    if (ready_edge < 0) begin
+      apb_penable <= 1'b1;
+    end else begin
+      apb_psel    <= 1'b0;
+      apb_penable <= 1'b0;
+      if (fall_edge < 0) return;
+    end
+  end
+  fail("CT_DATA write gets no pready");
+endtask
+
+// two CT_DATA writes at the current index: the first finds the edge of its pready, and rst_n
+// falls offset cycles from that edge of the second, which is then released after four cycles
+task automatic ct_reset_write(input int offset, input logic [31:0] first_data,
+                              input logic [31:0] data);
+  int measured;
+  int seen;
+  int fall;
+  apb_lock();
+  ct_write_driven(first_data, -1, measured);
+  fall = measured + offset;
+  if (measured < 0 || fall < 0) begin
+    fail($sformatf("reset %0d cycles from a pready at edge %0d cannot be placed", offset, measured
+         ));
+    apb_unlock();
+    return;
+  end
+  ct_write_driven(data, fall, seen);
+  if (seen < 0) ct_resets_before++;
+  else if (seen == fall) ct_resets_inside++;
+  else ct_resets_after++;
+  note($sformatf(
+       "reset at edge %0d of a CT_DATA write whose pready came at edge %0d (%0d before)",
+       fall,
+       seen,
+       measured
+       ));
+  repeat (4) @(negedge clk);
+  reset_rise(0);
+endtask
+
+task automatic expect_ct_resets(input int before_min, input int inside_min, input int after_min);
+  note($sformatf(
+       "CT_DATA writes met by reset: %0d before pready, %0d in the accepting cycle, %0d after",
+       ct_resets_before,
+       ct_resets_inside,
+       ct_resets_after
+       ));
+  if (ct_resets_before < before_min || ct_resets_inside < inside_min || ct_resets_after < after_min)
+    fail($sformatf(
+         "CT_DATA resets %0d, %0d and %0d, expected at least %0d, %0d and %0d",
+         ct_resets_before,
+         ct_resets_inside,
+         ct_resets_after,
+         before_min,
+         inside_min,
+         after_min
+         ));
+endtask

@@ -157,6 +157,10 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 ## Known issues
 
+Faults open:
+
+- A flip that is pending when `SQ_SIZE` is written keeps the tail recorded in the old ring as its flip point, so descriptors submitted after the write use the old bank until `SQ_HEAD` reaches that index, and all of them do when the index lies outside the new ring (Interface specification, Code table). `test-top-flip-size-client` and `test-top-flip-size-enterprise` fail on it and are listed in `dv/known_failing.txt`.
+
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
@@ -214,6 +218,7 @@ Weaknesses found:
 - No test requires a clear refused while a caught job holds a decoder bank (see Verification, Weaknesses). The refusal follows from the caught bit, which stays set until the job's completion, and the completion waits until the job holds no bank.
 - A snapshot taken while jobs complete is checked only in bits that cannot change, and counter saturation only in the unit test (see Verification, Weaknesses). No job's data or completion depends on the statistics.
 - The abort tests reach the stages after the last sense by timing only (see Verification, Weaknesses). The sequencer's cover points show that each stage was reached.
+- `test-top-reset-ct-*` places a reset against a `CT_DATA` write in a simulation without gate delays, so it cannot show a race between the asynchronous clear and the clock edge that accepts the write (see Verification, Host interface and errors). It checks what must hold after such a reset, and no gate-level run with delays covers the race.
 - A reset pulse shorter than a clock period is tested only with the block idle, because the handshake checkers in Verilator take their reset at clock edges only (see Verification, Weaknesses). The reset synchronizer turns such a pulse into a reset of the whole block of at least two clock cycles.
 - The host interface unit test runs its jobs in the client build only and has no encode cases, and only its register bench runs both builds (see Verification, Weaknesses). The enterprise build's job handling and the encode path are tested at the top level.
 - The cover points of erased bits, saturated values, shortened and shared columns sit in the soft core's checker, and the saturated one cannot tell a wrong sign (see Verification, Corner cases). The top-level generators require each case, so only the cover point is weaker.
