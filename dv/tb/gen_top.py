@@ -1440,6 +1440,7 @@ from sc_walk import WALK_SCENARIOS  # noqa: E402
 from sc_widest import WIDEST_SCENARIOS  # noqa: E402
 from sc_widest_nerr import NERR_SCENARIOS  # noqa: E402
 from sc_long_rows import LONG_ROW_SCENARIOS  # noqa: E402
+from sc_ct import CT_SCENARIOS  # noqa: E402
 
 
 def main():
@@ -1452,7 +1453,7 @@ def main():
                         + sorted(EDGE_SCENARIOS) + sorted(HOST_SCENARIOS)
                         + sorted(RING_SCENARIOS) + sorted(WALK_SCENARIOS)
                         + sorted(WIDEST_SCENARIOS) + sorted(NERR_SCENARIOS)
-                        + sorted(LONG_ROW_SCENARIOS))
+                        + sorted(LONG_ROW_SCENARIOS) + sorted(CT_SCENARIOS))
     parser.add_argument("build", choices=("client", "enterprise"))
     parser.add_argument("out")
     parser.add_argument("--seed", type=int, default=1)
@@ -1491,6 +1492,8 @@ def main():
         seed = args.seed * 1000 + 290 + sorted(NERR_SCENARIOS).index(args.scenario)
     elif args.scenario in LONG_ROW_SCENARIOS:
         seed = args.seed * 1000 + 650 + sorted(LONG_ROW_SCENARIOS).index(args.scenario)
+    elif args.scenario in CT_SCENARIOS:
+        seed = args.seed * 1000 + 150 + sorted(CT_SCENARIOS).index(args.scenario)
     else:
         seed = args.seed * 1000 + sorted(SCENARIOS).index(args.scenario)
     os.makedirs(args.out, exist_ok=True)
@@ -1500,7 +1503,7 @@ def main():
      **STRESS_SCENARIOS, **TMO_SCENARIOS, **CORNER_SCENARIOS, **MIX_SCENARIOS,
      **RULES_SCENARIOS, **GATE_SCENARIOS, **EDGE_SCENARIOS, **HOST_SCENARIOS,
      **RING_SCENARIOS, **WALK_SCENARIOS, **WIDEST_SCENARIOS, **NERR_SCENARIOS,
-     **LONG_ROW_SCENARIOS}[args.scenario](sc)
+     **LONG_ROW_SCENARIOS, **CT_SCENARIOS}[args.scenario](sc)
     sc.write()
 
 
