@@ -10,6 +10,7 @@ module grl_ct_bind;
       .ct_hif_reg_ready      (ct_hif_reg_ready),
       .ct_hif_reg_error      (ct_hif_reg_error),
       .hif_ct_sq_head        (hif_ct_sq_head),
+      .hif_ct_sq_tail        (hif_ct_sq_tail),
       .ct_hif_active_bank    (ct_hif_active_bank),
       .hif_ct_rec_ref        (hif_ct_rec_ref),
       .ct_hif_rec            (ct_hif_rec),
@@ -33,6 +34,9 @@ module grl_ct_bind;
       .data_accept           (data_accept),
       .regs_ram_use_s1       (regs_ram_use_s1),
       .load_ram_enable       (load_ram_enable),
+      .load_rec_ref          (load_rec_ref),
+      .regs_rec_write_s1     (regs_rec_write_s1),
+      .regs_rec_bank_s1      (regs_rec_bank_s1),
       .record_q              (record_q)
   );
 

@@ -74,6 +74,7 @@ module grl_code_table
   logic pending_q;
   logic [SQ_INDEX_W-1:0] flip_point_q;
   logic flip_now;
+  logic sq_empty;
   logic [CT_BANKS-1:0][COUNT_W-1:0] count_q;
 
   // register access
@@ -113,10 +114,16 @@ module grl_code_table
   logic [CT_BANKS-1:0][EDGE_W-1:0] ram_read_data;
   logic [CT_BANKS-1:0] regs_ram_use;
   logic [CT_BANKS-1:0] regs_ram_use_s1;
+  logic [CT_BANKS-1:0] regs_ram_sel_s1;
   logic regs_ram_write_s1;
   logic [RAM_ADDR_W-1:0] regs_ram_addr_s1;
   logic [EDGE_W-1:0] regs_ram_wdata_s1;
   code_rec_t hif_rec_q;
+  logic regs_rec_write;
+  logic regs_rec_write_s1;
+  logic regs_rec_bank_s1;
+  logic [REC_INDEX_W-1:0] regs_rec_index_s1;
+  logic [CT_WORD_W-1:0] regs_rec_wdata_s1;
 
   // loads
   logic [CT_BANKS-1:0] load_ram_enable;
@@ -127,6 +134,12 @@ module grl_code_table
   // flip and active bank
   assign flip_now = pending_q && (hif_ct_sq_head == flip_point_q);
   assign ct_hif_active_bank = active_q ^ flip_now;
+  assign sq_empty = (hif_ct_sq_head == hif_ct_sq_tail);
+
+  // a pending flip on an empty ring moves its point to the head and takes effect in the next
+  // cycle, which keeps the tail off the path to ct_hif_active_bank. With the ring protocol
+  // kept, the ring only empties away from the point after a ring size write cleared both
+  // indices, and no descriptor can be admitted in the cycle after that write.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,6 +153,8 @@ module grl_code_table
       end else if (flip_accept) begin
         pending_q <= 1'b1;
         flip_point_q <= hif_ct_sq_tail;
+      end else if (pending_q && sq_empty) begin
+        flip_point_q <= hif_ct_sq_head;
       end
     end
   end
@@ -272,20 +287,42 @@ module grl_code_table
   end
 
   assign ct_client_inval_valid = inval_valid_q;
-  assign ct_client_inval_bank  = inval_bank_q;
+  assign ct_client_inval_bank = inval_bank_q;
+
+  // record write stage
+  // only the enable is reset: bank, index and data hold through reset, so a reset during the
+  // write can drop it but cannot steer it to another word
+  assign regs_rec_write = data_accept && hif_ct_reg_write && data_is_record;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_rec_write_s1 <= 1'b0;
+    end else begin
+      regs_rec_write_s1 <= regs_rec_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_rec_write) begin
+      regs_rec_bank_s1  <= bank_q;
+      regs_rec_index_s1 <= index_q[REC_INDEX_W-1:0];
+      regs_rec_wdata_s1 <= hif_ct_reg_wdata;
+    end
+  end
 
   // code records, never reset
   always_ff @(posedge clk) begin
-    if (data_accept && hif_ct_reg_write && data_is_record) begin
-      record_q[bank_q][index_q[REC_INDEX_W-1:REC_WORD_W]][index_q[REC_WORD_W-1:0]] <=
-          hif_ct_reg_wdata;
+    if (regs_rec_write_s1) begin
+      record_q[regs_rec_bank_s1][regs_rec_index_s1[REC_INDEX_W-1:REC_WORD_W]]
+          [regs_rec_index_s1[REC_WORD_W-1:0]] <= regs_rec_wdata_s1;
     end
   end
 
   // host lookup, answered one cycle after its reference
   // the lookup is read again every cycle, so a held reference is never more than a cycle stale
-  // a write accepted in one cycle never goes to the bank active in the next, so the answer for
-  // the active bank is always current
+  // a record write lands in the cycle after its acceptance, while the access is still being
+  // answered, and its bank can become active only through a later flip request, so the answer
+  // for the active bank is always current
   always_ff @(posedge clk) begin
     hif_rec_q <= rec_decode(record_q[hif_ct_rec_ref.bank][hif_ct_rec_ref.code]);
   end
@@ -315,6 +352,12 @@ module grl_code_table
     end
   end
 
+  // the address select is not reset, like the write address and data, so that a reset during a
+  // write cannot switch the ram address to the load's while the write enable falls
+  always_ff @(posedge clk) begin
+    regs_ram_sel_s1 <= regs_ram_use;
+  end
+
   always_ff @(posedge clk) begin
     if (go && needs_ram) begin
       regs_ram_addr_s1  <= index_q[RAM_ADDR_W-1:0];
@@ -326,7 +369,7 @@ module grl_code_table
   for (genvar bank = 0; bank < CT_BANKS; bank++) begin : g_bank
     assign ram_enable[bank] = load_ram_enable[bank] || regs_ram_use_s1[bank];
     assign ram_write[bank]  = regs_ram_use_s1[bank] && regs_ram_write_s1;
-    assign ram_addr[bank]   = regs_ram_use_s1[bank] ? regs_ram_addr_s1 : load_ram_addr;
+    assign ram_addr[bank]   = regs_ram_sel_s1[bank] ? regs_ram_addr_s1 : load_ram_addr;
 
     grl_ram_1rw #(
         .WIDTH(EDGE_W),

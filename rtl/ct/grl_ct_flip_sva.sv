@@ -36,7 +36,8 @@ module grl_ct_flip_sva
   logic [CT_BANKS-1:0] bank_used_q;
 
   // flip requests seen at the port
-  // a flip is pending from its response and takes effect at the recorded tail
+  // a flip is pending from its response and takes effect at the recorded tail, or in the cycle
+  // after the ring is seen empty
   assign flip_request = reg_valid && reg_write && reg_addr[CT_REG_SEL_LSB+:CT_REG_SEL_W] == CT_REG_CTRL
       && reg_wdata[CT_FLIP_BIT];
   assign flip_taken = flip_request && reg_ready && !reg_error;
@@ -69,6 +70,8 @@ module grl_ct_flip_sva
       end else if (flip_taken) begin
         pending_q <= 1'b1;
         point_q   <= sq_tail;
+      end else if (pending_q && sq_head == sq_tail) begin
+        point_q <= sq_head;
       end
       if (!access_q) begin
         pending_at_request_q <= pending_q;
@@ -79,6 +82,11 @@ module grl_ct_flip_sva
 
   flip_at_point :
   assert property (@(posedge clk) disable iff (!rst_n) active_bank == (bank_q ^ flip_due));
+
+  // the ring empties away from the point only when a ring size write clears both indices
+  ring_emptied_by_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pending_q && sq_head == sq_tail && sq_head != point_q |-> sq_head == '0);
 
   second_flip_refused :
   assert property (@(posedge clk) disable iff (!rst_n) flip_taken |-> !pending_at_request_q);

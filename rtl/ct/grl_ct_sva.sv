@@ -14,6 +14,7 @@ module grl_ct_sva
     input logic                  ct_hif_reg_error,
 
     input logic      [15:0] hif_ct_sq_head,
+    input logic      [15:0] hif_ct_sq_tail,
     input logic             ct_hif_active_bank,
     input code_ref_t        hif_ct_rec_ref,
     input code_rec_t        ct_hif_rec,
@@ -31,14 +32,17 @@ module grl_ct_sva
     input logic                           ct_client_inval_valid,
     input logic                           ct_client_inval_bank,
 
-    input logic                             active_q,
-    input logic                             pending_q,
-    input logic [        15:0]              flip_point_q,
-    input logic [CT_BANKS-1:0][COUNT_W-1:0] count_q,
-    input logic                             bank_q,
-    input logic                             data_accept,
-    input logic [CT_BANKS-1:0]              regs_ram_use_s1,
-    input logic [CT_BANKS-1:0]              load_ram_enable,
+    input logic                                  active_q,
+    input logic                                  pending_q,
+    input logic      [        15:0]              flip_point_q,
+    input logic      [CT_BANKS-1:0][COUNT_W-1:0] count_q,
+    input logic                                  bank_q,
+    input logic                                  data_accept,
+    input logic      [CT_BANKS-1:0]              regs_ram_use_s1,
+    input logic      [CT_BANKS-1:0]              load_ram_enable,
+    input code_ref_t                             load_rec_ref,
+    input logic                                  regs_rec_write_s1,
+    input logic                                  regs_rec_bank_s1,
 
     input logic [CT_BANKS-1:0][CT_CODES-1:0][CT_REC_WORDS-1:0][CT_WORD_W-1:0] record_q
 );
@@ -107,13 +111,18 @@ module grl_ct_sva
   flip_only_at_point :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 $changed(active_q) |-> $past(flip_now));
 
+  // an empty ring moves the point of a pending flip to the head
   pending_held_until_flip :
   assert property (@(posedge clk) disable iff (!rst_n) pending_q && !flip_now |=>
     pending_q && $stable(
-      flip_point_q
-  ) && $stable(
       active_q
-  ));
+  ) && flip_point_q == ($past(
+      hif_ct_sq_head == hif_ct_sq_tail
+  ) ? $past(
+      hif_ct_sq_head
+  ) : $past(
+      flip_point_q
+  )));
 
   flip_clears_pending :
   assert property (@(posedge clk) disable iff (!rst_n) flip_now |=> !pending_q);
@@ -148,6 +157,22 @@ module grl_ct_sva
 
   write_gives_inval :
   assert property (@(posedge clk) disable iff (!rst_n) data_write |=> ct_client_inval_valid);
+
+  // a record write lands while its access is answered, so no register access reads the bank
+  // first, and the bank is idle, so no lookup or load for a job reads it
+  record_write_before_access :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_rec_write_s1 |-> ct_hif_reg_ready);
+
+  record_write_into_idle_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_rec_write_s1 |->
+    regs_rec_bank_s1 != ct_hif_active_bank && !pending_q && count_q[regs_rec_bank_s1] == '0
+    && !(ct_client_beat_valid && load_rec_ref.bank == regs_rec_bank_s1));
+
+  for (genvar client = 0; client < CT_CLIENTS; client++) begin : g_record_load
+    record_write_no_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) regs_rec_write_s1 |->
+      !(ct_client_load_ready[client] && client_ct_load_req[client].code.bank == regs_rec_bank_s1));
+  end
 
   // register bus
   reg_ready_only_with_valid :

@@ -10,6 +10,18 @@ always @(posedge clk) begin
       fail("output active in reset");
     end
   end else begin
+    // a record write reaches the lookup from the cycle after its response
+    if (lookup_armed && lookup_known) begin
+      check_record_words(ct_hif_rec, lookup_words, lookup_ref.bank, int'(lookup_ref.code),
+                         "ct_hif_rec");
+    end
+    lookup_armed = 1'b1;
+    lookup_ref   = hif_ct_rec_ref;
+    lookup_known = record_known(hif_ct_rec_ref.bank, int'(hif_ct_rec_ref.code));
+    for (int word = 0; word < CT_REC_WORDS; word++) begin
+      lookup_words[word] = model_record[hif_ct_rec_ref.bank][hif_ct_rec_ref.code][word];
+    end
+
     if (hif_ct_reg_valid && ct_hif_reg_ready) begin
       model_access(hif_ct_reg_write, hif_ct_reg_addr, hif_ct_reg_wdata, ct_hif_reg_rdata,
                    ct_hif_reg_error);
@@ -36,16 +48,6 @@ always @(posedge clk) begin
            ct_hif_active_bank,
            model_active ^ (model_pending && hif_ct_sq_head == model_point)
            ));
-    end
-    if (lookup_armed && lookup_known) begin
-      check_record_words(ct_hif_rec, lookup_words, lookup_ref.bank, int'(lookup_ref.code),
-                         "ct_hif_rec");
-    end
-    lookup_armed = 1'b1;
-    lookup_ref   = hif_ct_rec_ref;
-    lookup_known = record_known(hif_ct_rec_ref.bank, int'(hif_ct_rec_ref.code));
-    for (int word = 0; word < CT_REC_WORDS; word++) begin
-      lookup_words[word] = model_record[hif_ct_rec_ref.bank][hif_ct_rec_ref.code][word];
     end
 
     // loads
