@@ -797,11 +797,11 @@ Formal
      - none
      - 48 s
    * - ``grl_code_table``, ``ct_flip prove``
-     - the active bank changes only in the cycle the submission head equals the tail recorded when the flip was accepted (at once on an empty ring), a flip request made while one is pending is refused, and no edge-list or record write is accepted into the active bank, the bank of a pending flip or a bank with a job in flight or starting
-     - 64 tags, 2 banks
+     - the active bank changes only in the cycle the submission head equals the tail recorded when the flip was accepted (at once on an empty ring), or two cycles after a ring size write with a flip pending, a flip request made while one is pending is refused, and no edge-list or record write is accepted into the active bank, the bank of a pending flip or a bank with a job in flight or starting. The harness keeps the submission ring as the host interface does, with the tail only advanced
+     - 64 tags, 2 banks, rings of up to 8 entries
      - ``abc pdr``
      - none
-     - 54 s
+     - 37 s
    * - ``grl_hdec``, ``hdec_own prove``
      - a bank leaves the free state only by a first column and takes its tag, the tag is kept until the bank is free, the core runs, writes decisions and finishes only on a decoding bank, the drain reads only a draining bank, a load and the core never write the same bank in one cycle, and a report names its bank's owner
      - 2 banks, datapath cut

@@ -1,6 +1,9 @@
 module grl_ct_flip_formal
   import grl_pkg::*;
-(
+#(
+    // rings of up to 8 entries; the code table compares indices for equality only
+    localparam int unsigned RING_INDEX_W = 3
+) (
     input logic clk,
 
     input logic                  reg_valid,
@@ -8,12 +11,16 @@ module grl_ct_flip_formal
     input logic [APB_ADDR_W-1:0] reg_addr,
     input logic [APB_DATA_W-1:0] reg_wdata,
 
-    input logic      [SQ_INDEX_W-1:0] sq_head,
-    input logic      [SQ_INDEX_W-1:0] sq_tail,
-    input code_ref_t                  rec_ref,
-    input logic                       job_start_valid,
-    input logic                       job_end_valid,
-    input logic                       job_end_bank,
+    input logic                    sq_admit,
+    input logic                    sq_doorbell,
+    input logic [RING_INDEX_W-1:0] sq_doorbell_tail,
+    input logic                    sq_clear,
+    input logic [RING_INDEX_W-1:0] sq_clear_mask,
+
+    input code_ref_t rec_ref,
+    input logic      job_start_valid,
+    input logic      job_end_valid,
+    input logic      job_end_bank,
 
     input logic         [CT_CLIENTS-1:0] load_valid,
     input ct_load_req_t [CT_CLIENTS-1:0] load_req
@@ -29,6 +36,42 @@ module grl_ct_flip_formal
   end
 
   assign rst_n = started_q;
+
+  // submission ring as the host interface keeps it: firmware advances the tail without
+  // overfilling the ring, admission advances the head up to the tail, and a ring size write
+  // clears both and sets a new size
+  logic [RING_INDEX_W-1:0] ring_head_q;
+  logic [RING_INDEX_W-1:0] ring_tail_q;
+  logic [RING_INDEX_W-1:0] ring_mask_q;
+  logic [  SQ_INDEX_W-1:0] sq_head;
+  logic [  SQ_INDEX_W-1:0] sq_tail;
+  logic                    sq_cleared_q;
+
+  assign sq_head = SQ_INDEX_W'(ring_head_q);
+  assign sq_tail = SQ_INDEX_W'(ring_tail_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_head_q  <= '0;
+      ring_tail_q  <= '0;
+      ring_mask_q  <= '0;
+      sq_cleared_q <= 1'b0;
+    end else begin
+      sq_cleared_q <= sq_clear;
+      if (sq_clear) begin
+        ring_head_q <= '0;
+        ring_tail_q <= '0;
+        ring_mask_q <= sq_clear_mask;
+      end else begin
+        if (sq_admit) begin
+          ring_head_q <= (ring_head_q + 1'b1) & ring_mask_q;
+        end
+        if (sq_doorbell) begin
+          ring_tail_q <= sq_doorbell_tail;
+        end
+      end
+    end
+  end
 
   logic                           reg_ready;
   logic          [APB_DATA_W-1:0] reg_rdata;
@@ -76,7 +119,6 @@ module grl_ct_flip_formal
   logic                  reg_write_q;
   logic [APB_ADDR_W-1:0] reg_addr_q;
   logic [APB_DATA_W-1:0] reg_wdata_q;
-  logic [SQ_INDEX_W-1:0] sq_tail_q;
   logic                  ready_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -85,14 +127,12 @@ module grl_ct_flip_formal
       reg_write_q <= 1'b0;
       reg_addr_q <= '0;
       reg_wdata_q <= '0;
-      sq_tail_q <= '0;
       ready_q <= 1'b0;
     end else begin
       access_q <= reg_valid && !reg_ready;
       reg_write_q <= reg_write;
       reg_addr_q <= reg_addr;
       reg_wdata_q <= reg_wdata;
-      sq_tail_q <= sq_tail;
       ready_q <= reg_ready;
     end
   end
@@ -118,14 +158,26 @@ module grl_ct_flip_formal
     if (rst_n) begin
       access_held :
       assume (!access_q || (reg_valid && reg_write == reg_write_q
-          && reg_addr == reg_addr_q && reg_wdata == reg_wdata_q && sq_tail == sq_tail_q));
+          && reg_addr == reg_addr_q && reg_wdata == reg_wdata_q));
       access_closed : assume (!ready_q || !reg_valid);
+      // ring registers are written by other register accesses, one at a time
+      ring_writes_apart : assume (!(reg_valid || access_q) || (!sq_doorbell && !sq_clear));
+      ring_write_after_clear : assume (!sq_cleared_q || !sq_doorbell);
+      admit_from_filled_ring : assume (!sq_admit || ring_head_q != ring_tail_q);
+      doorbell_in_ring : assume (!sq_doorbell || (sq_doorbell_tail & ~ring_mask_q) == '0);
+      doorbell_advances :
+      assume (!sq_doorbell || ((sq_doorbell_tail - ring_head_q) & ring_mask_q)
+          >= ((ring_tail_q - ring_head_q) & ring_mask_q));
+      ring_size :
+      assume (!sq_clear || (sq_clear_mask != '0 && (sq_clear_mask & (sq_clear_mask + 1'b1)) == '0));
       tags_bound_jobs : assume (!job_start_valid || jobs_total < (COUNT_W + 2)'(TAGS));
       end_of_job_in_flight : assume (!job_end_valid || jobs_q[job_end_bank] != '0);
     end
   end
 
-  // flip requests seen at the port: pending from the response, effective at the recorded tail
+  // flip requests seen at the port: pending from the response, effective at the recorded tail;
+  // a ring size write abandons the ring, so the point moves to the cleared head in the cycle
+  // after the write and the flip takes effect there
   logic flip_request;
   logic flip_taken;
   logic pending_q;
@@ -156,6 +208,8 @@ module grl_ct_flip_formal
       end else if (flip_taken) begin
         pending_q <= 1'b1;
         point_q   <= sq_tail;
+      end else if (pending_q && sq_cleared_q) begin
+        point_q <= '0;
       end
       if (!access_q) begin
         pending_at_request_q <= pending_q;
@@ -191,6 +245,7 @@ module grl_ct_flip_formal
     if (rst_n) begin
       flip_deferred : cover (flip_due && !flip_taken && sq_head != sq_tail);
       flip_on_empty_ring : cover (flip_due && flip_taken);
+      flip_after_clear : cover (pending_q && sq_cleared_q && point_q != '0);
       flip_refused : cover (flip_request && reg_ready && reg_error && pending_q);
       idle_bank_written : cover (inval_valid && jobs_q[0] != '0 && jobs_q[1] == '0);
     end

@@ -78,6 +78,7 @@ module grl_ct_tb;
   bit model_active;
   bit model_pending;
   logic [15:0] model_point;
+  bit model_ring_cleared;
   int model_count[CT_BANKS];
   logic [CT_ADDR_W-1:0] model_index;
   bit model_bank;

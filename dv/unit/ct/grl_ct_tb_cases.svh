@@ -159,6 +159,34 @@ task automatic test_flip();
   reg_expect(ADDR_CT_CTRL, {30'b0, !old_bank, 1'b0}, "after flip at the point");
   hif_ct_sq_head = 16'h0005;
   idle(1);
+
+  // three descriptors abandoned by a ring clear, then five submitted on the new bank
+  hif_ct_sq_head = 16'd0;
+  hif_ct_sq_tail = 16'd3;
+  idle(1);
+  old_bank = model_active;
+  reg_write(ADDR_CT_CTRL, 32'h1, 1'b0);
+  reg_expect(ADDR_CT_CTRL, {30'b0, old_bank, 1'b1}, "flip pending before the ring clear");
+  ring_clear();
+  idle(1);
+  if (ct_hif_active_bank != !old_bank) begin
+    fail("flip pending at a ring clear not taken on the emptied ring");
+  end
+  reg_expect(ADDR_CT_CTRL, {30'b0, !old_bank, 1'b0}, "after flip at a ring clear");
+  hif_ct_sq_tail = 16'd5;
+  for (int step = 0; step < 5; step++) begin
+    repeat ($urandom_range(
+        1, 3
+    )) begin
+      @(negedge clk);
+      if (ct_hif_active_bank != !old_bank) begin
+        fail("descriptor submitted after the ring clear on the old bank");
+      end
+    end
+    hif_ct_sq_head = hif_ct_sq_head + 1'b1;
+  end
+  idle(1);
+  reg_expect(ADDR_CT_CTRL, {30'b0, !old_bank, 1'b0}, "bank after the descriptors of the new ring");
 endtask
 
 task automatic test_counts();

@@ -137,6 +137,14 @@ task automatic load(int client, bit bank, int code, list_e list);
   end
 endtask
 
+// ring size write in the host interface: both ring indices cleared
+task automatic ring_clear();
+  hif_ct_sq_head = '0;
+  hif_ct_sq_tail = '0;
+  model_ring_cleared = 1'b1;
+  idle(1);
+endtask
+
 task automatic flip_and_wait(bit expect_bank);
   reg_write(ADDR_CT_CTRL, 32'h1, 1'b0);
   idle(1);

@@ -149,6 +149,7 @@ task automatic model_reset();
   model_active = 1'b0;
   model_pending = 1'b0;
   model_point = '0;
+  model_ring_cleared = 1'b0;
   model_count = '{default: 0};
   model_index = '0;
   model_bank = 1'b0;

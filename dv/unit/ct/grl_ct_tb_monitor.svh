@@ -137,9 +137,13 @@ always @(posedge clk) begin
       model_count[bank] += int'(hif_ct_job_start_valid && hif_ct_job_start_bank == 1'(bank));
       model_count[bank] -= int'(hif_ct_job_end_valid && hif_ct_job_end_bank == 1'(bank));
     end
+    // a ring size write abandons the ring, so a pending flip moves to the cleared head
     if (model_pending && hif_ct_sq_head == model_point) begin
       model_active  = !model_active;
       model_pending = 1'b0;
+    end else if (model_pending && model_ring_cleared) begin
+      model_point = '0;
     end
+    model_ring_cleared = 1'b0;
   end
 end
