@@ -105,9 +105,13 @@ The unit is split into the register file (``grl_hif_regs``, with the retry, soft
 Code table
 ----------
 
-Each bank's edge lists sit in one ``grl_ram_1rw`` of 4,096 words, layer order at word 256c + e and column-major order at 2,048 + 256c + e. Records are in flops. The flip point, the per-bank job counts and the write refusal rules are those of the interface specification.
+Each bank's edge lists sit in one ``grl_ram_1rw`` of 4,096 words, layer order at word 256c + e and column-major order at 2,048 + 256c + e. Records are in flops. The per-bank job counts and the write refusal rules are those of the interface specification.
 
-The host interface's record lookup is registered. ``ct_hif_rec`` is the decoded record of the ``hif_ct_rec_ref`` of the previous cycle, read again every cycle. A ``CT_DATA`` write accepted in one cycle never goes to the bank that is active in the next, so the answer for the active bank is never older than the record.
+A flip request records ``SQ_TAIL`` as the flip point, and the flip takes effect in the cycle ``SQ_HEAD`` equals it. A pending flip whose ring is seen empty (``SQ_HEAD`` equal to ``SQ_TAIL``) moves its point to ``SQ_HEAD``, so it takes effect in the next cycle. While firmware only advances the tail, the ring empties away from the point only after a ring size write has cleared both indices, and nothing can be admitted in the cycle after that write. The tail does not reach ``ct_hif_active_bank`` combinationally.
+
+A ``CT_DATA`` write is registered once before it reaches the banks. A record write lands in the cycle after its acceptance, while the access is being answered, and an edge write goes to the RAM in the same cycle. The bank, index and data of both write stages, the RAM address select and the load's request and edge index have no reset, and only the write enables do. A reset that falls during a write can therefore drop the write but cannot steer it to another word.
+
+The host interface's record lookup is registered. ``ct_hif_rec`` is the decoded record of the ``hif_ct_rec_ref`` of the previous cycle, read again every cycle. The bank of a record write can become active only through a later flip request, so the answer for the active bank is never older than the record.
 
 A consumer asks for a code with ``client_ct_load_req`` (code and list). Requests are served one at a time, round robin. The code table then broadcasts the record on ``ct_client_rec`` and the list's edges on ``ct_client_beat``, one per cycle, with the client number, index, first and last. The record is valid with every beat of the load. An accepted ``CT_DATA`` write pulses ``ct_client_inval`` with its bank.
 

@@ -190,6 +190,8 @@ Weaknesses found:
 
 - A retry's first sense waits for the buffer command of its failed check, up to 63 cycles at 64 tags (see Verification, Formal). The wait is bounded, so it is latency only.
 - A descriptor whose record was read in the bank a flip has just left sends its code again and waits two cycles (see Architecture, Host interface). It is two cycles of latency at a flip point only.
+- A pending flip takes effect when the submission ring is seen empty, which firmware that only advances the tail reaches away from the flip point only through a ring size write (see Architecture, Code table). A tail write that takes back submitted descriptors and empties the ring would also take the flip there, which the interface specification does not define, because its producer only advances the tail.
+- The retry, soft and LLR tables take their write address and data from flops without reset, but their write enable is the decode of the register file's access state (`apb_state_q == APB_TABLE`). In the RTL's binary encoding a reset in the cycle after an access answered without a table cycle could pass through the table state's code, and a table write refused for partial strobes would then be written. Synthesis recodes the state one-hot (Yosys `fsm` in the flow's `synth`), so the enable is one flop that reset only clears, and the host interface was left unchanged.
 - An edge-window register read is answered a cycle later, because accesses reach the code table's RAMs a cycle after acceptance (see Layout, Unit settings). It is one APB wait state, which every register may add.
 - An access to the retry, soft and LLR tables takes two APB wait states in both builds, one more than in release 1.0, because the tables sit in their own module behind a registered address and data (see Architecture, Host interface). Every register may add wait states, and the client build's values and refusals are those of release 1.0.
 - A combiner whose fault is cleared while a group cut by a time-out still has senses queued finishes that group from region buffer words that were never written, in this release as in release 1.0 (see Verification, Client build against release 1.0). The host interface refuses such a clear until every caught job has completed, so the product never does it.
