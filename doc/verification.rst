@@ -1219,7 +1219,7 @@ The test command is ``make ci``, which ``.ci/run`` calls after installing what i
    * - ``make formal-planted``
      - each deliberate test bug of ``dv/formal/planted.tsv`` on a copy, its proof expected to fail
    * - ``make elab``
-     - the elaboration checks (Elaboration)
+     - the elaboration checks (Elaboration). On each build it also checks the stores kept through reset (code-table records and edge-list RAMs, ``RETRY``, ``SOFT_CFG``, ``LLR`` and ``LLR_WIDEST``) with ``scripts/reset_stores.ys``, which fails if a store is not found or if the input cone of its write address and data reaches a flop with an asynchronous reset other than its named write enable
    * - ``make elab-plants``
      - the elaboration on copies of the RTL holding deliberate test bugs, each of which must be reported
    * - ``make mutants``

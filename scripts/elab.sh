@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # yosys elaboration of each build: no latch, combinational loop, undriven or multiply driven net
+# in each build, and no reset flop steering the write of a store kept through reset
 #
 # The decoder cores are checked alone, and each build around them with the cores as black boxes.
 # A core fails its own run if any output bit depends combinationally on an input bit, so no loop
@@ -49,8 +50,12 @@ elaborate() {
     select -assert-none i:* %co*:-$flops o:* %i"
   else
     read+=$(printf ' --blackboxed-module %s' "${cores[@]}")
+    # the 15-sense llr tables are built in the enterprise build alone
+    stores=scripts/reset_stores.ys
+    [ "$soft_cores" -gt 1 ] || stores+=" :widest"
     cone="select -assert-count 1 t:grl_hdec
-    select -assert-count $soft_cores t:grl_sdec"
+    select -assert-count $soft_cores t:grl_sdec
+    script $stores"
   fi
   timeout "$limit" yosys -q -l "$elab_dir/$name.log" -p "
     $read
@@ -103,6 +108,15 @@ for run in "${runs[@]}"; do
     echo "elab $name: FAIL"
     grep -i 'warning\|error\|assert\|segmentation\|selection contains' -A4 "$elab_dir/$name.log" | head -30
   fi
+  # stores kept through reset: a failed run stopped at the last store it names
+  mapfile -t reached < <(sed -n 's/^store: //p' "$elab_dir/$name.log" 2>/dev/null)
+  for ((k = 0; k < ${#reached[@]}; k++)); do
+    verdict=PASS
+    if [ "$(cat "$elab_dir/$name.rc" 2>/dev/null)" != 0 ] && [ $k -eq $((${#reached[@]} - 1)) ]; then
+      verdict=FAIL
+    fi
+    echo "elab $name: write path of ${reached[k]} free of reset flops: $verdict"
+  done
 done
 
 exit $status
