@@ -807,11 +807,11 @@ Formal
      - none
      - 48 s
    * - ``grl_code_table``, ``ct_flip prove``
-     - the active bank changes only in the cycle the submission head equals the tail recorded when the flip was accepted (at once on an empty ring), a flip request made while one is pending is refused, and no edge-list or record write is accepted into the active bank, the bank of a pending flip or a bank with a job in flight or starting
-     - 64 tags, 2 banks
+     - the active bank changes only in the cycle the submission head equals the tail recorded when the flip was accepted (at once on an empty ring), or two cycles after a ring size write with a flip pending, a flip request made while one is pending is refused, and no edge-list or record write is accepted into the active bank, the bank of a pending flip or a bank with a job in flight or starting. The harness keeps the submission ring as the host interface does, with the tail only advanced
+     - 64 tags, 2 banks, rings of up to 8 entries
      - ``abc pdr``
      - none
-     - 54 s
+     - 37 s
    * - ``grl_hdec``, ``hdec_own prove``
      - a bank leaves the free state only by a first column and takes its tag, the tag is kept until the bank is free, the core runs, writes decisions and finishes only on a decoding bank, the drain reads only a draining bank, a load and the core never write the same bank in one cycle, and a report names its bank's owner
      - 2 banks, datapath cut
@@ -1229,7 +1229,7 @@ The test command is ``make ci``, which ``.ci/run`` calls after installing what i
    * - ``make formal-planted``
      - each deliberate test bug of ``dv/formal/planted.tsv`` on a copy, its proof expected to fail
    * - ``make elab``
-     - the elaboration checks (Elaboration)
+     - the elaboration checks (Elaboration). On each build it also checks the stores kept through reset (code-table records and edge-list RAMs, ``RETRY``, ``SOFT_CFG``, ``LLR`` and ``LLR_WIDEST``) with ``scripts/reset_stores.ys``, which fails if a store is not found or if the input cone of its write address and data reaches a flop with an asynchronous reset other than its named write enable
    * - ``make elab-plants``
      - the elaboration on copies of the RTL holding deliberate test bugs, each of which must be reported
    * - ``make mutants``
