@@ -448,7 +448,7 @@ Code table
 
 The code table has two banks, each with 8 code records and, for every code, its edge list in layer order and in column-major order. Firmware writes a bank through the ``CT_ADDR`` and ``CT_DATA`` window. Every job takes the bank that is active when its descriptor is admitted and uses it to the end.
 
-A write to ``CT_CTRL.FLIP`` requests a flip and records the current ``SQ_TAIL`` as the flip point. The flip takes effect when ``SQ_HEAD`` reaches the flip point, which is at once when the SQ is empty. Descriptors that firmware had submitted before the flip request therefore use the old bank, and later descriptors the new bank, whatever the fetch timing. A second flip request while one is pending is refused.
+A write to ``CT_CTRL.FLIP`` requests a flip and records the current ``SQ_TAIL`` as the flip point. The flip takes effect when ``SQ_HEAD`` reaches the flip point, which is at once when the SQ is empty. An ``SQ_SIZE`` write empties the SQ, so a flip pending at that write takes effect then. Descriptors that firmware had submitted before the flip request therefore use the old bank, and later descriptors the new bank, whatever the fetch timing. A second flip request while one is pending is refused.
 
 A ``CT_DATA`` write is refused when its bank is the active bank, when a flip is pending, or when any job in flight uses the bank. An accepted write invalidates every decoder's local copy of that bank's codes. Reads of either bank are always allowed.
 
