@@ -109,7 +109,7 @@ Each bank's edge lists sit in one ``grl_ram_1rw`` of 4,096 words, layer order at
 
 A flip request records ``SQ_TAIL`` as the flip point, and the flip takes effect in the cycle ``SQ_HEAD`` equals it. A pending flip whose ring is seen empty (``SQ_HEAD`` equal to ``SQ_TAIL``) moves its point to ``SQ_HEAD``, so it takes effect in the next cycle. While firmware only advances the tail, the ring empties away from the point only after a ring size write has cleared both indices, and nothing can be admitted in the cycle after that write. The tail does not reach ``ct_hif_active_bank`` combinationally.
 
-A ``CT_DATA`` write is registered once before it reaches the banks. A record write lands in the cycle after its acceptance, while the access is being answered, and an edge write goes to the RAM in the same cycle. The bank, index and data of both write stages, the RAM address select and the load's request and edge index have no reset, and only the write enables do. A reset that falls during a write can therefore drop the write but cannot steer it to another word.
+A ``CT_DATA`` write is registered once before it reaches the banks. A record write lands in the cycle after its acceptance, while the access is being answered, and an edge write goes to the RAM in the same cycle. The bank, index and data of both write stages and the RAM address select have no reset, and only the write enables do. The load's address reaches a RAM only while that select picks it. A reset that falls during a write can therefore drop the write but cannot steer it to another word.
 
 The host interface's record lookup is registered. ``ct_hif_rec`` is the decoded record of the ``hif_ct_rec_ref`` of the previous cycle, read again every cycle. The bank of a record write can become active only through a later flip request, so the answer for the active bank is never older than the record.
 

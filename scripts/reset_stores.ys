@@ -35,22 +35,23 @@ select -assert-none @cone %ci1 @async %i @records_enable %d
 
 ram0:
 log store: code table edge list ram of bank 0
-select -set cone @ram0 %ci1:+$memwr_v2[ADDR,DATA] @ram0 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff
+# the load's address reaches the ram only while the select, which holds through reset, picks it
+select -set cone @ram0 %ci1:+$memwr_v2[ADDR,DATA] @ram0 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff:u_code_table.load_ram_addr
 bmuxmap @cone
 demuxmap @cone
 bwmuxmap @cone
 aigmap @cone
-select -set cone @ram0 %ci1:+$memwr_v2[ADDR,DATA] @ram0 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff
+select -set cone @ram0 %ci1:+$memwr_v2[ADDR,DATA] @ram0 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff:u_code_table.load_ram_addr
 select -assert-none @cone %ci1 @async %i
 
 ram1:
 log store: code table edge list ram of bank 1
-select -set cone @ram1 %ci1:+$memwr_v2[ADDR,DATA] @ram1 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff
+select -set cone @ram1 %ci1:+$memwr_v2[ADDR,DATA] @ram1 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff:u_code_table.load_ram_addr
 bmuxmap @cone
 demuxmap @cone
 bwmuxmap @cone
 aigmap @cone
-select -set cone @ram1 %ci1:+$memwr_v2[ADDR,DATA] @ram1 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff
+select -set cone @ram1 %ci1:+$memwr_v2[ADDR,DATA] @ram1 %d %ci*:-$dff,$dffe,$adff,$adffe,$aldff,$aldffe,$sdff,$sdffe,$sdffce,$dffsr,$dffsre,$ff:u_code_table.load_ram_addr
 select -assert-none @cone %ci1 @async %i
 
 retry:

@@ -33,6 +33,8 @@ module grl_ct_bind;
       .bank_q                (bank_q),
       .data_accept           (data_accept),
       .regs_ram_use_s1       (regs_ram_use_s1),
+      .regs_ram_sel_s1       (regs_ram_sel_s1),
+      .ram_write             (ram_write),
       .load_ram_enable       (load_ram_enable),
       .load_rec_ref          (load_rec_ref),
       .regs_rec_write_s1     (regs_rec_write_s1),

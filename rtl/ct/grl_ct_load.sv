@@ -122,23 +122,19 @@ module grl_ct_load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       client_q <= '0;
+      req_q <= '0;
       last_index_q <= '0;
     end else if (grant_any) begin
       client_q <= grant_client;
+      req_q <= grant_req;
       last_index_q <= grant_last_index;
     end
   end
 
-  // the request and edge index form the ram address and are not reset, so no reset flop
-  // reaches the address of a ram write; active_q qualifies them
-  always_ff @(posedge clk) begin
-    if (grant_any) begin
-      req_q <= grant_req;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (grant_any) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      index_q <= '0;
+    end else if (grant_any) begin
       index_q <= '0;
     end else if (active_q) begin
       index_q <= index_q + 1'b1;

@@ -39,6 +39,8 @@ module grl_ct_sva
     input logic                                  bank_q,
     input logic                                  data_accept,
     input logic      [CT_BANKS-1:0]              regs_ram_use_s1,
+    input logic      [CT_BANKS-1:0]              regs_ram_sel_s1,
+    input logic      [CT_BANKS-1:0]              ram_write,
     input logic      [CT_BANKS-1:0]              load_ram_enable,
     input code_ref_t                             load_rec_ref,
     input logic                                  regs_rec_write_s1,
@@ -189,6 +191,10 @@ module grl_ct_sva
 
   register_ram_access_alone :
   assert property (@(posedge clk) disable iff (!rst_n) (regs_ram_use_s1 & load_ram_enable) == '0);
+
+  // a ram write takes the register address from the select that holds through reset
+  register_ram_write_selected :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_write & ~regs_ram_sel_s1) == '0);
 
   grl_hs_sva #(
       .WIDTH(1 + APB_ADDR_W + APB_DATA_W)
