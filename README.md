@@ -157,14 +157,6 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 ## Known issues
 
-Tests that fail (listed in `dv/known_failing.txt`, so they do not fail CI):
-
-- `test-top-long-rows-client` and `-enterprise`: the soft core never finishes the decode of a code with a row of more than 64 edges, where the interface specification (Code conventions, Code record words) allows rows of up to N_b - M + 3 = 79 edges. The job's senses are taken and no completion follows, a soft job behind it waits too, and once every soft bank is held the stream takes no more data, so only a reset recovers. Hard decodes and encode jobs of the same codes complete as the model gives.
-
-Faults open:
-
-- A flip that is pending when `SQ_SIZE` is written keeps the tail recorded in the old ring as its flip point, so descriptors submitted after the write use the old bank until `SQ_HEAD` reaches that index, and all of them do when the index lies outside the new ring (Interface specification, Code table). `test-top-flip-size-client` and `test-top-flip-size-enterprise` fail on it and are listed in `dv/known_failing.txt`.
-
 Targets missed or not yet measured:
 
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
