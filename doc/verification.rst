@@ -323,7 +323,7 @@ Host interface and errors
      - ``test-top-flip-live-*``: a flip written while a fetch waits on the bus, two refused repeat requests that keep the flip point, ``CT_DATA`` refused and both banks read while pending, three flips among per-descriptor doorbells with AXI latency up to 40 cycles, and a flip with an empty ring while held jobs keep the old bank
      - none
    * - bank flip pending across an ``SQ_SIZE`` write
-     - ``test-top-flip-size-*``: a flip requested over three unfetched reads, then ``SQ_SIZE`` written at its own size and at 4 entries, which leaves the recorded tail outside the ring. The five jobs submitted after each write, reads and in the second an encode, must all use the new bank, ``CT_DATA`` writes to it are refused before the enable, and ``CT_CTRL`` shows the flip taken once they have run. ``CT_CTRL`` and writes to bank 0 are not checked between the size write and the enable, because the specification does not say whether the emptied ring takes the flip at the write or at the next admission. Without a size write, the same flip keeps three queued jobs on the old bank and moves the five behind them to the new one
+     - ``test-top-flip-size-*``: a flip requested over three unfetched reads, then ``SQ_SIZE`` written at its own size and at 4 entries, which leaves the recorded tail outside the ring. Once each size write has its response, and before the enable, ``CT_CTRL`` must show the flip taken, a ``CT_DATA`` write to the new bank is refused, and a write to a spare word of the old bank is accepted, reads back and is then put back. The five jobs submitted after each write, reads and in the second an encode, must all use the new bank, and ``CT_CTRL`` still shows it active once they have run. Without a size write, the same flip keeps three queued jobs on the old bank and moves the five behind them to the new one
      - none
    * - reset during a code-table load
      - ``test-top-reset-ct-*``: ``rst_n`` falls at 11 points of a ``CT_DATA`` write to bank 1, from its setup phase to the third cycle after the cycle that accepts it, on a record word and on an edge word of each list. After each reset bank 0 is active, every word of both banks reads back as written except a word whose write the reset cut short, and a job of bank 0 matches the model. The simulation has no gate delays, so it cannot show a race between the reset and a clock edge

@@ -6,6 +6,7 @@ from sc_encode import encode_job, write_encodes
 SQ_N = 7
 CT_BANK = 1 << 16
 CT_ADDR_MASK = 0x0001_1FFF
+SPARE_WORD = 0x0002_0C05
 
 
 def flip_now(sc, bank):
@@ -23,6 +24,29 @@ def refused_write(sc, bank, index):
     sc.apbw(REG_CT_DATA, ~word, 1)
     sc.apbr(REG_CT_ADDR, address, CT_ADDR_MASK)
     sc.apbr(REG_CT_DATA, word)
+
+
+def accepted_write(sc, bank, index, value):
+    """An accepted CT_DATA write advances the index and reads back."""
+    address = (bank << 16) | index
+    sc.apbw(REG_CT_ADDR, address)
+    sc.apbw(REG_CT_DATA, value)
+    sc.apbr(REG_CT_ADDR, address + 1, CT_ADDR_MASK)
+    sc.apbw(REG_CT_ADDR, address)
+    sc.apbr(REG_CT_DATA, value)
+
+
+def flipped_at_size_write(sc):
+    """Bank 1 is active and bank 0 idle as soon as the SQ_SIZE write has its response."""
+    sc.apbr(REG_CT_CTRL, 0x2, 0x3)
+    refused_write(sc, 1, 0)
+
+    # word 2 of the unused record 7, put back so the image stays the model's
+    index = image.RECORD_BASE + image.RECORD_WORDS * 7 + 2
+    word = image.bank_words(sc.banks[0])[index]
+    assert word != SPARE_WORD
+    accepted_write(sc, 0, index, SPARE_WORD)
+    accepted_write(sc, 0, index, word)
 
 
 def abandoned(sc, count):
@@ -54,10 +78,10 @@ def sc_flip_size(sc):
     sc.apbw(REG_CT_CTRL, 1)
     sc.apbr(REG_CT_CTRL, 0x1, 0x3)
     sc.cmd("sq_size", SQ_N, 0)
+    flipped_at_size_write(sc)
     sc.apbr(REG_SQ_HEAD, 0, 0xFFF)
     sc.apbr(REG_SQ_TAIL, 0, 0xFFF)
     sc.cmd("expect_axi", 0, 0, 0)
-    refused_write(sc, 1, 0)
     sc.apbw(REG_CTRL, 1)
     first = sc.next_job
     for _ in range(5):
@@ -101,10 +125,10 @@ def sc_flip_size(sc):
     sc.apbw(REG_CT_CTRL, 1)
     sc.apbr(REG_CT_CTRL, 0x1, 0x3)
     sc.cmd("sq_size", 2, 0)
+    flipped_at_size_write(sc)
     sc.apbr(REG_SQ_SIZE, 2, 0xF)
     sc.apbr(REG_SQ_HEAD, 0, 0xFFF)
     sc.apbr(REG_SQ_TAIL, 0, 0xFFF)
-    refused_write(sc, 1, 0)
     sc.apbw(REG_CTRL, 1)
     first = sc.next_job
     sc.read_job("z256", [("ok",)], bank=1)
