@@ -157,10 +157,10 @@ The core is therefore laid out one level down, one module or a module with its o
      - cells after synthesis
    * - ``grl_sdec_aux``
      - auxiliary unit of the kernel slice (layer state, the two layer slots, message reconstruction), 64 lanes
-     - 28,992
+     - 30,618
    * - ``grl_sdec_slots``
      - layer slots and phase B control with the RAM wrappers below them, 64 lanes, ``MSG_SLICES=2``
-     - 19,779
+     - 22,309
    * - ``grl_sdec_kernel``
      - kernel slice, 64 lanes
      - 17,114
@@ -172,7 +172,7 @@ The core is therefore laid out one level down, one module or a module with its o
      - 4,692
    * - ``grl_sdec_issue``
      - issue and column scoreboard, 64 lanes
-     - 3,521
+     - 3,452
    * - ``grl_sdec_ram``
      - one bank's posterior array, ``WIDTH=512 DEPTH=80 SLICE_W=64 HOLD_READ=1``
      - 2,457, 8 of them RAM macros
@@ -303,7 +303,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 1
      -
      - finished, in 16 minutes, 3.8 GB at its peak
-     - in the README's table, setup +10.9 ps WC (input ``write_col`` to output ``post_read``, through the unit)
+     - 4,347 cells, setup +10.9 ps WC (input ``write_col`` to output ``post_read``, through the unit), hold +41.0 ps BC
      - clean
    * - ``grl_sdec_result``
      - 1
@@ -387,7 +387,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 2
      - run from nothing
      - finished, in 54 minutes, 7.1 GB at its peak in detailed routing
-     - in the README's table
+     - 19,457 cells, setup +34.0 ps WC, hold +34.4 ps BC
      - clean
    * - ``grl_hif``
      - 2
@@ -405,7 +405,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 2
      - run from nothing
      - finished, in 53 minutes, 10.9 GB at its peak in detailed routing
-     - in the README's table
+     - in the README's table, from before the rows of 79 edges
      - clean
    * - ``grl_stats``
      - 3
@@ -429,7 +429,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 5
      - hold margin of 20 ps, hold repair run again while it gains, run from nothing with the machine to itself
      - finished, in 47 minutes, 18.5 GB at its peak in detailed routing
-     - in the README's table, setup +11.2 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit)
+     - in the README's table, setup +11.2 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit), from before the write stages
      - clean
    * - ``grl_hif``
      - 3
@@ -472,6 +472,42 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - the same run resumed at detailed routing (``PNR_RESUME=1``), beside simulator and formal runs
      - detailed routing, first optimization pass at 20%, killed after 41 minutes by the kernel at 19.0 GB when the machine ran out of memory, with 16,249 violations after the first pass (run 2 had 3,899 at 80% of it)
      - none beyond the figures after global routing
+     - stopped
+   * - ``grl_sdec_issue``
+     - 2
+     - rows of up to 79 edges (7-bit layer positions), beside two other layout runs
+     - finished, in 23 minutes, 2.0 GB at its peak in detailed routing
+     - in the README's table, 3,452 cells after synthesis
+     - clean
+   * - ``grl_sdec_slots``
+     - 3
+     - rows of up to 79 edges (7-bit positions, a message FIFO of 80 words), beside two other layout runs
+     - finished, in 92 minutes, 7.5 GB at its peak in detailed routing (57 minutes)
+     - in the README's table, 22,309 cells after synthesis
+     - clean
+   * - ``grl_sdec_aux``
+     - 3
+     - rows of up to 79 edges (7-bit index of min1 and layer positions), beside two other layout runs and simulator builds
+     - detailed routing, first pass at 60%, killed after 30 minutes by the kernel at 9.3 GB when the machine ran out of memory
+     - after global routing setup +4.9 ps WC, hold +51.3 ps BC, 30,618 cells after synthesis
+     - stopped
+   * - ``grl_sdec_aux``
+     - 3, resumed
+     - the same run resumed at detailed routing (``PNR_RESUME=1``), beside another layout run
+     - detailed routing, second optimization pass at 40% with 685 violations (6,147 after the first pass), stopped after 76 minutes and 11.3 GB to leave the machine to the code table's router and the CI run
+     - none beyond the figures after global routing
+     - stopped
+   * - ``grl_code_table``
+     - 6
+     - the write stages and the flip rule on an emptied ring, hold margin of 20 ps, hold repair run again while it gains, beside two other layout runs
+     - global routing, stopped to take the reset that the load's request and edge index keep
+     - none kept
+     - stopped
+   * - ``grl_code_table``
+     - 7
+     - as run 6 with those resets, beside another layout run until detailed routing
+     - detailed routing, first pass at 70% with 4,040 violations, stopped after 37 minutes at 15.3 GB to leave the machine to the CI run
+     - after global routing setup +1.6 ps WC, hold +20.8 ps BC, 35,709 cells after synthesis
      - stopped
 
 Gate-level runs

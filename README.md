@@ -96,7 +96,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| soft decoder matches the fixed-point model at every iteration | 2,000 codewords, model-exact | 2,039 of 2,039 compared codewords (the others are stopped or cut by reset), 12,216 iterations | `make test-sdec test-sdec-b` |
+| soft decoder matches the fixed-point model at every iteration | 2,000 codewords, model-exact | 2,039 of 2,039 compared codewords (the others are stopped or cut by reset), 12,216 iterations, and 231 of 231 codewords (2,712 iterations) of codes with a row of 65 edges or of 79, the longest the interface specification allows | `make test-sdec test-sdec-b`, `make test-sdec-rows` |
 | soft decode, default code, five iterations, back to back, at the core's ports | 1,700 cycles | 1,147 cycles | `make sdec-cycles` |
 | soft decode, start-at-soft default-code jobs, five iterations, at the top level | 1,700 cycles per core | 1,147 cycles (client), 1,109.8 cycles per core with both cores busy (enterprise) | `make sdec-top-cycles sdec-top-cycles-enterprise` |
 | fixed point against floating-point layered sum-product, Eb/N0 at frame error rate 1e-2, binary-input AWGN, default code, 20 iterations, 5,000 codewords a point | within 0.3 dB | 3.710 dB against 3.643 dB, gap 0.067 dB, and 3.822 dB on the 7-sense (3-bit) path | `make sdec-sweep` |
@@ -147,11 +147,11 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_sdec_banks` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 1,052 | 0 | 120 | +227.2 ps | +31.8 ps | +376.1 ps | +36.3 ps | 0 | 0 |
 | `grl_sdec_copies` | CORE=1 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,747 | 4 | 1,460 | +926.6 ps | +18.9 ps | +1,134.6 ps | +36.6 ps | 0 | 0 |
 | `grl_sdec_drain` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 5,338 | 0 | 664 | +298.0 ps | +33.7 ps | +408.5 ps | +40.6 ps | 0 | 0 |
-| `grl_sdec_issue` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 4,347 | 0 | 534 | +10.9 ps | +31.4 ps | +277.3 ps | +41.0 ps | 0 | 0 |
+| `grl_sdec_issue` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 4,255 | 0 | 514 | +114.7 ps | +30.1 ps | +320.8 ps | +41.1 ps | 0 | 0 |
 | `grl_sdec_kernel` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 22,510 | 0 | 2,632 | +813.4 ps | +64.8 ps | +1,179.5 ps | +49.6 ps | 0 | 0 |
 | `grl_sdec_ram` | WIDTH=512 DEPTH=80 SLICE_W=64 HOLD_READ=1 | 10,962 | 8 | 3,399 | +783.8 ps | +56.4 ps | +1,036.5 ps | +11.3 ps | 0 | 0 |
 | `grl_sdec_result` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,280 | 0 | 291 | +976.9 ps | +31.5 ps | +1,264.7 ps | +25.0 ps | 0 | 0 |
-| `grl_sdec_slots` | MSG_SLICES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 19,457 | 0 | 2,787 | +34.0 ps | +68.0 ps | +264.5 ps | +34.4 ps | 0 | 0 |
+| `grl_sdec_slots` | MSG_SLICES=2 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 21,838 | 0 | 3,151 | +25.8 ps | +68.2 ps | +286.9 ps | +31.8 ps | 0 | 0 |
 | `grl_seq` | STREAMS=2 TAGS=16 TAG_W=4 | 37,317 | 0 | 4,465 | +18.4 ps | +76.9 ps | +283.5 ps | +36.9 ps | 0 | 0 |
 | `grl_stats` | STREAMS=2 | 67,306 | 0 | 8,982 | +230.9 ps | +81.4 ps | +931.1 ps | +36.3 ps | 0 | 0 |
 
@@ -159,7 +159,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 Targets missed or not yet measured:
 
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. Of the units that the soft core's rows of 79 edges and the code table's write stages changed, the soft core's issue stage and slots routed clean with them. The soft core's auxiliary unit, whose index of min1 is one bit wider, was killed in detailed routing when the machine ran out of memory and, resumed, was stopped in its second optimization pass with 685 violations to leave the machine to the code table and the CI run, so its best figures are those after global routing, setup +4.9 ps WC and hold +51.3 ps BC. The code table's first run with the write stages was stopped in global routing to take a reset back into the load, and its second was stopped at 70% of the first detailed routing pass (15.3 GB, 4,040 violations) to leave the machine to the CI run, so its best figures are those after global routing, setup +1.6 ps WC and hold +20.8 ps BC. After these two attempts each the two misses are listed here, and the table keeps both units' clean runs from before the change. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - The dispatcher synthesized alone at the enterprise setting (`make synth-unit-grl_disp SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2 -G CORES=2"`) has -81.7 ps of setup slack at the slow corner, from the input `sdec_disp_done` through the done arbitration to the output `disp_hdec_done_ready` (see Layout, Synthesis). The path runs from an input to an output through the unit and is timed against the input and output budgets of a unit alone, and the whole enterprise build's synthesis met every path between units with +1,062.2 ps or more, but no later synthesis of the whole build has run. The fix, arbitration from registered state, has not been made, so the figure is listed as a miss of this release.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +10.9 ps in the soft core's issue stage and +11.2 ps in the code table, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
@@ -171,7 +171,7 @@ Targets missed or not yet measured:
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
 - `make gl-reset` holds every unit input at zero, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
-- The synthesis figures of the whole builds and of the soft core, the runs on other seeds of the unit tests other than the combiner, sequencer, statistics unit and host interface tests, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops) are not in them. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
+- The synthesis figures of the whole builds and of the soft core, the runs on other seeds of the unit tests other than the combiner, sequencer, statistics unit and host interface tests, the gate-level top-level runs of units that the 15-sense read did not change and the soft core's gate-level unit test were not taken again on this release, because the synthesis of the whole builds and of the soft core takes hours and 12.7 GB and the runs on other seeds take hours too, which did not fit beside the layout runs (see Layout, Synthesis, and Verification, Other seeds). They come from earlier releases, and the RTL changes since (the 15-sense read, the encode queue of one entry per tag, the sequencer's sense stage, the reset of a few control flops, the soft core's rows of up to 79 edges and the code table's write stages and flip rule) are not in them. The rows of 79 edges widen the soft core's row-state word from 17 to 18 bits a lane, so the core's count of 372 register-file macros rises by 8, from arithmetic only. The four units that the 15-sense read changed were synthesized alone again at the setting that holds it, and each meets 400 MHz (see Layout, Synthesis).
 - The gate-level runs of the 15-sense logic are two top-level tests, `test-top-widest-read` with the enterprise combiner and sequencer netlists and with the dispatcher's, and `test-top-widest-stats` with the enterprise host interface and statistics unit netlists, and `make gl-reset` on the combiner's routed `WIDEST=1` netlist and on the full-size enterprise netlists of the four changed units. The other 15-sense tests have not run at gate level (see Layout, Gate-level runs). The check is weaker, and the 15-sense logic is simulated at the RTL in every unit and top-level test of the enterprise build.
 - The release 1.0 outcome that `test-top-widest-release10` expects comes from the model with the widest threshold at its reset value, and release 1.0 itself runs its command file only in `make rel10-top`, which is outside CI because it needs the git history (see Verification, Client build against release 1.0). In those runs, on scenario seeds 1 to 5, release 1.0's enterprise top gave the same completion entries, payload, sense requests and statistics as this release, and it differed only in the ID version, the `SOFT_WIDEST` addresses and the sense count of a statistics record, which this release added. The comparison covers one scenario on five seeds.
 - The recovery run with 15-sense reads gives its jobs a budget of 18 where the 7-sense flow has 10, because a 15-sense read needs 15 senses left after the retries (see Verification, Recovery sets). The comparison is between two firmware settings of the same pages, and both were run in RTL on this release.
