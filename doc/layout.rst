@@ -117,7 +117,7 @@ The sizes after synthesis are those of the flow's synthesis alone (``make pnr-sy
      - 29,173 (108,927 at 64 tags)
    * - ``grl_code_table``
      - whole
-     - 34,679, 4 of them RAM macros
+     - 35,709, 4 of them RAM macros
    * - ``grl_chk``
      - 64 lanes (``Z_MAX=64 Z_HALF=32 SHIFT_W=6``)
      - 15,444 (116,833 at 512 lanes)
@@ -483,7 +483,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 3
      - rows of up to 79 edges (7-bit positions, a message FIFO of 80 words), beside two other layout runs
      - finished, in 92 minutes, 7.5 GB at its peak in detailed routing (57 minutes)
-     - in the README's table, 22,309 cells after synthesis
+     - in the README's table, 22,309 cells after synthesis, setup +25.8 ps WC (input ``squash`` to output ``commit``, through the unit)
      - clean
    * - ``grl_sdec_aux``
      - 3

@@ -665,7 +665,7 @@ Twelve of them belong to the 15-sense read. ``cover_seq_soft_group_15`` is a sen
 Results
 ~~~~~~~
 
-The clean-clone run of ``.ci/run`` on this release (commit 03f5bd8) measured the figures below over the 217 tests of the list, and every one of the 67 cover points was hit. The bound checkers, counted apart, were at 96.7 % or more in every unit.
+The clean-clone run of ``.ci/run`` on this release (commit f7b202e), with the two RAM macro tests run again once their shape list held the shapes of the rows of 79 edges, measured the figures below over the 224 tests of the list, and every one of the 67 cover points was hit. The bound checkers, counted apart, were at 96.7 % or more in every unit.
 
 .. list-table::
    :header-rows: 1
@@ -692,10 +692,10 @@ The clean-clone run of ``.ci/run`` on this release (commit 03f5bd8) measured the
      - 160
      - 99.4 %
    * - ``rtl/ct``
-     - 93
+     - 101
      - 2
-     - 92
-     - 98.9 %
+     - 100
+     - 99.0 %
    * - ``rtl/disp``
      - 242
      - 3
@@ -737,9 +737,9 @@ The clean-clone run of ``.ci/run`` on this release (commit 03f5bd8) measured the
      - 1
      - 100 %
    * - whole design
-     - 2,489
+     - 2,497
      - 30
-     - 2,473
+     - 2,481
      - 99.4 %
 
 The coverage phase took 19.0 minutes with five tests side by side (``TEST_PARALLEL=5``), beside the other CI phases.
