@@ -1267,7 +1267,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-One run of ``.ci/run`` on a clean clone of this release (commit 03f5bd8), with an empty HOME and nothing else on the machine, took 22.0 minutes (``make ci`` reported 1,312 s), against 32.2 minutes for an earlier run of this release that shared the machine with a gate-level run and its synthesis for 19 minutes, and 19.2 minutes on release 1.0. The commit after it changes documents only. The phases of this run took:
+The clean-clone run of commit f7b202e took 53.9 minutes, its coverage phase 53.3 of them, and its phases were not timed apart, so the table below is that of the earlier run. One run of ``.ci/run`` on a clean clone of commit 03f5bd8, with an empty HOME and nothing else on the machine, took 22.0 minutes (``make ci`` reported 1,312 s), against 32.2 minutes for an earlier run of this release that shared the machine with a gate-level run and its synthesis for 19 minutes, and 19.2 minutes on release 1.0. The commit after it changes documents only. The phases of this run took:
 
 .. list-table::
    :header-rows: 1
