@@ -91,9 +91,9 @@ Every flop that a port feeds directly needs a hold buffer once the clock tree de
 
 The resizer ends a hold repair after the first pass in which it backs out a buffer that cost setup slack, even with violations left, so ``syn/hold_repair.tcl`` runs the repair again while the worst hold slack improves, up to 8 times. Each repeat has its own limit of half the instance count, so the buffers in all are not capped at half. The resizer raises an error when it reaches its buffer limit, which stopped the posterior array's first run. The error is caught and the repair is run again from there, so the final slack decides. The posterior array's limit is its instance count and it is placed at 20% utilization (``syn/config.mk``), because nearly every one of its flops and macro pins is fed by a port.
 
-A unit laid out alone launches its inputs from an ideal clock while its own flops see the whole clock tree (376 ps at BC in the code table, 167 ps in the encoder). The hold buffers of its input-fed flops therefore also sit on the paths that run from an input straight through the unit to an output, which then end close to zero setup slack (+8.8 ps in the code table, +59.7 ps in the encoder). The code table's ``ct_client_load_ready`` is formed from ``client_ct_load_valid`` by the load arbiter in the same cycle, and ``ct_hif_active_bank`` from ``hif_ct_sq_head``. A grant picked from the previous cycle's requests would remove the first such path at the cost of one cycle of load latency, and has not been made.
+A unit laid out alone launches its inputs from an ideal clock while its own flops see the whole clock tree (about 180 ps at BC at the code table's flops, 167 ps in the encoder). The hold buffers of its input-fed flops therefore also sit on the paths that run from an input straight through the unit to an output, which then end close to zero setup slack (+5.2 ps in the code table, +59.7 ps in the encoder). The code table's ``ct_client_load_ready`` is formed from ``client_ct_load_valid`` by the load arbiter in the same cycle, and ``ct_hif_active_bank`` from ``hif_ct_sq_head``. A grant picked from the previous cycle's requests would remove the first such path at the cost of one cycle of load latency, and has not been made.
 
-Detailed routing peaks at about 4 GB for 5,000 cells, 7 to 8 GB for the encoder and 11.9 GB for the hard decoder, and the code table passed 12.2 GB within a tenth of its first pass. Two routers beside a CI run do not fit this machine's memory, and the code table's routing, which peaked at 18.5 GB in its fifth run, needs the machine to itself.
+Detailed routing peaks at about 4 GB for 5,000 cells, 7 to 8 GB for the encoder and 11.9 GB for the hard decoder, and the code table passed 12.2 GB within a tenth of its first pass. Two routers beside a CI run do not fit this machine's memory, and the code table's routing, which peaked at 18.5 GB in its fifth run and 17.0 GB in its eighth, needs the machine to itself.
 
 Unit settings
 ~~~~~~~~~~~~~
@@ -429,7 +429,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 5
      - hold margin of 20 ps, hold repair run again while it gains, run from nothing with the machine to itself
      - finished, in 47 minutes, 18.5 GB at its peak in detailed routing
-     - in the README's table, setup +11.2 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit), from before the write stages
+     - setup +11.2 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit), from before the write stages
      - clean
    * - ``grl_hif``
      - 3
@@ -509,6 +509,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - detailed routing, first pass at 70% with 4,040 violations, stopped after 37 minutes at 15.3 GB to leave the machine to the CI run
      - after global routing setup +1.6 ps WC, hold +20.8 ps BC, 35,709 cells after synthesis
      - stopped
+   * - ``grl_code_table``
+     - 8
+     - as run 7, run from nothing, beside the auxiliary unit's run until that one reached global routing, then alone
+     - finished, in 129 minutes, 17.0 GB at its peak in detailed routing (95 minutes, 9,564 violations after the first pass)
+     - in the README's table, 35,709 cells after synthesis, setup +5.2 ps WC (input ``client_ct_load_valid`` to output ``ct_client_load_ready``, through the unit), hold +31.6 ps BC (the RAM address select to a RAM macro)
+     - clean
 
 Gate-level runs
 ---------------
