@@ -29,8 +29,6 @@ FLOP = "DFFASRHQNx1_ASAP7_75t_R"
 SEQUENTIAL = re.compile(r"^(DFF|SDF|DHL|DLL|ICG|fake)")
 # pins that drive a net, the rest are inputs
 OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "GCLK", "H", "L", "rd_out", "rdata_out"}
-# cells without logic, left out of the count
-PHYSICAL = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 
 # the soft core's full-size synthesis takes about two hours and 12.7 GB, which does not fit
 # beside the layout runs, so it is run at its layout size
@@ -89,7 +87,7 @@ def choose(unit, build="client"):
         if chosen:
             return chosen
     routed = ROOT / "build" / "pnr" / unit
-    netlist = routed / "results" / "asap7" / unit / "base" / "6_final.v"
+    netlist = gl_test.routed_netlist(unit)
     if netlist.is_file():
         if stale(netlist):
             return None, None, f"routed netlist {netlist} is older than the sources, lay it out again or remove it"
@@ -133,11 +131,6 @@ def controls(found):
 def payload_bits(found):
     return [(name, bits) for direction, name, _, bits in found
             if direction == "output" and bits == 1 and not CONTROL.search(name)]
-
-
-def cells(text):
-    types = re.findall(r"^\s*(\w+_ASAP7_75t_\w+|fake(?:ram|regfile)\w*)\s+\S+\s*\(", text, re.M)
-    return sum(1 for name in types if not PHYSICAL.match(name))
 
 
 def testbench(unit, found, checked, payload, low):
@@ -283,7 +276,7 @@ def check(unit, flow, planted, instance, build="client"):
     missed = [port for port in top if port not in dict(checked)]
     if missed:
         return fail(unit, f"top control outputs not checked: {' '.join(missed)}")
-    print(f"gl-reset {unit}: {netlist.relative_to(ROOT)}, {kind}, {cells(text)} cells")
+    print(f"gl-reset {unit}: {netlist.relative_to(ROOT)}, {kind}, {gl_test.count_cells(text)} cells")
     print(f"gl-reset {unit}: {len(checked)} control outputs: {' '.join(name for name, _ in checked)}")
     if top:
         print(f"gl-reset {unit}: drives top outputs {' '.join(f'{top[port]}' for port in top)}")

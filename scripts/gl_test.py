@@ -12,9 +12,10 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 # the unit's make target, the variable holding its testbench's file list, files that take
-# the place of a testbench file at gate level, and the unit's registers the testbench reads
+# the place of a file of that list at gate level, and the unit's registers the testbench reads
 # by hierarchical name, each rebuilt from the netlist's flops of that register
 UNITS = {
+    "grl_code_table": ("test-ct", "CT_TB_FILES", {"rtl/bind/grl_ct_bind.sv": "dv/gl/ct/grl_ct_bind.sv"}, {}),
     "grl_chk": ("test-chk", "CHK_TB_FILES", {}, {}),
     "grl_hdec": ("test-hdec", "HDEC_TB_FILES", {}, {}),
     "grl_sdec": ("test-sdec", "SDEC_TB_FILES", {}, {}),
@@ -29,6 +30,9 @@ FLIPS = [
     ("AND2x2_ASAP7_75t_R", "OR2x2_ASAP7_75t_R"),
     ("NAND2xp5_ASAP7_75t_R", "NOR2xp33_ASAP7_75t_R"),
 ]
+
+# cells without logic, left out of the count
+PHYSICAL = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 
 CELL_LIBS = [
     "asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz",
@@ -65,6 +69,15 @@ def ports(text, unit):
         for name in names.split(","):
             found.append((direction, width, name.strip()))
     return found
+
+
+def routed_netlist(unit):
+    return ROOT / "build" / "pnr" / unit / "results" / "asap7" / unit / "base" / "6_final.v"
+
+
+def count_cells(text):
+    types = re.findall(r"^\s*(\w+_ASAP7_75t_\w+|fake(?:ram|regfile)\w*)\s+\S+\s*\(", text, re.M)
+    return sum(1 for name in types if not PHYSICAL.match(name))
 
 
 def flip(netlist, out, instance):
@@ -105,8 +118,7 @@ def flatten(unit, netlist, work, flow, purge=False):
     if result.returncode:
         print(result.stdout[-3000:] + result.stderr[-3000:])
         fail(unit, f"yosys could not flatten {netlist}, see {work / 'flatten.log'}")
-    cells = len(re.findall(r"^\s*\w+_ASAP7_75t_\w+\s", text, re.M)) + len(re.findall(r"^\s*fake(?:ram|regfile)\w*\s", text, re.M))
-    return macros, cells
+    return macros, count_cells(text)
 
 
 def probe_bits(flat_text, register):
@@ -218,8 +230,7 @@ def main():
     python = os.environ.get("PYTHON", "python3")
     jobs = os.environ.get("JOBS", "2")
 
-    netlist = pathlib.Path(args.netlist) if args.netlist else \
-        ROOT / "build" / "pnr" / unit / "results" / "asap7" / unit / "base" / "6_final.v"
+    netlist = pathlib.Path(args.netlist) if args.netlist else routed_netlist(unit)
     netlist = netlist.resolve()
     if not netlist.is_file():
         fail(unit, f"no netlist {netlist}")
@@ -267,10 +278,11 @@ def main():
         fail(unit, f"no file list in {variable}: {shown.stderr}")
     files = []
     for name in expand(shown.stdout.split(), tree):
+        name = replace.get(name, name)
         if name.startswith("-I") or name.startswith("+incdir"):
             files.append(name)
         elif name.startswith("dv/") or name.endswith("_pkg.sv"):
-            files.append(replace.get(name, name))
+            files.append(name)
     models = macro_models(unit, macros)
     files += [str(path) for path in models] + [str(work / "netlist_flat.v"), str(work / "shim.sv")]
     (work / "files.txt").write_text("\n".join(files) + "\n")
@@ -292,7 +304,8 @@ def main():
     cycles = counted[-1] if counted else "unknown"
     size = f"{cells} cells" if cells else "cell count unknown"
     where = f"{netlist.name} ({size}{', macros ' + ' '.join(macros) if macros else ''})"
-    built = any(path.name == "sim" for path in tree.glob("build/**/*") if path.is_file())
+    # the simulator is the one executable the test's build leaves, whatever its name
+    built = any(os.access(path, os.X_OK) for path in tree.glob("build/**/*") if path.is_file())
 
     if args.planted:
         if status is None:

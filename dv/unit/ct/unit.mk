@@ -1,12 +1,13 @@
 TESTS += test-ct
 
 CT_BUILD := $(BUILD)/ct/ct
+CT_TB_FILES := -Idv/unit/ct -f rtl/common.f -f rtl/ct/ct.f rtl/common/grl_hs_sva.sv -f rtl/ct/sva.f \
+	dv/unit/ct/grl_ct_tb.sv
 
 test-ct:
 	mkdir -p $(CT_BUILD)
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module grl_ct_tb -Idv/unit/ct -Mdir $(CT_BUILD) -o grl_ct_tb \
-		-f rtl/common.f -f rtl/ct/ct.f rtl/common/grl_hs_sva.sv -f rtl/ct/sva.f \
-		dv/unit/ct/grl_ct_tb.sv >$(CT_BUILD)/build.log 2>&1 || { tail -n 30 $(CT_BUILD)/build.log; exit 1; }
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module grl_ct_tb -Mdir $(CT_BUILD) -o grl_ct_tb $(CT_TB_FILES) \
+		>$(CT_BUILD)/build.log 2>&1 || { tail -n 30 $(CT_BUILD)/build.log; exit 1; }
 	$(CT_BUILD)/grl_ct_tb $(SIM_RUN_FLAGS) >$(CT_BUILD)/sim.log 2>&1; rc=$$?; cat $(CT_BUILD)/sim.log; \
 		[ $$rc -eq 0 ] && grep -q '^TB PASS' $(CT_BUILD)/sim.log && ! grep -q '%Error\|ERROR' $(CT_BUILD)/sim.log
 	@echo "PASS test-ct"
