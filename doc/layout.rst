@@ -27,12 +27,12 @@ Synthesis and layout use the stock OpenROAD flow on ASAP7 at 400 MHz, with the f
      - each unit's netlist in Icarus Verilog with the platform's cell models (the routed one where the unit was laid out in the checkout, otherwise the flow's full-size synthesis, and the soft core's 64-lane synthesis), every flop and macro unknown at the start and every input held at zero. It fails if a control output is unknown in reset or in the 32 cycles after it, or if a control output of the top is not driven by a checked unit port (below). Without ``PNR_UNIT`` it runs the ten units and the top's reset synchronizer
    * - ``make gl-reset-planted [PNR_UNIT=...]``
      - the same on a copy of the host interface's netlist (or of the units named) with one flop's reset tied inactive, a deliberate test bug. It passes only if the reset test reports unknown control outputs
-   * - ``make gl-top [GL_UNITS="grl_seq grl_chk grl_hif"]``
-     - the client top-level test ``test-top-hard-soft-client`` with the units named replaced by their full-size netlists of the flow's synthesis (made by ``make synth-unit-<module>`` when missing or older than a source), in Verilator with the cell functions from the platform's Liberty files and the macro models. The checkers bound into a replaced unit are left out
+   * - ``make gl-top [GL_UNITS="grl_seq grl_chk grl_hif"] [GL_ROUTED=...]``
+     - the client top-level test ``test-top-hard-soft-client`` with the units named replaced by their full-size netlists of the flow's synthesis (made by ``make synth-unit-<module>`` when missing or older than a source), in Verilator with the cell functions from the platform's Liberty files and the macro models. The units of ``GL_ROUTED`` take their routed netlist instead, which is refused unless the unit was laid out at the top's build and parameters without package sizes. The checkers bound into a replaced unit are left out
    * - ``make gl-top-planted GL_UNITS=... [GL_PLANTED=<module>] [GL_INSTANCE=<instance>]``
      - the same with one gate of one unit's netlist swapped, a deliberate test bug. It passes only if the test reports a failure
    * - ``make gl-test PNR_UNIT=... [PNR_NETLIST=...]``
-     - the unit's own test at its layout sizes on its netlist (the routed one, or any netlist of the flow), in Verilator with the cell functions read from the platform's Liberty files and the macro models. It is set up for the checker, the sequencer (its two-stream half), the combiner, the hard decoder and the soft decoder core
+     - the unit's own test at its layout sizes on its netlist (the routed one, or any netlist of the flow), in Verilator with the cell functions read from the platform's Liberty files and the macro models. It is set up for the checker, the code table, the sequencer (its two-stream half), the combiner, the hard decoder and the soft decoder core
    * - ``make gl-test-planted PNR_UNIT=... [PNR_NETLIST=...]``
      - the same on a copy of the netlist with one gate swapped, a deliberate test bug. It passes only if the unit test reports a failure
 
@@ -513,7 +513,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
 Gate-level runs
 ---------------
 
-Gate-level simulation has run on units alone and on the client top with units replaced by their netlists. Each run below passed. The tests run without delays, so they check function and not timing. ``make gl-test`` runs in Verilator, which is two-state, so its flops start from random values rather than unknown ones, and only ``make gl-reset`` starts from X. The sequencer's netlist is built at two streams, so the one-stream half of its test is not run at gate level. On a copy of each netlist of the ``make gl-test`` rows with one XNOR gate swapped for an XOR gate (``make gl-test-planted``) the unit test fails.
+Gate-level simulation has run on units alone and on the client top with units replaced by their netlists. Each run below passed. The tests run without delays, so they check function and not timing. ``make gl-test`` runs in Verilator, which is two-state, so its flops start from random values rather than unknown ones, and only ``make gl-reset`` starts from X. The sequencer's netlist is built at two streams, so the one-stream half of its test is not run at gate level. The code table's checkers read internal nets that the netlist does not keep, so its test runs without them. On a copy of each netlist of the ``make gl-test`` rows with one XNOR gate swapped for an XOR gate (``make gl-test-planted``) the unit test fails.
 
 .. list-table::
    :header-rows: 1
@@ -624,6 +624,8 @@ The soft core's testbench drives the second core of the enterprise build (``CORE
 Every run passed on this release (commit b858769, before the sequencer's sense stage change), at the client top's parameters, with a peak of 2.3 GB (the hard decoder's Icarus build). The simulations take about 3 minutes in all, and a run that must first synthesize every netlist about 54 minutes. An earlier release's run gave the same result. The ten control outputs of the top (``apb_pready``, ``apb_pslverr``, the five AXI valids and readies, ``nand_req_valid``, ``nand_data_ready`` and ``irq``) are each driven straight by a checked port of the host interface or the combiner. On a copy of the host interface's netlist with the reset of the ``apb_pready`` flop tied inactive (``make gl-reset-planted``) the run fails, and on the combiner's copy it fails on ``req_valid_q`` behind ``nand_req_valid``.
 
 The whole client netlist has not been simulated, because ``make synth-client`` takes about five hours from nothing and its netlist would not fit a simulator build beside the layout runs. The top-level test runs instead on the full-size client top with some units replaced by their netlists (``make gl-top``). A shim takes the unit's RTL module header, so the top connects to it as to the RTL, and stops the simulation at time 0 if the top gives a parameter other than the one the netlist was built at. Only the bind statements into the modules that leave with the unit are removed.
+
+A unit named in ``GL_ROUTED`` takes its routed netlist from ``build/pnr/<module>`` in place of the synthesis. Its layout must be in the top's build (``GRL_LAYOUT_BUILD_<module>``), without package sizes (``GRL_LAYOUT_PKG_<module>``), and at the parameters the top gives the instance (``GRL_LAYOUT_<module>``), which among the ten units holds only for the code table in the client build. A routed netlist older than the unit's sources, its build's file list or the flow setting is refused. Its filler, tap and decap cells have no function and are not counted.
 
 The test, ``test-top-hard-soft-client``, runs one default-code read corrected by the hard decoder and one whose default read fails and whose 3-sense soft read recovers it, then reads every statistics register, all against the model (11,573 cycles). It also runs on the RTL in CI. It has passed with every unit of the client top except the soft decoder core at gate level:
 

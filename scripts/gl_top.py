@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""A top-level testbench with units replaced by their full-size synthesized netlists."""
+"""A top-level testbench with units replaced by their full-size synthesized or routed netlists."""
 import argparse
 import os
 import pathlib
@@ -8,7 +8,7 @@ import subprocess
 import sys
 import time
 
-from gl_test import ROOT, copy_tree, expand, flatten, flip, macro_models, ports
+from gl_test import ROOT, copy_tree, expand, flatten, flip, macro_models, ports, routed_netlist, setting
 
 # the test of each build: one hard decode and one soft read, and the 15-sense read of the enterprise build
 TESTS = {"client": "test-top-hard-soft-client", "enterprise": "test-top-widest-read"}
@@ -118,6 +118,34 @@ def top_parameters(unit, build):
         shown = " and ".join(" ".join(f"{name}={value}" for name, value in found) for found in sorted(set(sets)))
         fail(f"the {build} top has {unit} at {shown}, which one netlist cannot stand for")
     return list(sets[0])
+
+
+def routed_parameters(unit, build):
+    """The -G values of the unit's layout, refused unless the layout is the unit the top builds."""
+    layout_build = setting(f"GRL_LAYOUT_BUILD_{unit}") or "client"
+    if layout_build != build:
+        fail(f"{unit} is laid out in the {layout_build} build, the top is the {build} build")
+    sizes = setting(f"GRL_LAYOUT_PKG_{unit}")
+    if sizes:
+        fail(f"{unit} is laid out at the package sizes {sizes}, which the top does not have")
+    laid = re.findall(r"-G\s*(\w+)=(\S+)", setting(f"GRL_LAYOUT_{unit}"))
+    _, parameters, _ = header(unit)
+    unknown = [name for name, _ in laid if name not in dict(parameters)]
+    if unknown:
+        fail(f"the layout of {unit} sets {' '.join(unknown)}, which it has no parameter of")
+    own = [(name, sv_value(value, {})) for name, value in built_parameters(parameters, build, laid)]
+    top = [(name, sv_value(value, {})) for name, value in
+           built_parameters(parameters, build, top_parameters(unit, build))]
+    if own != top:
+        shown = [" ".join(f"{name}={value}" for name, value in values) for values in (own, top)]
+        fail(f"{unit} is laid out at {shown[0]}, the {build} top gives it {shown[1]}")
+    netlist = routed_netlist(unit)
+    if not netlist.is_file():
+        fail(f"no routed netlist {netlist.relative_to(ROOT)}")
+    if stale(unit, netlist, build):
+        fail(f"the routed netlist {netlist.relative_to(ROOT)} is older than the sources of {unit}, "
+             f"lay it out again or leave it out of the routed units")
+    return laid
 
 
 def strip_comments(text):
@@ -254,6 +282,8 @@ def main():
     parser.add_argument("--instance", help="the instance to swap, by default the first of a listed cell type")
     parser.add_argument("--build", choices=sorted(TESTS), default="client")
     parser.add_argument("--test", help="a top-level test of the build, by default the one TESTS gives")
+    parser.add_argument("--routed", nargs="*", default=[],
+                        help="units that take their routed netlist, whose layout must be at the top's setting")
     args = parser.parse_args()
     build = args.build
     test = args.test or TESTS[build]
@@ -265,6 +295,10 @@ def main():
             fail(f"{unit} is no unit of the {build} top, units are {' '.join(known)}")
     if args.planted and args.planted not in units:
         fail(f"the planted unit {args.planted} is not among {' '.join(units)}")
+    routed = sorted(set(args.routed))
+    for unit in routed:
+        if unit not in units:
+            fail(f"the routed unit {unit} is not among {' '.join(units)}")
     declared = re.findall(r"^\$\(eval \$\(call (?:TOP|ENC)_TEST,([\w-]+),(\w+),",
                           (ROOT / "dv" / "tb" / "top.mk").read_text(), re.M)
     if (test, build) not in declared:
@@ -274,12 +308,14 @@ def main():
     netlist_builds = {unit: netlist_build(unit, build, given[unit]) for unit in units}
     wanted = {unit: synth_arguments(unit, build, given[unit]) if netlist_builds[unit] != "client" else None
               for unit in units}
+    laid = {unit: routed_parameters(unit, build) for unit in routed}
     flow = pathlib.Path(os.environ["FLOW_HOME"])
     python = os.environ.get("PYTHON", "python3")
     jobs = os.environ.get("JOBS", "2")
     # one folder a build and unit list, so runs of other lists can go on beside it
     work = ROOT / "build" / ("gl_top_planted" if args.planted else "gl_top") / "_".join(
-        ([build] if build != "client" else []) + [unit.removeprefix("grl_") for unit in units])
+        ([build] if build != "client" else []) +
+        [unit.removeprefix("grl_") + ("_routed" if unit in routed else "") for unit in units])
     if work.exists():
         subprocess.run(["rm", "-rf", str(work)], check=True)
     work.mkdir(parents=True)
@@ -287,6 +323,11 @@ def main():
 
     # netlists, made again when a source is newer or the recorded parameters differ
     for unit in units:
+        if unit in routed:
+            record = ROOT / "build" / "pnr" / unit / "size.txt"
+            size = record.read_text().strip() if record.is_file() else ""
+            print(f"gl-top {unit}: {routed_netlist(unit).relative_to(ROOT)}, routed at {size or 'full size'}")
+            continue
         source = netlist_builds[unit]
         if source != build:
             print(f"gl-top {unit}: the {build} top gives it the client parameters, so it takes the client netlist")
@@ -304,7 +345,7 @@ def main():
     models = []
     cells = {}
     for unit in units:
-        netlist = netlist_path(unit, netlist_builds[unit])
+        netlist = routed_netlist(unit) if unit in routed else netlist_path(unit, netlist_builds[unit])
         unit_work = work / unit
         unit_work.mkdir()
         if unit == args.planted:
@@ -319,7 +360,8 @@ def main():
         text, parameters, names = header(unit)
         if not found or sorted(name for _, _, name in found) != sorted(names):
             fail(f"the ports of the {unit} netlist are not those of its rtl")
-        (unit_work / "shim.sv").write_text(shim(unit, text, built_parameters(parameters, build, given[unit]), found))
+        values = built_parameters(parameters, build, laid[unit] if unit in routed else given[unit])
+        (unit_work / "shim.sv").write_text(shim(unit, text, values, found))
         models += [model for model in macro_models(unit, macros) if model not in models]
         listed += [unit_work / "netlist_flat.v", unit_work / "shim.sv"]
 
@@ -364,7 +406,7 @@ def main():
     (work / "test.log").write_text(output)
     sim_log = tree / "build" / "tb" / test / "sim.log"
     sim_text = sim_log.read_text(errors="replace") if sim_log.is_file() else ""
-    size = ", ".join(f"{unit} {cells[unit]:,} cells" for unit in units)
+    size = ", ".join(f"{unit} {'routed, ' if unit in routed else ''}{cells[unit]:,} cells" for unit in units)
 
     if args.planted:
         if re.search(r"\(exit 124,", output):

@@ -63,10 +63,13 @@ gl-test-planted:
 
 # a top-level test with the listed units replaced by their full-size netlists of make
 # synth-unit-<module>, each made again when a source is newer: the client build's test of one hard
-# decode and one soft read, or with GL_BUILD=enterprise the 15-sense read (GL_TEST picks another)
+# decode and one soft read, or with GL_BUILD=enterprise the 15-sense read (GL_TEST picks another).
+# The units of GL_ROUTED take their routed netlist instead, which is refused unless the layout is
+# at the top's build and parameters without package sizes and is newer than the unit's sources
 GL_UNITS ?= grl_seq grl_chk grl_hif
+GL_ROUTED ?=
 GL_PLANTED ?= $(firstword $(GL_UNITS))
-GL_TOP_ARGS = --build $(GL_BUILD) $(if $(GL_TEST),--test $(GL_TEST))
+GL_TOP_ARGS = --build $(GL_BUILD) $(if $(GL_TEST),--test $(GL_TEST)) $(if $(GL_ROUTED),--routed $(GL_ROUTED))
 
 .PHONY: gl-top gl-top-planted
 gl-top:
