@@ -625,7 +625,7 @@ Every run passed on this release (commit b858769, before the sequencer's sense s
 
 The whole client netlist has not been simulated, because ``make synth-client`` takes about five hours from nothing and its netlist would not fit a simulator build beside the layout runs. The top-level test runs instead on the full-size client top with some units replaced by their netlists (``make gl-top``). A shim takes the unit's RTL module header, so the top connects to it as to the RTL, and stops the simulation at time 0 if the top gives a parameter other than the one the netlist was built at. Only the bind statements into the modules that leave with the unit are removed.
 
-A unit named in ``GL_ROUTED`` takes its routed netlist from ``build/pnr/<module>`` in place of the synthesis. Its layout must be in the top's build (``GRL_LAYOUT_BUILD_<module>``), without package sizes (``GRL_LAYOUT_PKG_<module>``), and at the parameters the top gives the instance (``GRL_LAYOUT_<module>``), which among the ten units holds only for the code table in the client build. A routed netlist older than the unit's sources, its build's file list or the flow setting is refused. Its filler, tap and decap cells have no function and are not counted.
+A unit named in ``GL_ROUTED`` takes its routed netlist from ``build/pnr/<module>`` in place of the synthesis. Its layout must be in the top's build (``GRL_LAYOUT_BUILD_<module>``), without package sizes (``GRL_LAYOUT_PKG_<module>``), and at the parameters the top gives the instance (``GRL_LAYOUT_<module>``), which among the ten units holds only for the code table in the client build. A routed netlist older than the unit's sources, its build's file list or the flow setting is refused. Filler, tap and decap cells, where a netlist holds them, are not counted.
 
 The test, ``test-top-hard-soft-client``, runs one default-code read corrected by the hard decoder and one whose default read fails and whose 3-sense soft read recovers it, then reads every statistics register, all against the model (11,573 cycles). It also runs on the RTL in CI. It has passed with every unit of the client top except the soft decoder core at gate level:
 
