@@ -569,6 +569,10 @@ Gate-level simulation has run on units alone and on the client top with units re
      - the flow's synthesis at 64 lanes, ``CORE=1``, 104,234 cells, 50 RAM macros
      - ``make gl-test``
      - unit test passes, 1,122 codewords in 1,244,854 cycles, 1,081 codewords and 5,920 iterations compared with the model; 658 s, 3.6 GB for the Verilator build; the test log equals that of the RTL at the same size (``make pnr-test``)
+   * - ``grl_code_table``
+     - routed, run 8, 35,895 cells
+     - ``make gl-reset``, ``make gl-test``
+     - its 6 control outputs known in every one of the 32 cycles after reset; unit test passes without its checkers, 59,074 cycles, with the same accesses, refusals, beats and invalidations as on the RTL; 150 s, 1.2 GB
 
 The soft core's testbench drives the second core of the enterprise build (``CORE=1``), so its netlist is built at that value. On its planted copy (``make gl-test-planted``) the test fails with 84,003 mismatches.
 
@@ -673,6 +677,8 @@ The test, ``test-top-hard-soft-client``, runs one default-code read corrected by
 On release 1.0 (commit b858769, before the sequencer's sense stage change) the groups ``grl_disp``, ``grl_enc`` and ``grl_stats grl_code_table`` were run again and passed, in tests of 4, 7 and 6 s, whole runs of 176, 660 and 301 s and peaks of 1.0, 3.2 and 1.7 GB, with the cell counts of the reset table above. ``make gl-top-planted`` on the checker's netlist failed as before. The other two groups were not run again, because their builds did not fit beside the layout runs in time. The build times were measured with layout runs and other builds on the machine. The test has no encode job, so the encoder's netlist runs idle and through reset only. The soft decoder core (659,184 cells, 12.7 GB when flattened) has not run at gate level in the top, and its unit test runs on its 64-lane netlist instead (above). With a gate on the checker's syndrome weight swapped (``make gl-top-planted GL_UNITS=grl_chk GL_INSTANCE=_109961_``) the test fails on both jobs' status and on a statistics register. With the first XNOR gate of the statistics unit's or the checker's netlist swapped, the default of ``make gl-top-planted``, the test still passes, because its two jobs do not reach those gates.
 
 On release 1.1 the units that the 15-sense read changed were run again in two groups, ``grl_comb grl_seq`` (113,901 and 92,780 cells) and ``grl_hif grl_stats`` (125,169 and 31,765 cells), and both passed, with tests of 4 and 7 s, whole runs of 1,341 and 1,086 s and peaks of 3.0 and 2.0 GB. These are the client build's netlists, in which the units hold none of the 15-sense logic, so those runs do not cover it. ``make gl-reset`` passed on the same four full-size netlists, and on the combiner's routed netlist at its enterprise layout setting (``WIDEST=1``, 37,406 cells, its 7 control outputs known in reset and for 32 cycles after it).
+
+The code table's routed netlist of run 8 (35,895 cells, 4 RAM macros) passed the test on this release with ``GL_ROUTED=grl_code_table``, in 11,629 cycles, with a simulator build of 284 s, a test of 8 s and a peak of 0.9 GB. Its planted row is ``make gl-top-planted GL_UNITS=grl_code_table GL_ROUTED=grl_code_table GL_INSTANCE=_61545_``, a deliberate test bug on a copy of the netlist. That instance drives ``ct_hif_active_bank`` through the output buffer, and swapped it inverts the bank the host interface sees, so both jobs ask for 32 beats of a page of 144, the first ends with status 4 and the combiner's ``data_only_when_outstanding`` assertion fires. The default gate of ``make gl-top-planted`` (the XNOR of bit 1 of bank 0's job count) is not reached, because the test runs only bank 1 after its first flip, and the unit test's planted copy (``make gl-test-planted PNR_UNIT=grl_code_table``) fails on it with CT_DATA writes refused. On a copy with the reset of ``pending_q`` tied inactive (``make gl-reset-planted PNR_UNIT=grl_code_table``) the reset test fails with ``ct_hif_active_bank`` unknown.
 
 The enterprise top runs the same way with ``GL_BUILD=enterprise``, by default on ``test-top-widest-read`` (``GL_TEST`` names another test of the build). That test runs 22 start-at-soft and read jobs of 15 senses on both streams, on four page types and three codes, the shortened one among them, against the model in status, iterations, senses, weights, corrected count and decisions. Each unit's netlist is the full-size synthesis at the parameters the enterprise top gives the instance beyond ``rtl/enterprise.f``, that is ``make synth-unit-<module> SYNTH_BUILD=enterprise SYNTH_PARAMS="..."`` with the values of the table below. A unit the enterprise top gives the client parameters takes its client netlist. The soft decoder core is refused, because its two instances differ in ``CORE``.
 
