@@ -405,7 +405,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - 2
      - run from nothing
      - finished, in 53 minutes, 10.9 GB at its peak in detailed routing
-     - in the README's table, from before the rows of 79 edges
+     - setup +39.9 ps WC, hold +50.1 ps BC, from before the rows of 79 edges
      - clean
    * - ``grl_stats``
      - 3
@@ -497,6 +497,12 @@ The figures of the finished runs are in the unit layout table of the README, wri
      - detailed routing, second optimization pass at 40% with 685 violations (6,147 after the first pass), stopped after 76 minutes and 11.3 GB to leave the machine to the code table's router and the CI run
      - none beyond the figures after global routing
      - stopped
+   * - ``grl_sdec_aux``
+     - 4
+     - as run 3, run from nothing beside the code table's run 8, held at the start of global routing until that run ended, then resumed there (``PNR_RESUME=1``) alone with 6 threads
+     - finished, detailed routing in 41 minutes, 12.8 GB at its peak (8,078 violations after the first pass)
+     - in the README's table, 30,618 cells after synthesis, setup +13.6 ps WC (input ``commit_slot`` to output ``commit_state``, through the unit), hold +48.4 ps BC
+     - clean
    * - ``grl_code_table``
      - 6
      - the write stages and the flip rule on an emptied ring, hold margin of 20 ps, hold repair run again while it gains, beside two other layout runs

@@ -114,9 +114,9 @@ GRL_UTILIZATION_grl_hif = 35
 
 # the soft decoder core is laid out one level down, each module at the core's 64-lane setting
 # with the parameters the core passes there, and the paths between them are timed only through
-# the port budgets; the flow's synthesis (make pnr-synth) gives 28,992 cells for the auxiliary
-# units of the kernel slice, 19,779 for the layer slots and phase b control, 17,114 for the
-# 64-lane kernel slice, 10,945 for the posterior shifter, 4,692 for the drain, 3,521 for issue
+# the port budgets; the flow's synthesis (make pnr-synth) gives 30,618 cells for the auxiliary
+# units of the kernel slice, 22,309 for the layer slots and phase b control, 17,114 for the
+# 64-lane kernel slice, 10,945 for the posterior shifter, 4,692 for the drain, 3,452 for issue
 # with the column scoreboard, 2,457 for one bank's posterior array (8 macros), 1,999 for the
 # check and change counts, 1,631 for the code copies (4 macros) and 711 for the bank control
 SDEC_LAYOUT_PKG = Z_MAX=64 Z_HALF=32 SHIFT_W=6

@@ -143,7 +143,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 | `grl_enc` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 28,508 | 2 | 4,156 | +71.4 ps | +88.6 ps | +301.0 ps | +1.4 ps | 0 | 0 |
 | `grl_hdec` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 35,191 | 6 | 6,298 | +620.2 ps | +78.1 ps | +1,065.7 ps | +33.4 ps | 0 | 0 |
 | `grl_hif` | ENTERPRISE=1 TAGS=8 TAG_W=3 DESC_DEPTH=4 AXI_OUTSTANDING=4 | 51,689 | 0 | 6,782 | +34.6 ps | +69.1 ps | +282.4 ps | +31.6 ps | 0 | 0 |
-| `grl_sdec_aux` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 37,858 | 0 | 4,729 | +39.9 ps | +85.7 ps | +250.6 ps | +50.1 ps | 0 | 0 |
+| `grl_sdec_aux` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 39,063 | 0 | 4,960 | +13.6 ps | +83.8 ps | +211.6 ps | +48.4 ps | 0 | 0 |
 | `grl_sdec_banks` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 1,052 | 0 | 120 | +227.2 ps | +31.8 ps | +376.1 ps | +36.3 ps | 0 | 0 |
 | `grl_sdec_copies` | CORE=1 Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 2,747 | 4 | 1,460 | +926.6 ps | +18.9 ps | +1,134.6 ps | +36.6 ps | 0 | 0 |
 | `grl_sdec_drain` | Z_MAX=64 Z_HALF=32 SHIFT_W=6 | 5,338 | 0 | 664 | +298.0 ps | +33.7 ps | +408.5 ps | +40.6 ps | 0 | 0 |
@@ -160,7 +160,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 Targets missed or not yet measured:
 
 - The clean-clone `.ci/run` of this release took 53.9 minutes, against the aim of half an hour and within the limit of 120 minutes. Its coverage phase alone took 53.3 minutes (3,198 s of tests at five a time) and the elaboration, with the check of the stores kept through reset on both builds, about 22 minutes. The run was not repeated and the phases were not timed apart, so the cause of the rise from 22.0 minutes is not measured.
-- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. Of the units that the soft core's rows of 79 edges and the code table's write stages changed, the soft core's issue stage and slots routed clean with them. The soft core's auxiliary unit, whose index of min1 is one bit wider, was killed in detailed routing when the machine ran out of memory and, resumed, was stopped in its second optimization pass with 685 violations to leave the machine to the code table and the CI run, so its best figures are those after global routing, setup +4.9 ps WC and hold +51.3 ps BC. The code table's first run with the write stages was stopped in global routing to take a reset back into the load, and its second was stopped at 70% of the first detailed routing pass (15.3 GB, 4,040 violations) to leave the machine to the CI run, so its best figures are those after global routing, setup +1.6 ps WC and hold +20.8 ps BC. After these two attempts each the two misses are listed here, and the table keeps both units' clean runs from before the change. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
+- The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. Of the units that the soft core's rows of 79 edges and the code table's write stages changed, the soft core's issue stage, slots and auxiliary unit and the code table routed clean with them. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - The dispatcher synthesized alone at the enterprise setting (`make synth-unit-grl_disp SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2 -G CORES=2"`) has -81.7 ps of setup slack at the slow corner, from the input `sdec_disp_done` through the done arbitration to the output `disp_hdec_done_ready` (see Layout, Synthesis). The path runs from an input to an output through the unit and is timed against the input and output budgets of a unit alone, and the whole enterprise build's synthesis met every path between units with +1,062.2 ps or more, but no later synthesis of the whole build has run. The fix, arbitration from registered state, has not been made, so the figure is listed as a miss of this release.
 - Paths from an input straight through a unit to an output end close to zero setup slack in layout, +5.2 ps in the code table, +16.8 ps in the dispatcher and +25.8 ps in the soft core's slots, because a unit laid out alone launches its inputs from an ideal clock (see Layout, Unit layout). The slack is positive, so these paths meet timing.
