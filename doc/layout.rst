@@ -32,9 +32,9 @@ Synthesis and layout use the stock OpenROAD flow on ASAP7 at 400 MHz, with the f
    * - ``make gl-top-planted GL_UNITS=... [GL_PLANTED=<module>] [GL_INSTANCE=<instance>]``
      - the same with one gate of one unit's netlist swapped, a deliberate test bug. It passes only if the test reports a failure
    * - ``make gl-test PNR_UNIT=... [PNR_NETLIST=...]``
-     - the unit's own test at its layout sizes on its netlist (the routed one, or any netlist of the flow), in Verilator with the cell functions read from the platform's Liberty files and the macro models. It is set up for the checker, the sequencer (its two-stream half), the combiner, the hard decoder and the soft decoder core
-   * - ``make gl-test-planted PNR_UNIT=... [PNR_NETLIST=...]``
-     - the same on a copy of the netlist with one gate swapped, a deliberate test bug. It passes only if the unit test reports a failure
+     - the unit's own test at its layout sizes on its netlist (the routed one, or any netlist of the flow), in Verilator with the cell functions read from the platform's Liberty files and the macro models. It is set up for the checker, the sequencer (its two-stream half), the combiner, the hard decoder and the soft decoder core, and for the soft core's auxiliary unit (``grl_sdec_aux``), which runs in the soft core's test with the rest of the core in RTL
+   * - ``make gl-test-planted PNR_UNIT=... [PNR_NETLIST=...] [GL_INSTANCE=<instance>]``
+     - the same on a copy of the netlist with one gate swapped (the first of a listed type, or the instance named), a deliberate test bug. It passes only if the unit test reports a failure
 
 Synthesis
 ---------

@@ -22,6 +22,12 @@ UNITS = {
     "grl_seq": ("test-seq", "SEQ_FILES", {"dv/unit/seq/grl_seq_tb.sv": "dv/gl/seq/grl_seq_tb.sv"}, {}),
 }
 
+# submodules laid out alone, each run in the enclosing unit's test with the rest of the unit
+# in rtl: the test's make target and the variable holding its file list
+SUBMODULES = {
+    "grl_sdec_aux": ("test-sdec", "SDEC_TB_FILES"),
+}
+
 # cell pairs of equal pins, the first cell in the netlist of a listed type is swapped for the planted fault
 FLIPS = [
     ("XNOR2x2_ASAP7_75t_R", "XOR2x2_ASAP7_75t_R"),
@@ -39,6 +45,9 @@ CELL_LIBS = [
 ]
 
 SIM_TIMEOUT = int(os.environ.get("GL_TIMEOUT", "14400"))
+
+# cells without logic, left out of the count
+PHYSICAL = re.compile(r"^(TAPCELL|FILLER|DECAP)")
 
 
 def fail(unit, message):
@@ -105,7 +114,8 @@ def flatten(unit, netlist, work, flow, purge=False):
     if result.returncode:
         print(result.stdout[-3000:] + result.stderr[-3000:])
         fail(unit, f"yosys could not flatten {netlist}, see {work / 'flatten.log'}")
-    cells = len(re.findall(r"^\s*\w+_ASAP7_75t_\w+\s", text, re.M)) + len(re.findall(r"^\s*fake(?:ram|regfile)\w*\s", text, re.M))
+    types = re.findall(r"^\s*(\w+_ASAP7_75t_\w+|fake(?:ram|regfile)\w*)\s", text, re.M)
+    cells = sum(1 for name in types if not PHYSICAL.match(name))
     return macros, cells
 
 
@@ -120,20 +130,24 @@ def probe_bits(flat_text, register):
     return bits
 
 
-def shim(unit, found, parameters, probes):
-    # the testbench's module name over the netlist, with the layout parameters it was built at
-    lines = [f"module {unit}"]
-    if parameters:
-        lines[-1] += " #("
-        lines += [f"    parameter int {name} = {value}{',' if k + 1 < len(parameters) else ''}"
-                  for k, (name, value) in enumerate(parameters)]
-        lines.append(") (")
+def shim(unit, found, parameters, probes, header=None):
+    # the testbench's module name over the netlist, with the layout parameters it was built at. A
+    # submodule takes its rtl header, so that its parent connects to it as to the rtl
+    if header:
+        lines = [header, ""]
     else:
-        lines[-1] += " ("
-    lines += [f"    {direction} logic {width + ' ' if width else ''}{name}{',' if k + 1 < len(found) else ''}"
-              for k, (direction, width, name) in enumerate(found)]
-    lines.append(");")
-    lines.append("")
+        lines = [f"module {unit}"]
+        if parameters:
+            lines[-1] += " #("
+            lines += [f"    parameter int {name} = {value}{',' if k + 1 < len(parameters) else ''}"
+                      for k, (name, value) in enumerate(parameters)]
+            lines.append(") (")
+        else:
+            lines[-1] += " ("
+        lines += [f"    {direction} logic {width + ' ' if width else ''}{name}{',' if k + 1 < len(found) else ''}"
+                  for k, (direction, width, name) in enumerate(found)]
+        lines.append(");")
+        lines.append("")
     for name, bits in probes.items():
         lines.append(f"  logic [{max(bits)}:0] {name};")
     if probes:
@@ -146,10 +160,14 @@ def shim(unit, found, parameters, probes):
     lines.append("")
     lines.append("  always @(posedge clk) gl_cycles <= gl_cycles + 1;")
     lines.append("")
-    if parameters:
+    if parameters or header:
         lines.append("  initial begin")
         for name, value in parameters:
             lines.append(f"    if ({name} != {value}) $fatal(1, \"gate-level netlist is built at {name}={value}\");")
+        # the rtl ports take their widths from the run's packages
+        for _, width, name in found if header else []:
+            bits = 1 + int(width[1:-1].split(":")[0]) - int(width[1:-1].split(":")[1]) if width else 1
+            lines.append(f"    if ($bits({name}) != {bits}) $fatal(1, \"the netlist has {bits} bits of {name}\");")
         lines.append("  end")
         lines.append("")
     lines.append("  final $display(\"gl-test cycles %0d\", gl_cycles);")
@@ -202,6 +220,42 @@ def macro_models(unit, macros):
     return models
 
 
+def rtl_header(unit, found):
+    # the submodule's rtl header, and the parameters of its netlist, the defaults where its layout
+    # setting gives none. gl_top imports this module, so it is imported here
+    import gl_top
+    text, declared, names = gl_top.header(unit)
+    if sorted(names) != sorted(name for _, _, name in found):
+        fail(unit, "the ports of the netlist are not those of its rtl")
+    text = re.sub(r"\n\s*\n(\s*\n)+", "\n\n", re.sub(r"[ \t]+\n", "\n", text))
+    given = re.findall(r"-G\s*(\w+)=(\S+)", setting(f"GRL_LAYOUT_{unit}"))
+    build = setting(f"GRL_LAYOUT_BUILD_{unit}") or "client"
+    return text, gl_top.built_parameters(declared, build, given)
+
+
+def submodule_files(unit, listed, tree):
+    # the test's own list without the submodule's source, the bind statements into the
+    # submodule taken out of the tree, and their checkers when nothing else uses them
+    import gl_top
+    source = str(gl_top.unit_folder(unit).relative_to(ROOT) / f"{unit}.sv")
+    if source not in listed:
+        fail(unit, f"{source} is not in the test's file list")
+    sources = [name for name in listed if not name.startswith(("-", "+")) and name != source]
+    checkers = set()
+    for name in sources:
+        checkers.update(re.findall(rf"^\s*bind\s+{unit}\s+(\w+)", (tree / name).read_text(), re.M))
+    dropped = gl_top.drop_binds(tree, {unit}, sources)
+    texts = {name: gl_top.strip_comments((tree / name).read_text()) for name in sources}
+    unused = []
+    for checker in sorted(checkers):
+        defined = [name for name, text in texts.items() if re.search(rf"^\s*module\s+{checker}\b", text, re.M)]
+        if not any(re.search(rf"\b{checker}\b", text) for name, text in texts.items() if name not in defined):
+            unused += defined
+    print(f"gl-test {unit}: bind statements into it left out: {len(dropped)}"
+          f"{', checker files left out: ' + ' '.join(unused) if unused else ''}")
+    return [name for name in listed if name != source and name not in unused]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("unit")
@@ -211,9 +265,13 @@ def main():
     parser.add_argument("--instance", help="the instance to swap, by default the first of a listed cell type")
     args = parser.parse_args()
     unit = args.unit
-    if unit not in UNITS:
-        fail(unit, f"no unit test known at gate level, units are {' '.join(UNITS)}")
-    target, variable, replace, probes = UNITS[unit]
+    if unit in SUBMODULES:
+        target, variable = SUBMODULES[unit]
+        replace, probes = {}, {}
+    elif unit in UNITS:
+        target, variable, replace, probes = UNITS[unit]
+    else:
+        fail(unit, f"no unit test known at gate level, units are {' '.join([*UNITS, *SUBMODULES])}")
     flow = pathlib.Path(os.environ["FLOW_HOME"])
     python = os.environ.get("PYTHON", "python3")
     jobs = os.environ.get("JOBS", "2")
@@ -257,20 +315,28 @@ def main():
         if not bits or sorted(bits) != list(range(max(bits) + 1)):
             fail(unit, f"no complete set of flops of {register} in the netlist for the testbench's {name}")
         probe_map[name] = bits
-    (work / "shim.sv").write_text(shim(unit, found, parameters, probe_map))
+    header = None
+    if unit in SUBMODULES:
+        header, parameters = rtl_header(unit, found)
+    (work / "shim.sv").write_text(shim(unit, found, parameters, probe_map, header))
 
-    # the testbench's files: its packages and its own sources, the netlist in place of the rtl
+    # the testbench's files: its packages and its own sources, the netlist in place of the rtl,
+    # or for a submodule the whole list with the netlist in place of the submodule
     shown = subprocess.run(["make", "--no-print-directory", "-s", "-C", str(tree), "--eval",
                             f"gl-show:\n\t@echo $({variable})\n", "gl-show"],
                            capture_output=True, text=True)
     if shown.returncode or not shown.stdout.strip():
         fail(unit, f"no file list in {variable}: {shown.stderr}")
-    files = []
-    for name in expand(shown.stdout.split(), tree):
-        if name.startswith("-I") or name.startswith("+incdir"):
-            files.append(name)
-        elif name.startswith("dv/") or name.endswith("_pkg.sv"):
-            files.append(replace.get(name, name))
+    listed = expand(shown.stdout.split(), tree)
+    if unit in SUBMODULES:
+        files = submodule_files(unit, listed, tree)
+    else:
+        files = []
+        for name in listed:
+            if name.startswith("-I") or name.startswith("+incdir"):
+                files.append(name)
+            elif name.startswith("dv/") or name.endswith("_pkg.sv"):
+                files.append(replace.get(name, name))
     models = macro_models(unit, macros)
     files += [str(path) for path in models] + [str(work / "netlist_flat.v"), str(work / "shim.sv")]
     (work / "files.txt").write_text("\n".join(files) + "\n")

@@ -224,10 +224,10 @@ def statement_end(text, start):
     return len(text)
 
 
-def drop_binds(tree, gone):
+def drop_binds(tree, gone, files=None):
     # bind statements into a replaced unit come out of their file, the others stay
     dropped = []
-    for name in expand(["-f", "rtl/sva.f"], tree):
+    for name in expand(["-f", "rtl/sva.f"], tree) if files is None else files:
         path = tree / name
         text = path.read_text()
         kept = []

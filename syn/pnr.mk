@@ -48,7 +48,8 @@ pnr-synth:
 	@status=0; for unit in $(PNR_UNIT); do PNR_STOP=synth scripts/pnr.sh $$unit || status=1; done; exit $$status
 
 # the unit's own test at its layout sizes on its netlist, by default the routed one
-# (PNR_NETLIST names another netlist of the flow, for one unit)
+# (PNR_NETLIST names another netlist of the flow, for one unit); a soft core submodule laid out
+# alone (grl_sdec_aux) runs in the core's test with the rest of the core in rtl
 GL_NETLIST_ARG = $(if $(PNR_NETLIST),--netlist $(PNR_NETLIST))
 
 .PHONY: gl-test gl-test-planted
@@ -56,10 +57,11 @@ gl-test:
 	@status=0; for unit in $(PNR_UNIT); do $(PYTHON) scripts/gl_test.py $$unit $(GL_NETLIST_ARG) || status=1; done; \
 	exit $$status
 
-# a deliberate test bug: a copy of the netlist with one gate swapped, which the unit test must fail
+# a deliberate test bug: a copy of the netlist with one gate swapped, the first of a listed type or
+# the instance GL_INSTANCE, which the unit test must fail
 gl-test-planted:
-	@status=0; for unit in $(PNR_UNIT); do $(PYTHON) scripts/gl_test.py $$unit --planted $(GL_NETLIST_ARG) || status=1; \
-	done; exit $$status
+	@status=0; for unit in $(PNR_UNIT); do $(PYTHON) scripts/gl_test.py $$unit --planted $(GL_NETLIST_ARG) \
+		$(if $(GL_INSTANCE),--instance $(GL_INSTANCE)) || status=1; done; exit $$status
 
 # a top-level test with the listed units replaced by their full-size netlists of make
 # synth-unit-<module>, each made again when a source is newer: the client build's test of one hard
