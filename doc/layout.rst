@@ -525,7 +525,7 @@ The figures of the finished runs are in the unit layout table of the README, wri
 Gate-level runs
 ---------------
 
-Gate-level simulation has run on units alone and on the client top with units replaced by their netlists. Each run below passed. The tests run without delays, so they check function and not timing. ``make gl-test`` runs in Verilator, which is two-state, so its flops start from random values rather than unknown ones, and only ``make gl-reset`` starts from X. The sequencer's netlist is built at two streams, so the one-stream half of its test is not run at gate level. The code table's checkers read internal nets that the netlist does not keep, so its test runs without them. On a copy of each netlist of the ``make gl-test`` rows with one XNOR gate swapped for an XOR gate (``make gl-test-planted``) the unit test fails.
+Gate-level simulation has run on units alone and on the client top with units replaced by their netlists. Each run below passed. The tests run without delays, so they check function and not timing. ``make gl-test`` runs in Verilator, which is two-state, so its flops start from random values rather than unknown ones, and only ``make gl-reset`` starts from X. The sequencer's netlist is built at two streams, so the one-stream half of its test is not run at gate level. The code table's checkers read internal nets that the netlist does not keep, so its test runs without them. On the auxiliary unit's planted copy the first XNOR gate (``_27428_``), which compares bit 0 of lane 0's stored index of min1 with the edge position when phase A rebuilds the old message, is swapped, and the soft core's test fails with 7,024 mismatches. The auxiliary unit has no reset input and no flop with a reset, and its outputs are data that the core qualifies with its own valids, so ``make gl-reset PNR_UNIT=grl_sdec_aux`` finds no control output to check and fails, and it is not counted as run. On a copy of each netlist of the ``make gl-test`` rows with one XNOR gate swapped for an XOR gate (``make gl-test-planted``) the unit test fails.
 
 .. list-table::
    :header-rows: 1
@@ -579,6 +579,10 @@ Gate-level simulation has run on units alone and on the client top with units re
      - routed, run 8, 35,895 cells
      - ``make gl-reset``, ``make gl-test``
      - its 6 control outputs known in every one of the 32 cycles after reset; unit test passes without its checkers, 59,074 cycles, with the same accesses, refusals, beats and invalidations as on the RTL; 150 s, 1.2 GB
+   * - ``grl_sdec_aux``
+     - routed, run 4, 39,063 cells
+     - ``make gl-test``
+     - the soft core's unit test at 64 lanes passes with the netlist in place of the auxiliary unit and the rest of the core in RTL, 1,122 codewords in 1,244,854 cycles, 1,081 codewords and 5,920 iterations compared with the model, its log equal to that of the RTL; 235 s, 1.25 GB
 
 The soft core's testbench drives the second core of the enterprise build (``CORE=1``), so its netlist is built at that value. On its planted copy (``make gl-test-planted``) the test fails with 84,003 mismatches.
 

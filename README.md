@@ -126,8 +126,8 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | synthesis of the whole enterprise build, ASAP7, before placement | 400 MHz, no negative slack | 2,497,481 cells, 868 platform macros, 581,676 square microns, setup +499.7 ps at the slow corner, hold +47.3 ps at the slow corner and -2.3 ps at the fast corner (no clock tree) | `make synth-enterprise` |
 | synthesis of one soft decoder core, ASAP7, slow corner, before placement | 400 MHz, no negative slack | 659,184 cells, 372 register-file macros, setup +1,051.9 ps (shortest period 1,448 ps), hold +47.3 ps, the first run gave -2,673.5 ps | `make synth-sdec` |
 | synthesis of every other unit alone, same flow and constraints | 400 MHz, no negative slack | every unit meets setup but the dispatcher at the enterprise setting, -81.7 ps on a path from input to output through the unit (listed in Known issues), and the least slack of the others +29.1 ps in the dispatcher of the client build (see Layout, Synthesis) | `make synth-unit-grl_comb` and so on |
-| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build; `test-top-widest-read` (15-sense reads of both streams, against the model) passes with the enterprise combiner and sequencer netlists (165,339 and 123,212 cells) and fails with a gate of a 16-entry table swapped; `test-top-widest-stats` (15-sense statistics records read back over APB, against the model) passes with the enterprise host interface and statistics unit netlists (136,439 and 52,358 cells) and fails with a gate of the 16-region record swapped; `test-top-widest-read` also passes with the enterprise dispatcher netlist (127,884 cells); the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release) | `make gl-top GL_UNITS=...`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_comb grl_seq"`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_hif grl_stats" GL_TEST=test-top-widest-stats`, `make gl-top GL_BUILD=enterprise GL_UNITS=grl_disp`, `make gl-test PNR_UNIT=grl_sdec` |
-| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge; the four taken again at full size and the enterprise top's parameters, the combiner in a second run after its synthesis failed in the first | `make gl-reset`, `make gl-reset GL_BUILD=enterprise` |
+| the synthesized netlist passes one top-level test | one test | `test-top-hard-soft-client` (a hard decode and a soft read against the model) passes with every unit of the client top but the soft core replaced by its full-size netlist, in runs of a few units at a time, the combiner with the sequencer and the host interface with the statistics unit taken again on this release in the client build; `test-top-widest-read` (15-sense reads of both streams, against the model) passes with the enterprise combiner and sequencer netlists (165,339 and 123,212 cells) and fails with a gate of a 16-entry table swapped; `test-top-widest-stats` (15-sense statistics records read back over APB, against the model) passes with the enterprise host interface and statistics unit netlists (136,439 and 52,358 cells) and fails with a gate of the 16-region record swapped; `test-top-widest-read` also passes with the enterprise dispatcher netlist (127,884 cells); the soft core's unit test passes on its 64-lane netlist (104,234 cells, previous release); the code table's routed netlist passes `test-top-hard-soft-client` and its own unit test and fails each with a gate swapped; the soft core's unit test passes with the auxiliary unit's routed netlist in its place and fails with a gate of it swapped | `make gl-top GL_UNITS=grl_code_table GL_ROUTED=grl_code_table`, `make gl-test PNR_UNIT=grl_code_table`, `make gl-test PNR_UNIT=grl_sdec_aux`, `make gl-top GL_UNITS=...`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_comb grl_seq"`, `make gl-top GL_BUILD=enterprise GL_UNITS="grl_hif grl_stats" GL_TEST=test-top-widest-stats`, `make gl-top GL_BUILD=enterprise GL_UNITS=grl_disp`, `make gl-test PNR_UNIT=grl_sdec` |
+| netlists started from X leave reset with every control output known | every control output | the ten units (full size, the soft core at 64 lanes) and the reset synchronizer pass, covering the top's ten control outputs, the combiner, sequencer, host interface and statistics unit taken again on this release at full size and the combiner also on its routed netlist with the 15-sense merge; the four taken again at full size and the enterprise top's parameters, the combiner in a second run after its synthesis failed in the first; the code table's routed netlist on this release | `make gl-reset`, `make gl-reset GL_BUILD=enterprise`, `make gl-reset PNR_UNIT=grl_code_table` |
 
 ### Unit layout
 
@@ -169,6 +169,7 @@ Targets missed or not yet measured:
 - A whole build is synthesized in parts to fit the machine's memory, so no logic moves across the decoders' boundaries (see Layout, Synthesis). This can cost area or timing but not function.
 - No whole-build netlist has been simulated, and the top-level test has run with a few units at a time replaced by their full-size netlists, never the soft core, and without delays (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
 - The soft core's gate-level unit test and reset test run on its 64-lane netlist, because its full-size synthesis takes two hours and 12.7 GB (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
+- The soft core's auxiliary unit runs at gate level only in the soft core's unit test at 64 lanes, its layout size, because the top's soft core has 512 lanes, and it has no reset, so `make gl-reset` has nothing to check in it (see Layout, Gate-level runs). The gate-level check is weaker, and no run found a fault.
 - The gate-level top-level test has two jobs and no encode job, so the default planted gate of `make gl-top-planted` in the checker or the statistics unit is not reached (see Layout, Gate-level runs). The check is weaker, and a planted gate on the checker's syndrome weight is caught.
 - `make gl-reset` holds every unit input at zero, so it does not show a control output staying known beside a neighbour's unknown data (see Layout, Gate-level runs). The check is weaker, and every control output it checks was known.
 - The bodies of `grl_sdec` and `grl_sdec_core` outside their submodules (18,077 and 9,211 cells) have no layout run, because each is past 40,000 cells with its submodules and laying a body out around its submodules would need every submodule run again as a macro (see Layout, Unit settings). Their logic is timed only in the soft core's synthesis (`make synth-sdec`), and only their layout figures are missing.
