@@ -665,7 +665,7 @@ Twelve of them belong to the 15-sense read. ``cover_seq_soft_group_15`` is a sen
 Results
 ~~~~~~~
 
-The clean-clone run of ``.ci/run`` on this release (commit f7b202e), with the two RAM macro tests run again once their shape list held the shapes of the rows of 79 edges, measured the figures below over the 224 tests of the list, and every one of the 67 cover points was hit. The bound checkers, counted apart, were at 96.7 % or more in every unit.
+The clean-clone run of ``.ci/run`` on this release (commit 16894a2) measured the figures below over the 224 tests of the list, and every one of the 67 cover points was hit. The bound checkers, counted apart, were at 96.7 % or more in every unit.
 
 .. list-table::
    :header-rows: 1
@@ -1267,7 +1267,7 @@ CI time
 
 CI runs ``bash .ci/run`` on a clean clone with 8 cores and 23 GB and must finish within 120 minutes. ``make ci`` starts the phases together in four lanes, because they share no files. The coverage run holds five tests at a time (``TEST_PARALLEL=5``), the mutant phase three rows with four compile jobs each (``MUTANT_JOBS=3``, ``MUTANT_BUILD_JOBS=4``), the elaboration two runs at a time (``ELAB_PARALLEL=2``) in a lane of its own, and the fourth lane runs lint and then formal.
 
-The clean-clone run of commit f7b202e took 53.9 minutes, its coverage phase 53.3 of them, and its phases were not timed apart, so the table below is that of the earlier run. One run of ``.ci/run`` on a clean clone of commit 03f5bd8, with an empty HOME and nothing else on the machine, took 22.0 minutes (``make ci`` reported 1,312 s), against 32.2 minutes for an earlier run of this release that shared the machine with a gate-level run and its synthesis for 19 minutes, and 19.2 minutes on release 1.0. The commit after it changes documents only. The phases of this run took:
+One run of ``.ci/run`` on a clean clone of commit 16894a2, with an empty HOME, took 55.0 minutes (``make ci`` reported 3,279 s). For about 13 minutes of it the machine also ran three gate-level runs of 1.2 GB and two cores each. The phases took:
 
 .. list-table::
    :header-rows: 1
@@ -1280,25 +1280,27 @@ The clean-clone run of commit f7b202e took 53.9 minutes, its coverage phase 53.3
    * - lint, both builds with either RAM body, and Verible's format
      - ``make lint``
      - 4
-     - 6.0
+     - 16.9
    * - formal, 55 tasks
      - ``make formal``
      - 4
-     - 7.6
-   * - elaboration, the three cores alone and both builds around them
+     - 21.7
+   * - elaboration, the three cores alone and both builds around them, with the check of the stores kept through reset
      - ``make elab``
      - 3
-     - 7.4
-   * - tests with coverage, 217 tests
+     - 33.7
+   * - tests with coverage, 224 tests
      - ``make coverage``
      - 1
-     - 21.9
+     - 54.7
    * - mutants, 70 rows
      - ``make mutants``
      - 2
-     - 13.2
+     - 35.7
 
-The coverage lane was the longest, and within it the recovery slices are the longest tests.
+An earlier run of release 1.1 (commit 03f5bd8) took 22.0 minutes, with 6.0, 7.6, 7.4, 21.9 and 13.2 minutes for the same phases and 217 tests, and release 1.0 took 19.2 minutes. Each phase has grown, and which tests account for the coverage lane's growth is not measured.
+
+The coverage lane was the longest.
 
 Weaknesses
 ----------

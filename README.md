@@ -92,7 +92,7 @@ The other targets and the CI phases' times are described in the verification doc
 
 ## Measured results
 
-The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit f7b202e), with an empty HOME and nothing else on the machine. In that run `test-ram-macros` and `test-ram-macros-reads` failed, because their list of RAM shapes lacked the two that the rows of 79 edges made, so the commit after it adds those shapes, and the two tests were run again with coverage in the same clone and the coverage report taken again on the merged data. The other phases were not run again. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the release 1.0 figures of the two rows of tests on other seeds, the row of mixed interactions and the model sweeps of the hard decoder and of the 5-bit and 7-sense inputs (`make hdec-sweep`, `make sdec-sweep`) are from earlier releases (see Known issues).
+The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on a clean clone of this release (commit 16894a2), with an empty HOME, which shared the machine with three gate-level runs for about 13 of its 55 minutes. The rows of the 15-sense read, the top-level cycle counts, the RAM macro reads and the units that the 15-sense read changed were taken on this release with the make target named. The synthesis rows of the whole builds and the soft core, the release 1.0 figures of the two rows of tests on other seeds, the row of mixed interactions and the model sweeps of the hard decoder and of the 5-bit and 7-sense inputs (`make hdec-sweep`, `make sdec-sweep`) are from earlier releases (see Known issues).
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -117,7 +117,7 @@ The rows of lint, tests, coverage and mutants come from one run of `.ci/run` on 
 | top-level tests of mixed interactions (`dv/tb/sc_mix.py`) | none stated | 16 targets, each on seeds 1 to 3, 48 of 48 runs pass, no RTL fault found | `make test-top-tags-full-client` and the others, `make regress SEEDS="1 2 3"` |
 | top-level tests on other seeds | none stated | release 1.0: client 541 of 541 runs, enterprise 390 of 390 runs; this release: 782 of 784 runs of both builds (the 15-sense targets on seeds 2 to 10, soft, abort, NAND, time-out, statistics and tag targets on 2 to 6, the other targets on 2 to 4, the recovery slices in the client build only), the two failures in the scenario generator (fixed) and the testbench's host model (fixed), no RTL fault found (see Verification, Other seeds) | `make regress` |
 | unit tests on other seeds | none stated | 424 runs, every unit test on 5 to 40 new seeds (20,000 more soft codewords), 12 failures, all in testbenches or model self-tests and fixed, no RTL fault found; this release: the combiner, sequencer, statistics and host interface tests on seeds 2 to 11, 50 of 50 | `make test-<unit> UNIT_SEED=n SIM_SEED=n` |
-| lint, tests, formal, elaboration | pass | lint 0 findings, 224 of 224 tests (222 in the CI run and the two RAM tests run again), 55 of 55 formal tasks and the elaboration of both builds with the check of the stores kept through reset pass, in 53.9 minutes for the whole `.ci/run` against the aim of half an hour (listed in Known issues) | `make ci` |
+| lint, tests, formal, elaboration | pass | lint 0 findings, 224 of 224 tests, 55 of 55 formal tasks and the elaboration of both builds with the check of the stores kept through reset pass, in 55.0 minutes for the whole `.ci/run` against the aim of half an hour (listed in Known issues) | `make ci` |
 | client build against release 1.0 | the release 1.0 behaviour | the combiner proved equal to release 1.0's in every cycle, in the client build and in the enterprise build without 15-sense groups (16 lanes, region buffer of 16 words), and equal in every cycle of 1.2 million simulated cycles in each build at full size; bounded equivalence of the statistics unit to 18 cycles and the sequencer to 8; release 1.0's enterprise top gave the same completions, payloads, sense requests and statistics on the command file of the release 1.0 register test, scenario seeds 1 to 5 | `make equiv-client`, `make lockstep-comb`, `make rel10-top REL10_SEED=n` |
 | RAM wrappers' macro bodies against the plain bodies | every read equal | 160,000 of 160,000 reads, held data and undefined reads checked | `make test-ram-macros test-ram-macros-reads` |
 | line and branch coverage of the RTL | 90% | 99.4% (2,481 of 2,497 points, 30 excluded), every unit 97.9% or more (see Verification, Coverage), bound checkers apart 96.7% or more, 67 of 67 cover points hit, the 12 of the 15-sense read among them | `make coverage` |
@@ -159,7 +159,7 @@ The table is written by `make pnr-report` from the finished runs, here from runs
 
 Targets missed or not yet measured:
 
-- The clean-clone `.ci/run` of this release took 53.9 minutes, against the aim of half an hour and within the limit of 120 minutes. Its coverage phase alone took 53.3 minutes (3,198 s of tests at five a time) and the elaboration, with the check of the stores kept through reset on both builds, about 22 minutes. The run was not repeated and the phases were not timed apart, so the cause of the rise from 22.0 minutes is not measured.
+- The clean-clone `.ci/run` of this release took 55.0 minutes, against the aim of half an hour and within the limit of 120 minutes. Its coverage phase alone took 54.7 minutes (3,272 s of tests at five a time), the elaboration with the check of the stores kept through reset 33.7 minutes, the mutants 35.7 minutes, and lint and formal 38.6 minutes in their shared lane (see Verification, CI time). The tests that make the coverage phase longer than the 21.9 minutes of an earlier release are not measured.
 - The layout rule (every unit routed with no router violation and no negative slack at either corner) is not met for this release, so no build may be taped out yet. Every unit has finished layout clean before the 15-sense read, the soft core in ten module runs and the host interface in its third run, with the exceptions of the next item. Of the units that the 15-sense read changed, the combiner (``WIDEST=1``), the sequencer and the statistics unit (two streams, whole) routed clean with it. Of the units that the soft core's rows of 79 edges and the code table's write stages changed, the soft core's issue stage, slots and auxiliary unit and the code table routed clean with them. The host interface's clean run predates its 15-sense registers. Its run with them, at 35% utilization for the 5,830 pins of its 16-entry tables, was stopped in detailed routing once to leave the machine to the CI run and, resumed, was killed in detailed routing when its router reached 19.0 GB, 3.9 GB more than the unit's clean run, with 16,249 violations after the first pass. After these two attempts the miss is listed here with its best figures, those after global routing, setup +4.4 ps WC and hold +28.9 ps BC. The host interface meets 400 MHz in synthesis with the change (see Layout, Layout runs and Synthesis). These are layout figures, not logic faults.
 - The hard decoder's layout and its gate-level runs used the bank table from before its done-order fix, and the encoder's layout came before its parity set flops were given a reset (see Layout, Layout runs). Each change touches one or two flops, and the soft core's bank control, which shares the table, routed clean with the fix.
 - The dispatcher synthesized alone at the enterprise setting (`make synth-unit-grl_disp SYNTH_BUILD=enterprise SYNTH_PARAMS="-G STREAMS=2 -G CORES=2"`) has -81.7 ps of setup slack at the slow corner, from the input `sdec_disp_done` through the done arbitration to the output `disp_hdec_done_ready` (see Layout, Synthesis). The path runs from an input to an output through the unit and is timed against the input and output budgets of a unit alone, and the whole enterprise build's synthesis met every path between units with +1,062.2 ps or more, but no later synthesis of the whole build has run. The fix, arbitration from registered state, has not been made, so the figure is listed as a miss of this release.
