@@ -86,13 +86,11 @@ def choose(unit, build="client"):
         chosen = choose_enterprise(unit)
         if chosen:
             return chosen
-    routed = ROOT / "build" / "pnr" / unit
     netlist = gl_test.routed_netlist(unit)
     if netlist.is_file():
         if stale(netlist):
             return None, None, f"routed netlist {netlist} is older than the sources, lay it out again or remove it"
-        size = (routed / "size.txt").read_text().strip() if (routed / "size.txt").is_file() else ""
-        return netlist, f"routed at {size or 'full size'}", None
+        return netlist, gl_test.routed_size(unit), None
     if unit in LAYOUT_SIZE:
         work = ROOT / "build" / "pnr-synth" / unit
         make = ["make", "--no-print-directory", "pnr-synth", f"PNR_UNIT={unit}"]

@@ -81,6 +81,12 @@ def routed_netlist(unit):
     return ROOT / "build" / "pnr" / unit / "results" / "asap7" / unit / "base" / "6_final.v"
 
 
+def routed_size(unit):
+    # the setting the layout run recorded beside its results, empty at full size
+    record = ROOT / "build" / "pnr" / unit / "size.txt"
+    return f"routed at {(record.read_text().strip() if record.is_file() else '') or 'full size'}"
+
+
 def count_cells(text):
     types = re.findall(r"^\s*(\w+_ASAP7_75t_\w+|fake(?:ram|regfile)\w*)\s+\S+\s*\(", text, re.M)
     return sum(1 for name in types if not PHYSICAL.match(name))

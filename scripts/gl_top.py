@@ -8,7 +8,7 @@ import subprocess
 import sys
 import time
 
-from gl_test import ROOT, copy_tree, expand, flatten, flip, macro_models, ports, routed_netlist, setting
+from gl_test import ROOT, copy_tree, expand, flatten, flip, macro_models, ports, routed_netlist, routed_size, setting
 
 # the test of each build: one hard decode and one soft read, and the 15-sense read of the enterprise build
 TESTS = {"client": "test-top-hard-soft-client", "enterprise": "test-top-widest-read"}
@@ -324,9 +324,7 @@ def main():
     # netlists, made again when a source is newer or the recorded parameters differ
     for unit in units:
         if unit in routed:
-            record = ROOT / "build" / "pnr" / unit / "size.txt"
-            size = record.read_text().strip() if record.is_file() else ""
-            print(f"gl-top {unit}: {routed_netlist(unit).relative_to(ROOT)}, routed at {size or 'full size'}")
+            print(f"gl-top {unit}: {routed_netlist(unit).relative_to(ROOT)}, {routed_size(unit)}")
             continue
         source = netlist_builds[unit]
         if source != build:
